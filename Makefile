@@ -1,0 +1,67 @@
+# =============================================================================
+# Makefile : lint, test, elaboration, proofs, models and synthesis
+# =============================================================================
+SHELL      := /bin/bash
+BUILDS     := large large32 small
+BUILD_DIR  := build
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+export TMPDIR ?= /tmp
+
+.PHONY: all lint elab test model formal synth mutants regs clean
+.DEFAULT_GOAL := all
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on every build, with and without checkers
+# -----------------------------------------------------------------------------
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "== lint $*"
+	$(VERILATOR) --lint-only -Wall --top-module wb_gnss_top -f rtl/$*.f
+	$(VERILATOR) --lint-only -Wall --assert --top-module wb_gnss_top -f rtl/$*.f -f rtl/chk.f
+	$(SLANG) --quiet --top wb_gnss_top -f rtl/$*.f -f rtl/chk.f
+
+# -----------------------------------------------------------------------------
+# Elaboration: latches, loops, undriven and multiply driven nets
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@echo "== elab $*"
+	@mkdir -p $(BUILD_DIR)/elab_$*
+	WB_FILELIST=rtl/$*.f $(YOSYS) -q -l $(BUILD_DIR)/elab_$*/yosys.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Tests: unit and top-level, one summary line
+# -----------------------------------------------------------------------------
+test:
+	@$(PYTHON) dv/run_tests.py
+
+-include $(wildcard dv/unit/*/*.mk)
+-include $(wildcard dv/tb/*.mk)
+-include $(wildcard dv/formal/*/*.mk)
+
+# -----------------------------------------------------------------------------
+# Outside CI
+# -----------------------------------------------------------------------------
+model:
+	bash dv/murphi/run.sh
+
+formal: $(patsubst dv/formal/%/,formal_%,$(sort $(dir $(wildcard dv/formal/*/*.sby))))
+
+synth:
+	bash syn/run_synth.sh
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+regs:
+	$(PYTHON) sw/gen_regs.py
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,21 @@
+// =============================================================================
+// wb_ring_rd_if.sv : sample ring read port and head indices
+// =============================================================================
+interface wb_ring_rd_if #(
+    parameter int NUM_BANDS = 2
+);
+  import wb_pkg::*;
+
+  // read data follows rd_en by one cycle
+  logic                                      rd_en;
+  band_e                                     rd_band;
+  logic            [RING_ADDR_W-1:0]         rd_addr;
+  sample_t         [BLOCK_SAMPLES-1:0]       rd_data;
+
+  // index of the next block to enter each band's ring
+  logic            [NUM_BANDS-1:0][BLK_IDX_W-1:0] head;
+
+  modport ingest(input rd_en, input rd_band, input rd_addr, output rd_data, output head);
+  modport engine(output rd_en, output rd_band, output rd_addr, input rd_data, input head);
+  modport monitor(input rd_en, input rd_band, input rd_addr, input rd_data, input head);
+endinterface

@@ -1,0 +1,196 @@
+// =============================================================================
+// wb_gnss_top.sv : Whitebeam-GNSS baseband top level
+// =============================================================================
+module wb_gnss_top
+  import wb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = wb_cfg_pkg::NUM_CHANNELS,
+    parameter int NUM_ARMS     = wb_cfg_pkg::NUM_ARMS,
+    parameter int NUM_BANDS    = wb_cfg_pkg::NUM_BANDS,
+    parameter int CODE_SLOTS   = wb_cfg_pkg::CODE_SLOTS
+) (
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        adc_clk,
+    input  logic        adc_rst_n,
+    input  logic [ 1:0] adc_l1,
+    input  logic [ 1:0] adc_l5,
+    input  logic        HSEL,
+    input  logic [31:0] HADDR,
+    input  logic [ 1:0] HTRANS,
+    input  logic        HWRITE,
+    input  logic [ 2:0] HSIZE,
+    input  logic [ 2:0] HBURST,
+    input  logic [ 3:0] HPROT,
+    input  logic [31:0] HWDATA,
+    input  logic        HREADY,
+    output logic        HREADYOUT,
+    output logic        HRESP,
+    output logic [31:0] HRDATA,
+    output logic        irq_result,
+    output logic        irq_meas,
+    output logic        irq_acq,
+    output logic        irq_error
+);
+
+  localparam int CODE_ADDR_W = $clog2(CODE_SLOTS * SLOT_WORDS);
+
+  // ---------------------------------------------------------------------------
+  // Unit boundaries
+  // ---------------------------------------------------------------------------
+  wb_csr_if #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_BANDS   (NUM_BANDS)
+  ) csr ();
+
+  wb_ring_rd_if #(.NUM_BANDS(NUM_BANDS)) ring ();
+
+  wb_snap_if #(.NUM_BANDS(NUM_BANDS)) snap ();
+
+  wb_visit_if #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS)
+  ) visit ();
+
+  wb_dump_if #(.NUM_ARMS(NUM_ARMS)) dump ();
+
+  wb_reg_if chan_regs ();
+  wb_reg_if result_regs ();
+  wb_reg_if code_regs ();
+
+  wb_coderam_if #(.ADDR_W(CODE_ADDR_W)) code_engine ();
+  wb_coderam_if #(.ADDR_W(CODE_ADDR_W)) code_acq ();
+
+  wb_bank_if #(.WIDTH(RATE_ROW_W)) loop_rate ();
+  wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_row ();
+
+  // ---------------------------------------------------------------------------
+  // Sample ingest
+  // ---------------------------------------------------------------------------
+  wb_ingest #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_ingest (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .adc_clk  (adc_clk),
+      .adc_rst_n(adc_rst_n),
+      .adc_l1   (adc_l1),
+      .adc_l5   (adc_l5),
+      .csr      (csr.ingest),
+      .ring     (ring.ingest),
+      .snap     (snap.ingest)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scheduler and state banks
+  // ---------------------------------------------------------------------------
+  wb_sched #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS),
+      .CODE_SLOTS  (CODE_SLOTS)
+  ) u_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .visit    (visit.sched),
+      .csr      (csr.sched),
+      .regs     (chan_regs.slave),
+      .loop_rate(loop_rate.bank),
+      .loop_row (loop_row.bank)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Engine and code RAM
+  // ---------------------------------------------------------------------------
+  wb_engine #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS),
+      .CODE_SLOTS  (CODE_SLOTS)
+  ) u_engine (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .visit(visit.engine),
+      .ring (ring.engine),
+      .code (code_engine.client),
+      .dump (dump.engine)
+  );
+
+  wb_code_ram #(
+      .CODE_SLOTS(CODE_SLOTS)
+  ) u_code_ram (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .engine(code_engine.ram),
+      .acq   (code_acq.ram),
+      .host  (code_regs.slave)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Dump and results
+  // ---------------------------------------------------------------------------
+  wb_dump_results #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS)
+  ) u_dump (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .dump (dump.dump),
+      .regs (result_regs.slave),
+      .csr  (csr.dump)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Host
+  // ---------------------------------------------------------------------------
+  wb_host #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS),
+      .CODE_SLOTS  (CODE_SLOTS)
+  ) u_host (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .HSEL      (HSEL),
+      .HADDR     (HADDR),
+      .HTRANS    (HTRANS),
+      .HWRITE    (HWRITE),
+      .HSIZE     (HSIZE),
+      .HBURST    (HBURST),
+      .HPROT     (HPROT),
+      .HWDATA    (HWDATA),
+      .HREADY    (HREADY),
+      .HREADYOUT (HREADYOUT),
+      .HRESP     (HRESP),
+      .HRDATA    (HRDATA),
+      .csr       (csr.host),
+      .chan      (chan_regs.master),
+      .results   (result_regs.master),
+      .code      (code_regs.master),
+      .irq_result(irq_result),
+      .irq_meas  (irq_meas),
+      .irq_acq   (irq_acq),
+      .irq_error (irq_error)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ports of units not in this release
+  // ---------------------------------------------------------------------------
+  // The acquisition unit will own the snapshot stream and the lowest-priority
+  // code RAM port, and the loop assist the loop-side bank ports.
+  assign code_acq.req    = 1'b0;
+  assign code_acq.we     = 1'b0;
+  assign code_acq.addr   = '0;
+  assign code_acq.wdata  = '0;
+
+  assign loop_rate.req   = 1'b0;
+  assign loop_rate.we    = 1'b0;
+  assign loop_rate.ch    = '0;
+  assign loop_rate.wdata = '0;
+
+  assign loop_row.req    = 1'b0;
+  assign loop_row.we     = 1'b0;
+  assign loop_row.ch     = '0;
+  assign loop_row.wdata  = '0;
+
+endmodule
