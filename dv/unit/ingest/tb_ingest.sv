@@ -1,0 +1,466 @@
+// =============================================================================
+// tb_ingest.sv : sample ingest unit testbench
+// =============================================================================
+`timescale 1ps / 1ps
+
+module tb_ingest;
+  import wb_pkg::*;
+
+  localparam int NUM_BANDS = 2;
+  localparam int CORE_HALF_PS = 833;
+  localparam int ADC_HALF_PS = 11111;
+  localparam int MAX_ADC_CYCLES = 40000;
+  localparam int MAX_CORE_CYCLES = 700000;
+  localparam int READ_WINDOW = 508;
+  localparam int START_LATENCY_MAX = 24;
+  localparam int SEARCH_LIMIT = 2000;
+
+  // ---------------------------------------------------------------------------
+  // Clocks, resets and DUT
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic adc_clk = 1'b0;
+  logic rst_n;
+  logic adc_rst_n;
+  logic [SAMPLE_W-1:0] adc_l1;
+  logic [SAMPLE_W-1:0] adc_l5;
+
+  wb_csr_if #(.NUM_BANDS(NUM_BANDS)) csr ();
+  wb_ring_rd_if #(.NUM_BANDS(NUM_BANDS)) ring ();
+  wb_snap_if #(.NUM_BANDS(NUM_BANDS)) snap ();
+
+  wb_ingest #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .adc_clk  (adc_clk),
+      .adc_rst_n(adc_rst_n),
+      .adc_l1   (adc_l1),
+      .adc_l5   (adc_l5),
+      .csr      (csr.ingest),
+      .ring     (ring.ingest),
+      .snap     (snap.ingest)
+  );
+
+  always #(CORE_HALF_PS) clk = !clk;
+
+  initial begin
+    #(7001);
+    forever #(ADC_HALF_PS) adc_clk = !adc_clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model state
+  // ---------------------------------------------------------------------------
+  typedef sample_t [NUM_BANDS-1:0][BLOCK_SAMPLES-1:0] block_t;
+
+  logic     [SAMPLE_W-1:0] history          [NUM_BANDS] [MAX_ADC_CYCLES];
+  int                      adc_cycle;
+  int                      core_cycle;
+
+  adc_fmt_e                fmt_now;
+  int                      expect_blk;
+  bit                      have_start;
+  int                      next_start;
+  int                      resync_lo;
+  int                      resync_max;
+  int                      last_end;
+  block_t                  ring_expect      [int];
+  bit                      captured;
+
+  int                      blocks_checked;
+  int                      blocks_per_fmt   [        3];
+  int                      restarts;
+  int                      reads_checked;
+  int                      reset_reads;
+  int                      gaps_expected;
+  int                      gaps_seen        [NUM_BANDS];
+  int                      overflow_seen;
+  int                      overflow_allowed;
+
+  int                      err_index;
+  int                      err_data;
+  int                      err_latency;
+  int                      err_loss;
+  int                      err_ring;
+  int                      err_reset_port;
+  int                      err_gap;
+  int                      err_overflow;
+  int                      err_head;
+
+  bit                      edge_reset;
+  bit                      read_now;
+  bit                      read_pending;
+  band_e                   read_band;
+  int                      read_blk;
+
+  // ---------------------------------------------------------------------------
+  // ADC samples
+  // ---------------------------------------------------------------------------
+  always @(posedge adc_clk) begin
+    history[0][adc_cycle] = adc_l1;
+    history[1][adc_cycle] = adc_l5;
+    adc_cycle++;
+  end
+
+  always @(negedge adc_clk) begin
+    adc_l1 <= SAMPLE_W'($urandom);
+    adc_l5 <= SAMPLE_W'($urandom);
+  end
+
+  always @(posedge clk) begin
+    core_cycle++;
+    if (core_cycle > MAX_CORE_CYCLES || adc_cycle > MAX_ADC_CYCLES - 16) begin
+      $display("FAIL ingest_watchdog (core cycle %0d, adc cycle %0d)", core_cycle, adc_cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected conversion, written from the level table
+  // ---------------------------------------------------------------------------
+  function automatic int adc_level(adc_fmt_e fmt, logic [1:0] code);
+    int sign_mag  [4] = '{1, 3, -1, -3};
+    int offset_bin[4] = '{-3, -1, 1, 3};
+    int twos_comp [4] = '{1, 3, -3, -1};
+    case (fmt)
+      FMT_OFFSET_BIN: return offset_bin[code];
+      FMT_TWOS_COMP:  return twos_comp[code];
+      default:        return sign_mag[code];
+    endcase
+  endfunction
+
+  function automatic block_t expected_block(int start, adc_fmt_e fmt);
+    block_t block;
+    int level;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int i = 0; i < BLOCK_SAMPLES; i++) begin
+        level = adc_level(fmt, history[band][start+i]);
+        block[band][i].neg = (level < 0);
+        block[band][i].mag3 = (level == 3) || (level == -3);
+      end
+    end
+    return block;
+  endfunction
+
+  task automatic restart_model(int lo, int max_latency);
+    have_start = 1'b0;
+    resync_lo  = lo;
+    resync_max = max_latency;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Snapshot stream against the model
+  // ---------------------------------------------------------------------------
+  task automatic check_block(int blk, block_t data);
+    block_t expect_data;
+    bit     found;
+
+    if (blk != expect_blk) begin
+      err_index++;
+      $display("ERROR block index %0d, expected %0d", blk, expect_blk);
+    end
+    expect_blk = blk + 1;
+
+    if (!have_start) begin
+      found = 1'b0;
+      for (int start = resync_lo; start <= adc_cycle - BLOCK_SAMPLES; start++) begin
+        if (start - resync_lo > SEARCH_LIMIT) break;
+        if (expected_block(start, fmt_now) == data) begin
+          found      = 1'b1;
+          next_start = start;
+          break;
+        end
+      end
+      if (!found) begin
+        err_data++;
+        $display("ERROR block %0d matches no samples since ADC cycle %0d", blk, resync_lo);
+        next_start = adc_cycle - BLOCK_SAMPLES;
+      end else if (next_start - resync_lo > resync_max) begin
+        err_latency++;
+        $display("ERROR block %0d starts %0d ADC cycles after restart", blk,
+                 next_start - resync_lo);
+      end
+      have_start = 1'b1;
+      restarts++;
+    end
+
+    expect_data = expected_block(next_start, fmt_now);
+    if (expect_data != data) begin
+      err_data++;
+      $display("ERROR block %0d data %h, expected %h (start %0d)", blk, data, expect_data,
+               next_start);
+    end
+    ring_expect[blk] = expect_data;
+    last_end = next_start + BLOCK_SAMPLES - 1;
+    next_start += BLOCK_SAMPLES;
+    blocks_checked++;
+    blocks_per_fmt[fmt_now]++;
+    captured = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core-side monitor and ring reader
+  // ---------------------------------------------------------------------------
+  // Reset as the DUT saw it at the last rising edge, because the stimulus
+  // changes on falling edges.
+  always @(posedge clk) edge_reset = !rst_n;
+
+  always @(negedge clk) begin
+    // read issued last cycle
+    if (read_pending) begin
+      if (edge_reset) begin
+        if (ring.rd_data != '0) begin
+          err_reset_port++;
+          $display("ERROR ring read during reset returned %h", ring.rd_data);
+        end
+        reset_reads++;
+      end else if (ring_expect.exists(read_blk)) begin
+        if (ring.rd_data != ring_expect[read_blk][read_band]) begin
+          err_ring++;
+          $display("ERROR ring band %0d block %0d read %h, expected %h", read_band, read_blk,
+                   ring.rd_data, ring_expect[read_blk][read_band]);
+        end
+        reads_checked++;
+      end
+    end
+
+    if (edge_reset) begin
+      if (snap.valid || (csr.ev_gap != '0) || (csr.ev_overflow != '0)) begin
+        err_reset_port++;
+        $display("ERROR output active during core reset");
+      end
+    end else begin
+      if (snap.valid) check_block(int'(snap.blk), snap.data);
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        if (ring.head[band] != BLK_IDX_W'(expect_blk)) begin
+          err_head++;
+          $display("ERROR head[%0d] %0d, model %0d", band, ring.head[band], expect_blk);
+        end
+        if (csr.head[band] != ring.head[band]) err_head++;
+        if (csr.ev_gap[band]) gaps_seen[band]++;
+      end
+      if (csr.ev_overflow != '0) begin
+        overflow_seen++;
+        if (!overflow_allowed) begin
+          err_overflow++;
+          $display("ERROR overflow event without a stalled pop");
+        end
+        if (overflow_allowed && have_start) restart_model(next_start, 400);
+      end
+    end
+
+    // next read
+    read_pending = 1'b0;
+    ring.rd_en <= 1'b0;
+    if (read_now || ($urandom_range(0, 1) == 1)) begin
+      int depth;
+      read_now  = 1'b0;
+      depth     = (expect_blk < READ_WINDOW) ? expect_blk : READ_WINDOW;
+      read_band = band_e'($urandom_range(0, NUM_BANDS - 1));
+      if (edge_reset) begin
+        read_blk     = $urandom_range(0, 511);
+        read_pending = 1'b1;
+      end else if (depth > 0) begin
+        read_blk     = expect_blk - 1 - $urandom_range(0, depth - 1);
+        read_pending = 1'b1;
+      end
+      if (read_pending) begin
+        ring.rd_en   <= 1'b1;
+        ring.rd_band <= read_band;
+        ring.rd_addr <= RING_ADDR_W'(read_blk);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence helpers
+  // ---------------------------------------------------------------------------
+  task automatic wait_core(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_adc(int cycles);
+    repeat (cycles) @(negedge adc_clk);
+  endtask
+
+  task automatic wait_blocks(int blocks);
+    int target;
+    target = blocks_checked + blocks;
+    while (blocks_checked < target) @(negedge clk);
+  endtask
+
+  task automatic start_run();
+    @(negedge clk);
+    csr.run <= 1'b1;
+    restart_model(adc_cycle, START_LATENCY_MAX);
+  endtask
+
+  task automatic stop_run();
+    int stop_cycle;
+    @(negedge clk);
+    csr.run <= 1'b0;
+    stop_cycle = adc_cycle;
+    wait_adc(40);
+    if (last_end < stop_cycle - 1 || last_end > stop_cycle + 12) begin
+      err_loss++;
+      $display("ERROR last block ends at %0d, run fell at %0d", last_end, stop_cycle);
+    end
+  endtask
+
+  task automatic adc_reset(int cycles);
+    int reset_cycle;
+    @(negedge adc_clk);
+    adc_rst_n   = 1'b0;
+    reset_cycle = adc_cycle;
+    if (captured && csr.run && rst_n) gaps_expected++;
+    wait_adc(cycles);
+    adc_rst_n = 1'b1;
+    @(negedge clk);
+    read_now = 1'b1;
+    if (last_end < reset_cycle - 10) begin
+      err_loss++;
+      $display("ERROR last block before ADC reset ends at %0d, reset at %0d", last_end,
+               reset_cycle);
+    end
+    restart_model(adc_cycle, START_LATENCY_MAX);
+  endtask
+
+  task automatic core_reset(int cycles, bit restart);
+    @(negedge clk);
+    rst_n   <= 1'b0;
+    csr.run <= 1'b0;
+    wait_core(cycles);
+    rst_n <= 1'b1;
+    read_now   = 1'b1;
+    expect_blk = 0;
+    captured   = 1'b0;
+    ring_expect.delete();
+    have_start = 1'b0;
+    if (restart) begin
+      // run is set in the first cycle after the reset ends
+      csr.run <= 1'b1;
+      restart_model(adc_cycle, START_LATENCY_MAX);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ingest seed %0d", seed);
+
+    rst_n            = 1'b0;
+    adc_rst_n        = 1'b0;
+    csr.run          = 1'b0;
+    fmt_now          = FMT_SIGN_MAG;
+    csr.fmt          = {NUM_BANDS{FMT_SIGN_MAG}};
+    ring.rd_en       = 1'b0;
+    ring.rd_band     = BAND_L1;
+    ring.rd_addr     = '0;
+    overflow_allowed = 0;
+    wait_adc(4);
+    if ($urandom_range(0, 1) == 1) begin
+      adc_rst_n = 1'b1;
+      wait_core(30);
+      rst_n = 1'b1;
+    end else begin
+      rst_n = 1'b1;
+      wait_adc(3);
+      adc_rst_n = 1'b1;
+    end
+    wait_adc(20);
+
+    // sign-magnitude, ADC resets of several lengths in mid-traffic
+    start_run();
+    wait_blocks(600);
+    adc_reset(1);
+    wait_blocks(100);
+    adc_reset(2 + $urandom_range(0, 6));
+    wait_blocks(100);
+    adc_reset(30);
+    wait_blocks(100);
+
+    // core resets in mid-traffic, run set in the first cycle after each
+    core_reset(1, 1'b1);
+    wait_blocks(100);
+    core_reset(3 + $urandom_range(0, 20), 1'b1);
+    wait_blocks(600);
+    stop_run();
+
+    // offset binary, with a core reset that overlaps an ADC reset
+    fmt_now = FMT_OFFSET_BIN;
+    csr.fmt = {NUM_BANDS{FMT_OFFSET_BIN}};
+    start_run();
+    wait_blocks(300);
+    fork
+      core_reset(300, 1'b1);
+      begin
+        wait_adc(2);
+        adc_reset(3);
+      end
+    join
+    wait_blocks(300);
+    stop_run();
+
+    // two's complement, stop and start on close boundaries
+    fmt_now = FMT_TWOS_COMP;
+    csr.fmt = {NUM_BANDS{FMT_TWOS_COMP}};
+    start_run();
+    wait_blocks(300);
+    stop_run();
+    start_run();
+    wait_blocks(100);
+
+    // stalled pop, the only way to fill the FIFO
+    overflow_allowed = 1;
+    force u_dut.pop = 1'b0;
+    wait_adc(8 * 14);
+    release u_dut.pop;
+    wait_blocks(100);
+    overflow_allowed = 0;
+    stop_run();
+
+    // ---------------------------------------------------------------------------
+    // Verdicts
+    // ---------------------------------------------------------------------------
+    wait_core(10);
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (gaps_seen[band] != gaps_expected) begin
+        err_gap++;
+        $display("ERROR band %0d gap events %0d, expected %0d", band, gaps_seen[band],
+                 gaps_expected);
+      end
+    end
+
+    report("ingest_formats",
+           err_data == 0 && blocks_per_fmt[0] > 500 &&
+           blocks_per_fmt[1] > 500 && blocks_per_fmt[2] > 400);
+    report("ingest_block_contiguity",
+           err_index == 0 && err_head == 0 && err_loss == 0 && blocks_checked > 2000);
+    report("ingest_restart_latency", err_latency == 0 && restarts >= 9);
+    report("ingest_adc_reset_gap", err_gap == 0 && gaps_expected >= 3);
+    report("ingest_core_reset_ports", err_reset_port == 0 && reset_reads > 5);
+    report("ingest_ring_readback", err_ring == 0 && reads_checked > 1000);
+    report("ingest_overflow_stalled_pop", err_overflow == 0 && overflow_seen > 0);
+    $display("blocks %0d, restarts %0d, ring reads %0d, gaps %0d, overflow events %0d",
+             blocks_checked, restarts, reads_checked, gaps_expected, overflow_seen);
+    if (failures != 0) $fatal(1, "%0d test(s) failed", failures);
+    $finish;
+  end
+
+  int failures;
+
+  task automatic report(string name, bit ok);
+    if (ok) $display("PASS %s", name);
+    else begin
+      $display("FAIL %s", name);
+      failures++;
+    end
+  endtask
+
+endmodule

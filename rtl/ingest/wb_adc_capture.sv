@@ -1,0 +1,100 @@
+// =============================================================================
+// wb_adc_capture.sv : ADC sample capture and block packer
+// =============================================================================
+module wb_adc_capture
+  import wb_pkg::*;
+#(
+    parameter int NUM_BANDS = 2
+) (
+    input  logic                               adc_clk,
+    input  logic                               adc_rst_n,
+    input  logic [NUM_BANDS-1:0][SAMPLE_W-1:0] adc_in,
+    input  logic                               run,
+    input  logic                               fifo_live,
+    input  logic                               fifo_ptr_rst_n,
+    input  logic [NUM_BANDS-1:0]               fifo_full,
+    output logic                               fifo_wr_en,
+    output logic [NUM_BANDS-1:0][ BLOCK_W-1:0] fifo_wr_data,
+    output logic                               overflow_toggle
+);
+
+  localparam int SAMPLE_IDX_W = $clog2(BLOCK_SAMPLES);
+  localparam logic [SAMPLE_IDX_W-1:0] LAST_SLOT = SAMPLE_IDX_W'(BLOCK_SAMPLES - 1);
+
+  logic [   NUM_BANDS-1:0][     SAMPLE_W-1:0]               adc_q;
+  logic                                                     run_sync;
+  logic                                                     active;
+  logic [SAMPLE_IDX_W-1:0]                                  slot;
+  logic [   NUM_BANDS-1:0][BLOCK_SAMPLES-2:0][SAMPLE_W-1:0] pack;
+  logic                                                     block_done;
+  logic                                                     overflow;
+
+  // ---------------------------------------------------------------------------
+  // Input register and run synchronizer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge adc_clk) begin
+    adc_q <= adc_in;
+  end
+
+  wb_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sync_run (
+      .clk  (adc_clk),
+      .rst_n(adc_rst_n),
+      .d    (run),
+      .q    (run_sync)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Block framing
+  // ---------------------------------------------------------------------------
+  // Capture starts and stops only on a block boundary. Losing the FIFO to the
+  // reset handshake abandons the block in progress.
+  assign block_done = active && (slot == LAST_SLOT);
+
+  always_ff @(posedge adc_clk) begin
+    if (!adc_rst_n) begin
+      active <= 1'b0;
+      slot   <= '0;
+    end else if (!fifo_live) begin
+      active <= 1'b0;
+      slot   <= '0;
+    end else begin
+      if (!active || block_done) active <= run_sync;
+      slot <= active ? slot + 1'b1 : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Packer
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge adc_clk) begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int i = 0; i < BLOCK_SAMPLES - 1; i++) begin
+        if (active && (slot == SAMPLE_IDX_W'(i))) pack[band][i] <= adc_q[band];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      fifo_wr_data[band] = {adc_q[band], pack[band]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FIFO write and overflow
+  // ---------------------------------------------------------------------------
+  // Every band writes or drops the same block, so the bands stay aligned.
+  assign fifo_wr_en = block_done && fifo_live && !(|fifo_full);
+  assign overflow   = block_done && fifo_live && (|fifo_full);
+
+  // The toggle is cleared with the FIFO pointers, not by the ADC reset, so the
+  // read side never sees a reset as an event.
+  always_ff @(posedge adc_clk) begin
+    if (!fifo_ptr_rst_n) overflow_toggle <= 1'b0;
+    else if (overflow) overflow_toggle <= !overflow_toggle;
+  end
+
+endmodule
