@@ -43,6 +43,7 @@ test:
 	@$(PYTHON) dv/run_tests.py
 
 -include $(wildcard dv/unit/*/*.mk)
+-include dv/model/model.mk
 -include $(wildcard dv/tb/*.mk)
 -include $(wildcard dv/formal/*/*.mk)
 

@@ -256,6 +256,11 @@ INACTIVE, or that is still stopping, gets an ERROR response.
    SEC_LEN       9     secondary code enabled with length 0 or above 128
    ============= ===== =============================================================
 
+When several checks fail, the cause reported is the first in the order of
+the table. A rate or shadow row write that sets a code rate word above
+0x4000_0000, or band L5 in a one-band build, gets an ERROR response, so the
+CODE_RATE and BAND causes are seen only for rows left over from before a core
+reset. The small build ignores ``data_en``.
 The start block is the dynamic row's ``blk_pos``. It is compared at full
 width with the head of the channel's band at the time of the enable. A start
 block ahead of the head is legal: the channel is IDLE but not eligible, and
@@ -296,7 +301,8 @@ channel after it has been halted.
 
 The shadow row holds new values for five field groups. The host writes the
 shadow row and the target block (``commit_target``), then writes the group
-mask to ``COMMIT``.
+mask to ``COMMIT``. An accepted ``COMMIT`` also stores the mask in the shadow
+row's ``commit_mask`` field, replacing whatever the host wrote there.
 
 .. table:: Commit field groups
 
@@ -401,7 +407,8 @@ counter equals S - 1 reloads its initial state and clears its counter. From
 chip L - 1 to chip 0 every register reloads. The tracking code bit is
 out(A) xor out(B) and the data code bit is out(A) xor out(B2). The dynamic
 row holds the registers and counters for the chip of the next block's
-sample 0.
+sample 0, and both counters are zero at chip 0. For a memory-code channel the
+register and counter fields are not defined.
 
 *Memory codes.* The code RAM holds 32-chip words. Slot S starts at word
 128 S, so a slot holds 4,096 chips, and chip c of a code in slot S is bit
@@ -422,8 +429,9 @@ secondary index j and code bits b_t and b_d:
 Bit 0 is the value +1 and bit 1 is -1. The BOC(1,1) subcarrier is therefore
 +1 in the first half of every chip. The secondary index j counts the leading
 code periods modulo ``sec_len``. It advances at every epoch of the leading
-replica, and ``sec_idx`` of the dynamic row holds it for the next block's
-sample 0 (after that sample's epoch, if it is one).
+replica whether ``sec_en`` is set or not, and holds while ``sec_len`` is
+zero. ``sec_idx`` of the dynamic row holds it for the next block's sample 0,
+already advanced when that sample is an epoch (``epoch_next`` set).
 
 6.4 Arms
 --------
@@ -462,7 +470,8 @@ epoch. At every prompt epoch:
 * if ``track_cnt`` + 1 equals ``track_len`` the tracking stream dumps and
   ``track_cnt`` clears, otherwise it increments,
 * if ``data_en`` is set, ``data_cnt`` and ``data_len`` do the same for the
-  data stream.
+  data stream. With ``data_en`` clear ``data_cnt`` holds and DP keeps
+  accumulating without a dump.
 
 The tracking stream closes every arm except DP. The data stream closes DP.
 
@@ -515,7 +524,8 @@ then makes that half visible, then sets the stream's ready bit in
 The host reads a record through the channel page. A read of the record's
 first word (offset 0) selects the half that is visible at that moment, and
 every later read of the same channel's record returns that half until the
-first word is read again. The next dump writes the other half, so a record
+first word is read again. Records stay readable after the channel is
+disabled. The next dump writes the other half, so a record
 whose reading begins within one dump period of its flip is consistent. The
 sequence number tells a late reader that it was too slow.
 
@@ -609,7 +619,7 @@ beyond a row's width get ERROR.
    ====== ========= ==== ======================================================
 
 A record reads as follows: word 0 holds ``seq`` in [15:0] and ``offset`` in
-[18:16], word 1 holds ``blk``, and words 2 on hold the dump values sign
+[18:16] with bits [31:19] zero, word 1 holds ``blk``, and words 2 on hold the dump values sign
 extended to 32 bits, I then Q for each arm in record order.
 
 The working accumulators follow the dynamic row fields in the same row: the

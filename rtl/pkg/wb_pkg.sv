@@ -68,7 +68,8 @@ package wb_pkg;
   // Code RAM
   // ---------------------------------------------------------------------------
   localparam int CODE_WORD_W   = 32;
-  localparam int SLOT_CHIPS    = 4092;
+  // slot pitch; a slot holds the 4,092 chips of an E1 code and four spare
+  localparam int SLOT_CHIPS    = 4096;
   localparam int SLOT_WORDS    = 128;
   localparam int SLOT_W        = 6;
 

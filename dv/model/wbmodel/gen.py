@@ -1,0 +1,58 @@
+# =============================================================================
+# gen.py : write named test cases for the testbench
+# =============================================================================
+
+import argparse
+import sys
+import time
+from pathlib import Path
+
+from . import cases
+
+
+def default_parent(case, build):
+    if build == "small":
+        return cases.BUILD_DIR / "small"
+    return cases.COMMITTED_DIR if case.committed else cases.BUILD_DIR
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m wbmodel.gen",
+                                     description="Write top-level test cases.")
+    parser.add_argument("names", nargs="*", help="case names (default: every case)")
+    parser.add_argument("--out", type=Path,
+                        help="parent folder of the case folders (default: dv/tests/cases for "
+                             "committed cases, build/model/cases for the others, "
+                             "build/model/cases/small for the small build)")
+    parser.add_argument("--build", choices=("large", "small"), default="large",
+                        help="build to generate for (small: L1 cases only)")
+    parser.add_argument("--committed", action="store_true", help="only the committed cases")
+    parser.add_argument("--list", action="store_true", help="list the cases and exit")
+    args = parser.parse_args(argv)
+
+    if args.list:
+        for name in cases.CASES:
+            print(name)
+        return 0
+
+    names = args.names or list(cases.CASES)
+    unknown = [name for name in names if name not in cases.CASES]
+    if unknown:
+        parser.error(f"unknown case: {', '.join(unknown)}")
+
+    for name in names:
+        start = time.time()
+        case = cases.CASES[name]()
+        if args.committed and not case.committed:
+            continue
+        if args.build == "small":
+            case = cases.small_build(case)
+        parent = args.out or default_parent(case, args.build)
+        records = cases.write_case(case, parent / name)
+        print(f"{case.name:24s} {len(records):5d} records  {time.time() - start:5.1f} s  "
+              f"{parent / name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

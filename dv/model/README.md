@@ -1,0 +1,134 @@
+# Whitebeam-GNSS Reference Model
+
+## 1. Design
+
+The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them. It is written from the interface specification (doc/interface.rst, sections 4 to 8) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
+
+The modules are listed in the table below.
+
+| module | contents |
+|---|---|
+| `codes.py` | programmable LFSR generator as the hardware has it, GPS L1 C/A, GPS L5 and Galileo E5a settings with independent textbook generators, memory codes, BOC(1,1), secondary codes |
+| `signal.py` | IF synthesis of satellites with Doppler, code Doppler, data symbols, secondary codes and noise at a set C/N0, two-bit quantization |
+| `samples.py` | ADC formats and the sample file |
+| `floatcorr.py` | floating-point prompt correlator and SNR estimator |
+| `regs.py` | register offsets and row packing read from the register header |
+| `tlm.py` | channel model, a plain block-by-block path and a vectorized path |
+| `program.py` | channel rows for a satellite, host script writer |
+| `cases.py` | top-level test cases |
+| `gen.py` | command line |
+
+## 2. Operation
+
+Cases are written with the command below, run from the repository root.
+
+```
+PYTHONPATH=dv/model python3 -m wbmodel.gen [case ...] [--build large|small] [--out DIR]
+```
+
+Without a case name every case is written. Without `--out`, committed cases go to `dv/tests/cases/<case>/` and the others to `build/model/cases/<case>/` (`build/model/cases/small/` for the small build). The small build accepts only cases whose channels are all on band L1. Each case takes a few seconds at most.
+
+The self-tests run with `python3 -m tests` (one result line per test and a closing count) or `python3 -m unittest` from `dv/model`. The make target `unit_model` in `model.mk` runs the first form.
+
+## 3. Case folder
+
+A case folder holds the four files listed below.
+
+| file | contents |
+|---|---|
+| `samples.hex` | ADC samples, one line per `adc_clk` cycle |
+| `host.txt` | host script for the testbench's AHB master |
+| `expect.txt` | expected tracking and data records |
+| `case.json` | build, ADC formats, channels, signal parameters, record counts and prompt SNR of model and float correlator |
+
+### 3.1 Sample file
+
+Each line holds one hexadecimal digit `{adc_l5[1:0], adc_l1[1:0]}` with no header, so it reads with `$fscanf(fd, "%h\n", v)`. The codes are pin values in the case's ADC formats. Line 0 is sample 0 of block 0, and the line count is a multiple of 8. After the last line no further block may be captured, because the script checks the head for the exact block count.
+
+### 3.2 Host script
+
+The script holds one command per line. Blank lines and lines starting with `#` are ignored. Addresses (18-bit byte addresses) and data are hexadecimal without a prefix, and counts and time-outs are decimal. Every access is a 32-bit word access.
+
+The commands are listed in the table below.
+
+| command | arguments | action |
+|---|---|---|
+| `W` | addr data | write, expect OKAY |
+| `WE` | addr data | write, expect ERROR |
+| `R` | addr data mask | read, expect OKAY and `(rdata & mask) == data` |
+| `RE` | addr | read, expect ERROR |
+| `POLL` | addr data mask timeout | read until `(rdata & mask) == data`, fail after `timeout` core cycles |
+| `PLAY` | | start playback of the sample file, aligned to the capture start |
+| `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
+| `WAIT_CLK` | n | wait n core cycles |
+| `END` | | end of the script, compare the collected records with `expect.txt` |
+
+A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
+
+### 3.3 Expected records
+
+Each line of `expect.txt` is one record, sorted by channel, stream and sequence number. The fields are listed in the table below.
+
+| field | format |
+|---|---|
+| stream | `T` (tracking) or `D` (data) |
+| channel | decimal |
+| seq | 4 hex digits |
+| blk | 8 hex digits, block that holds the prompt epoch |
+| offset | 1 hex digit, sample offset of the epoch in that block |
+| arms | decimal, 5 (VE, E, P, L, VL) or 3 (E, P, L) for `T`, 1 (DP) for `D` |
+| values | I then Q per arm, 8 hex digits each, as the record registers return them (24 bits sign extended) |
+
+## 4. Codes
+
+The programmable generator steps a 14-bit register as `s' = ((s << 1) | parity(s & taps)) mod 2^14`, with stage 1 at bit 0 and the output `parity(s & out)`. Each signal is expressed in these settings and checked against a separate generator written from the signal's own definition. The typed-in figures are listed in the table below.
+
+| signal | settings | independent check |
+|---|---|---|
+| GPS L1 C/A, PRN 1 to 10 | G1 and G2 on A and B, G2 by phase-selector taps or by initial state | G1 xor G2 delayed by the PRN's chip delay, first ten chips in octal, Gold cross-correlation values (IS-GPS-200, table 3-Ia) |
+| GPS L5, PRN 1 to 4 | XA on A (short cycle 8,190), XB for Q5 on B, XB for I5 on B2 | XB code advance against the typed initial states (IS-GPS-705, table 3-Ia) |
+| Galileo E5a, PRN 1 to 4 | register 1 on A, register 2 for E5a-Q on B and for E5a-I on B2 | Fibonacci register from the octal polynomials, first 24 chips of E5a-I PRN 1 (Galileo OS SIS ICD, E5a primary codes) |
+
+Memory codes are balanced pseudo-random sequences generated from a seed (4,092 chips unless a test asks for another length), loaded by the host script into the code RAM. Galileo's published memory codes are not used. The secondary codes CS25, CS20, NH10 and NH20 are typed in.
+
+Signals are built as follows. E1 carries the data code (E1B-like) and the pilot code (E1C-like, CS25) at equal power with BOC(1,1) on the in-phase carrier. L5 and E5a carry the data code in phase and the pilot code in quadrature, with NH10 on L5 data, NH20 on L5 pilot and CS20 on the E5a pilot. In the channel, the tracking arms run the pilot code with its secondary code and the DP arm runs the data code.
+
+## 5. Channel model
+
+`tlm.PlainChannel` processes one block at a time with the carrier table, code NCO, generator stepping, delay line, prompt-epoch split and 24-bit accumulators exactly as the specification states them. `tlm.FastChannel` computes the same quantities with NumPy over a run of blocks, splitting the run where a shadow commit applies. It requires the generator registers in the dynamic row to match the chip index, and `run_channels` falls back to the plain path when they do not. The self-tests compare the two paths on 40 random configurations and on every committed case.
+
+The rows that a case writes are derived from the satellite. The leading NCO is placed the prompt delay ahead of the signal's code phase, the delay line holds the true replica of the 32 samples before the start block, and the integration counters are aligned with the code period count, so dumps fall on data symbol edges.
+
+## 6. Test cases
+
+The cases are listed in the table below. Committed cases use short LFSR codes and stay below 70 kB. The others are generated at test time.
+
+| case | committed | contents |
+|---|---|---|
+| `smoke_lfsr` | yes | 127-chip code on L1, one channel |
+| `smoke_small` | yes | 127-chip code on L1, two channels, small build |
+| `l1_ca` | no | GPS L1 C/A PRN 3, 2 ms |
+| `e1_boc` | no | E1 memory codes in slots 0 and 1, BOC(1,1), CS25 on tracking, data stream, 5 ms |
+| `l5` | no | GPS L5 PRN 1 on band L5, NH20 pilot tracking, I5 data stream, 2 ms |
+| `multi4` | no | C/A, L5 and E5a channels on both bands, 2 ms |
+| `multi8` | no | eight channels of C/A, L5, E5a and E1 on both bands, 2 ms |
+| `corner_epoch_first` | yes | every prompt epoch on sample 0 of a block, spacings up to 16 |
+| `corner_epoch_last` | yes | every prompt epoch on sample 7 of a block |
+| `corner_stretch` | yes | code Doppler making dump periods of 256 and 257 samples |
+| `corner_wrap` | yes | accumulators preloaded near the 24-bit limits, wrapping in both directions |
+| `future_start` | yes | channels enabled with start blocks 100 and 1,700 ahead of the head |
+| `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
+| `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
+| `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
+
+## 7. Results
+
+The self-tests check the code generators, ADC formats and sample file, hand-worked channel results (dump values, offsets, carrier cycle counts, accumulator wrap, secondary code, BOC, data stream and shadow commits), plain against vectorized paths, the committed case folders against a fresh generation, and the prompt SNR. On the SNR check the model and the float correlator are run on the same quantized samples over more than 200 dumps, and they must agree within 1.0 dB. The figures from the last run are listed in the table below.
+
+| signal | C/N0 | dumps | model SNR | float SNR | textbook C/N0·T |
+|---|---|---|---|---|---|
+| 127-chip code, 12.4 µs | 50 dB-Hz | 428 | 0.18 dB | 0.38 dB | 0.94 dB |
+| 127-chip code, 12.4 µs | 56 dB-Hz | 428 | 6.22 dB | 6.36 dB | 6.94 dB |
+| 255-chip memory code with BOC and CS25, 125 µs | 53 dB-Hz | 213 | 12.65 dB | 12.87 dB | 13.96 dB |
+
+Loop assist, measurement and acquisition are not modelled, because they are not part of this release of the specification.
