@@ -10,7 +10,7 @@ YOSYS      ?= yosys
 PYTHON     ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model formal synth mutants regs clean
+.PHONY: all lint elab test model formal synth mutants mutants-ci regs clean
 .DEFAULT_GOAL := all
 
 all: lint elab test
@@ -60,6 +60,9 @@ synth:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+
+mutants-ci:
+	$(PYTHON) dv/mutants/run_mutants.py --ci
 
 regs:
 	$(PYTHON) sw/gen_regs.py

@@ -524,7 +524,7 @@ then makes that half visible, then sets the stream's ready bit in
 The host reads a record through the channel page. A read of the record's
 first word (offset 0) selects the half that is visible at that moment, and
 every later read of the same channel's record returns that half until the
-first word is read again. Records stay readable after the channel is
+first word of a record of the same stream is read again, for any channel. Records stay readable after the channel is
 disabled. The next dump writes the other half, so a record
 whose reading begins within one dump period of its flip is consistent. The
 sequence number tells a late reader that it was too slow.
@@ -554,7 +554,9 @@ An access to an address that no register or row word occupies, to a
 reserved region, to a channel that the build does not have or to a code RAM
 word beyond ``CODE_SLOTS`` times 128 gets an ERROR response. An access with
 another size, or to an unaligned address, gets an ERROR response. A write
-that gets ERROR changes nothing.
+that gets ERROR changes nothing. A write to a read-only register or a record
+word completes with OKAY and is ignored. When an event sets a status or ready
+bit in the same cycle as a write-one-to-clear of that bit, the bit stays set.
 
 8.2 Global registers
 --------------------

@@ -81,7 +81,19 @@ def main():
             if code != 0 and not any(v == "FAIL" for v, _ in cases):
                 failed += 1
                 print(f"FAIL  {target} (exit {code}, see build/logs/{target}.log)")
-        elif code == 0 and not summary:
+        elif summary:
+            good, bad = (int(x) for x in summary[-1].groups())
+            passed += good
+            if bad or code != 0:
+                if target in known:
+                    known_failed += max(bad, 1)
+                    print(f"KNOWN {target} ({bad} failed)")
+                else:
+                    failed += max(bad, 1)
+                    print(f"FAIL  {target} ({bad} failed, exit {code}, see build/logs/{target}.log)")
+            else:
+                print(f"PASS  {target} ({good} tests)")
+        elif code == 0:
             failed += 1
             print(f"FAIL  {target} (no test results in its output)")
         elif target in known:

@@ -10,15 +10,16 @@ interface wb_dump_if #(
   localparam int TRACK_VAL_W = TRACK_ARMS * 2 * ACC_W;
   localparam int DATA_VAL_W  = 2 * ACC_W;
 
+  // ch_valid qualifies both streams, which can be valid together for one ch
   logic                   ch_valid;
   logic [CH_W-1:0]        ch;
 
-  // tracking stream, arms in index order, I then Q
+  // tracking stream: value v = 2 arm + q (q = 0 for I) at track_vals[24 v +: 24]
   logic                   track_valid;
   dump_hdr_t              track_hdr;
   logic [TRACK_VAL_W-1:0] track_vals;
 
-  // data stream, large build only
+  // data stream, large build only: DP I and Q at data_vals[24 q +: 24]
   logic                   data_valid;
   dump_hdr_t              data_hdr;
   logic [DATA_VAL_W-1:0]  data_vals;

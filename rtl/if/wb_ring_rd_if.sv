@@ -12,8 +12,11 @@ interface wb_ring_rd_if #(
   logic            [RING_ADDR_W-1:0]         rd_addr;
   sample_t         [BLOCK_SAMPLES-1:0]       rd_data;
 
-  // index of the next block to enter each band's ring
+  // index of the next block to enter each band's ring, read by the engine's
+  // checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [NUM_BANDS-1:0][BLK_IDX_W-1:0] head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport ingest(input rd_en, input rd_band, input rd_addr, output rd_data, output head);
   modport engine(output rd_en, output rd_band, output rd_addr, input rd_data, input head);

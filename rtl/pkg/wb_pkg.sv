@@ -312,7 +312,6 @@ package wb_pkg;
   localparam int HADDR_W          = 18;
 
   localparam logic [HADDR_W-1:0] GLOBAL_BASE   = 18'h0_0000;
-  localparam logic [HADDR_W-1:0] GLOBAL_SIZE   = 18'h0_1000;
   localparam logic [HADDR_W-1:0] CHAN_BASE     = 18'h1_0000;
   localparam int                 CHAN_PAGE_W   = 10;
   localparam logic [HADDR_W-1:0] CODE_BASE     = 18'h2_0000;
