@@ -1,0 +1,703 @@
+// =============================================================================
+// tb_dump.sv : dump and results unit testbench
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_dump
+  import wb_pkg::*;
+  import wb_regs_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 64,
+    parameter int NUM_ARMS     = 6
+);
+
+  localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
+  localparam int TRACK_ARMS = HAS_DATA ? NUM_ARMS - 1 : NUM_ARMS;
+  localparam int MAX_VALS = 10;
+  localparam int HALF_PERIOD = 5;
+  localparam int WATCHDOG = 400000;
+  localparam int STREAMS = 2;
+  localparam int TRACK = 0;
+  localparam int DATA = 1;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle = 0;
+
+  wb_dump_if #(.NUM_ARMS(NUM_ARMS)) dump ();
+  wb_reg_if regs ();
+  wb_csr_if #(.NUM_CHANNELS(NUM_CHANNELS)) csr ();
+
+  wb_dump_results #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .dump (dump.dump),
+      .regs (regs.slave),
+      .csr  (csr.dump)
+  );
+
+  always #(HALF_PERIOD) clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned seq;
+    int unsigned blk;
+    int unsigned ofs;
+    int          vals[MAX_VALS];
+    longint      shown;
+  } record_t;
+
+  record_t     history        [STREAMS] [NUM_CHANNELS] [$];
+  int unsigned next_seq       [STREAMS] [NUM_CHANNELS];
+  longint      last_clear     [STREAMS] [NUM_CHANNELS];
+  bit          latch_valid    [STREAMS];
+  int          latch_ch       [STREAMS];
+  int          latch_index    [STREAMS];
+  bit          shown_at       [longint];
+
+  int          errors;
+  int          torn_reads;
+  int          record_reads;
+  int          max_extra_wait;
+
+  function automatic int num_vals(int stream);
+    return (stream == TRACK) ? 2 * TRACK_ARMS : 2;
+  endfunction
+
+  function automatic int num_words(int stream);
+    return 2 + num_vals(stream);
+  endfunction
+
+  function automatic logic [31:0] expected_word(record_t rec, int word);
+    if (word == 0) return {13'd0, 3'(rec.ofs), 16'(rec.seq)};
+    if (word == 1) return rec.blk;
+    return 32'(rec.vals[word-2]);
+  endfunction
+
+  // Record index k of a channel is visible since shown + 1 gone the next
+  // record is shown.
+  function automatic bit visible_during(int stream, int ch, int k, longint first, longint last);
+    longint since;
+    longint gone;
+    since = history[stream][ch][k].shown + 1;
+    gone = (k + 1 < history[stream][ch].size()) ? history[stream][ch][k+1].shown : 64'h7fff_ffff_ffff;
+    return (since <= last) && (gone >= first);
+  endfunction
+
+  // A half keeps record k gone record k + 2 is shown.
+  function automatic bit held_during(int stream, int ch, int k, longint first, longint last);
+    longint since;
+    longint gone;
+    since = history[stream][ch][k].shown + 1;
+    gone = (k + 2 < history[stream][ch].size()) ? history[stream][ch][k+2].shown : 64'h7fff_ffff_ffff;
+    return (since <= last) && (gone >= first);
+  endfunction
+
+  // A record and a clear in the same cycle leave the flag set.
+  function automatic bit model_ready(int stream, int ch, longint at);
+    longint set_cycle;
+    set_cycle = -1;
+    for (int k = history[stream][ch].size() - 1; k >= 0; k--) begin
+      if (history[stream][ch][k].shown < at) begin
+        set_cycle = history[stream][ch][k].shown;
+        break;
+      end
+    end
+    if (set_cycle < 0) return 1'b0;
+    return !(last_clear[stream][ch] < at && last_clear[stream][ch] > set_cycle);
+  endfunction
+
+  task automatic model_reset();
+    for (int s = 0; s < STREAMS; s++) begin
+      latch_valid[s] = 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        history[s][c].delete();
+        last_clear[s][c] = -1;
+      end
+    end
+  endtask
+
+  function automatic void fail(string text);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record source
+  // ---------------------------------------------------------------------------
+  // Records are driven at the falling edge and taken at the next rising edge.
+  task automatic idle_dump();
+    dump.ch_valid    = 1'b0;
+    dump.ch          = '0;
+    dump.track_valid = 1'b0;
+    dump.data_valid  = 1'b0;
+  endtask
+
+  function automatic record_t new_record(int stream, int ch);
+    record_t rec;
+    rec.seq = next_seq[stream][ch];
+    next_seq[stream][ch] = (next_seq[stream][ch] + 1) % 65536;
+    rec.blk = $urandom();
+    rec.ofs = $urandom_range(7);
+    for (int v = 0; v < MAX_VALS; v++) begin
+      rec.vals[v] = 0;
+      if (v < num_vals(stream)) rec.vals[v] = int'(signed'(24'($urandom())));
+    end
+    rec.shown = cycle;
+    return rec;
+  endfunction
+
+  // Drive one cycle of records, a channel of -1 meaning none on that stream.
+  task automatic present(int track_ch, int data_ch);
+    record_t rec;
+    @(negedge clk);
+    idle_dump();
+    if (track_ch >= 0 && data_ch >= 0 && track_ch != data_ch) $fatal(1, "one channel per cycle");
+    if (track_ch >= 0) begin
+      rec = new_record(TRACK, track_ch);
+      history[TRACK][track_ch].push_back(rec);
+      dump.ch_valid         = 1'b1;
+      dump.ch               = CH_W'(track_ch);
+      dump.track_valid      = 1'b1;
+      dump.track_hdr.seq    = SEQ_W'(rec.seq);
+      dump.track_hdr.blk    = rec.blk;
+      dump.track_hdr.offset = SAMPLE_OFS_W'(rec.ofs);
+      for (int v = 0; v < 2 * TRACK_ARMS; v++)
+      dump.track_vals[v*ACC_W+:ACC_W] = ACC_W'(rec.vals[v]);
+    end
+    if (data_ch >= 0 && HAS_DATA) begin
+      rec = new_record(DATA, data_ch);
+      history[DATA][data_ch].push_back(rec);
+      dump.ch_valid        = 1'b1;
+      dump.ch              = CH_W'(data_ch);
+      dump.data_valid      = 1'b1;
+      dump.data_hdr.seq    = SEQ_W'(rec.seq);
+      dump.data_hdr.blk    = rec.blk;
+      dump.data_hdr.offset = SAMPLE_OFS_W'(rec.ofs);
+      for (int v = 0; v < 2; v++) dump.data_vals[v*ACC_W+:ACC_W] = ACC_W'(rec.vals[v]);
+    end
+    if (dump.ch_valid) shown_at[cycle] = 1'b1;
+  endtask
+
+  // Background records at a given rate per stream, in percent.
+  int noise_rate;
+  bit noise_on;
+  int noise_cycles;
+
+  initial begin
+    bit driving;
+    noise_on = 1'b0;
+    driving  = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (noise_on && rst_n) begin
+        int tc;
+        int dc;
+        tc = ($urandom_range(99) < noise_rate) ? $urandom_range(NUM_CHANNELS - 1) : -1;
+        dc = ($urandom_range(99) < noise_rate) ? $urandom_range(NUM_CHANNELS - 1) : -1;
+        if (tc >= 0 && dc >= 0) dc = tc;
+        present(tc, dc);
+        driving = 1'b1;
+        noise_cycles++;
+      end else if (driving) begin
+        @(negedge clk);
+        idle_dump();
+        driving = 1'b0;
+      end
+    end
+  end
+
+  // Event output: high exactly in the cycle after a record was taken.
+  always @(negedge clk) begin
+    if (rst_n && cycle > 2) begin
+      if (csr.ev_result !== shown_at.exists(cycle - 1))
+        fail("ev_result out of step with the records");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register bus master
+  // ---------------------------------------------------------------------------
+  // The request is driven at the falling edge and the response is sampled
+  // late in the same cycle, start_errors the rising edge that completes it.
+  task automatic access (input bit write, input logic [HADDR_W-1:0] addr, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output bit err, output longint first,
+                         output longint last, output bit aborted);
+    @(negedge clk);
+    regs.req   = 1'b1;
+    regs.we    = write;
+    regs.addr  = addr;
+    regs.wdata = wdata;
+    first      = cycle;
+    aborted    = 1'b0;
+    forever begin
+      #(HALF_PERIOD - 1);
+      if (!rst_n) begin
+        aborted = 1'b1;
+        break;
+      end
+      if (regs.done) begin
+        rdata = regs.rdata;
+        err   = regs.err;
+        last  = cycle;
+        break;
+      end
+      @(negedge clk);
+    end
+    @(negedge clk);
+    regs.req = 1'b0;
+  endtask
+
+  task automatic gap(int max_cycles);
+    repeat ($urandom_range(max_cycles)) @(negedge clk);
+  endtask
+
+  function automatic logic [HADDR_W-1:0] record_addr(int stream, int ch, int word);
+    return HADDR_W'(CHAN_BASE) + HADDR_W'(ch * 1024) + HADDR_W'((stream == TRACK) ? 10'h200 : 10'h280)
+           + HADDR_W'(4 * word);
+  endfunction
+
+  // Stream records of each stream that were taken while a read waited.
+  function automatic int records_between(longint first, longint last);
+    int count = 0;
+    for (longint t = first; t < last; t++) if (shown_at.exists(t)) count++;
+    return count;
+  endfunction
+
+  // Read one record word and check it against the model.
+  task automatic read_word(int stream, int ch, int word, output logic [31:0] value);
+    logic   [31:0] rdata;
+    bit            err;
+    bit            aborted;
+    longint        first;
+    longint        last;
+    bit            found;
+    int            size;
+
+    access (1'b0, record_addr(stream, ch, word), '0, rdata, err, first, last, aborted);
+    value = rdata;
+    if (aborted) return;
+    record_reads++;
+    if (err) begin
+      fail($sformatf("record read s%0d c%0d w%0d got ERROR", stream, ch, word));
+      return;
+    end
+    if (last - first - 1 > records_between(first, last)) begin
+      fail($sformatf(
+           "record read waited %0d cycles with %0d records in the way",
+           last - first,
+           records_between(
+               first, last
+           )
+           ));
+    end
+    if (last - first - 1 > max_extra_wait) max_extra_wait = int'(last - first - 1);
+
+    size  = history[stream][ch].size();
+    found = 1'b0;
+    if (word == 0 || !latch_valid[stream] || latch_ch[stream] != ch) begin
+      for (int k = 0; k < size; k++) begin
+        if (visible_during(
+                stream, ch, k, first, last
+            ) && expected_word(
+                history[stream][ch][k], word
+            ) == rdata) begin
+          found = 1'b1;
+          if (word == 0) begin
+            latch_valid[stream] = 1'b1;
+            latch_ch[stream]    = ch;
+            latch_index[stream] = k;
+          end
+          break;
+        end
+      end
+    end else begin
+      for (int k = latch_index[stream]; k < size; k += 2) begin
+        if (held_during(
+                stream, ch, k, first, last
+            ) && expected_word(
+                history[stream][ch][k], word
+            ) == rdata) begin
+          found = 1'b1;
+          if (k != latch_index[stream]) torn_reads++;
+          break;
+        end
+      end
+    end
+    if (!found)
+      fail($sformatf("record read s%0d c%0d w%0d = %08h matches no record", stream, ch, word, rdata
+           ));
+  endtask
+
+  // Read a whole record, word 0 first; returns its sequence number.
+  task automatic read_record(int stream, int ch, output int unsigned seq);
+    logic [31:0] value;
+    read_word(stream, ch, 0, value);
+    seq = value[15:0];
+    for (int w = 1; w < num_words(stream); w++) begin
+      logic [31:0] unused_value;
+      gap(2);
+      read_word(stream, ch, w, unused_value);
+    end
+  endtask
+
+  // Read a ready register and compare every bit with the model.
+  task automatic check_ready(int stream, int high);
+    logic   [31:0] rdata;
+    bit            err;
+    bit            aborted;
+    longint        first;
+    longint        last;
+    logic   [11:0] offset;
+    offset = (stream == TRACK) ? (high ? REG_TRACK_READY_HI : REG_TRACK_READY_LO)
+                               : (high ? REG_DATA_READY_HI : REG_DATA_READY_LO);
+    access (1'b0, HADDR_W'(offset), '0, rdata, err, first, last, aborted);
+    if (aborted) return;
+    if (err) fail("ready read got ERROR");
+    if (last != first) fail("ready read took wait states");
+    for (int b = 0; b < 32; b++) begin
+      int ch;
+      bit expect_bit;
+      ch = 32 * high + b;
+      expect_bit = (ch < NUM_CHANNELS && (stream == TRACK || HAS_DATA)) ?
+          model_ready(stream, ch, last) : 1'b0;
+      if (rdata[b] !== expect_bit) begin
+        fail($sformatf("ready s%0d ch%0d = %0b, expected %0b", stream, ch, rdata[b], expect_bit));
+      end
+    end
+  endtask
+
+  task automatic clear_ready(int stream, int high, logic [31:0] mask);
+    logic   [31:0] rdata;
+    bit            err;
+    bit            aborted;
+    longint        first;
+    longint        last;
+    logic   [11:0] offset;
+    offset = (stream == TRACK) ? (high ? REG_TRACK_READY_HI : REG_TRACK_READY_LO)
+                               : (high ? REG_DATA_READY_HI : REG_DATA_READY_LO);
+    access (1'b1, HADDR_W'(offset), mask, rdata, err, first, last, aborted);
+    if (aborted) return;
+    if (err) fail("ready clear got ERROR");
+    for (int b = 0; b < 32; b++) begin
+      int ch = 32 * high + b;
+      if (mask[b] && ch < NUM_CHANNELS && (stream == TRACK || HAS_DATA))
+        last_clear[stream][ch] = last;
+    end
+  endtask
+
+  task automatic expect_error(bit write, logic [HADDR_W-1:0] addr);
+    logic   [31:0] rdata;
+    bit            err;
+    bit            aborted;
+    longint        first;
+    longint        last;
+    access (write, addr, 32'hffff_ffff, rdata, err, first, last, aborted);
+    if (!aborted && !err) fail($sformatf("access to %05h not refused", addr));
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    model_reset();
+    rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test cases
+  // ---------------------------------------------------------------------------
+  int passed;
+  int failed;
+
+  task automatic verdict(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  // Word 0 fixes the half, so a dump between word 0 and the other words is
+  // not seen gone word 0 is read again.
+  task automatic test_first_word();
+    int          start_errors;
+    int          streams;
+    logic [31:0] value;
+    start_errors = errors;
+    streams = HAS_DATA ? 2 : 1;
+    for (int s = 0; s < streams; s++) begin
+      for (int round = 0; round < 4; round++) begin
+        int      ch;
+        record_t first_rec;
+        record_t second_rec;
+        ch = (round * 7 + 3) % NUM_CHANNELS;
+        present(s == TRACK ? ch : -1, s == DATA ? ch : -1);
+        idle_after();
+        first_rec = history[s][ch][$];
+        read_word(s, ch, 0, value);
+        if (value != expected_word(first_rec, 0)) fail("word 0 is not the newest record");
+        present(s == TRACK ? ch : -1, s == DATA ? ch : -1);
+        idle_after();
+        second_rec = history[s][ch][$];
+        for (int w = 1; w < num_words(s); w++) begin
+          read_word(s, ch, w, value);
+          if (value != expected_word(first_rec, w)) begin
+            fail($sformatf("word %0d not since the record of word 0", w));
+          end
+        end
+        read_word(s, ch, 0, value);
+        if (value != expected_word(second_rec, 0)) fail("word 0 again is not the new record");
+        for (int w = 1; w < num_words(s); w++) begin
+          read_word(s, ch, w, value);
+          if (value != expected_word(second_rec, w)) fail("word after re-read of word 0 is stale");
+        end
+      end
+    end
+    verdict("first_word", start_errors);
+  endtask
+
+  task automatic idle_after();
+    @(negedge clk);
+    idle_dump();
+  endtask
+
+  // Tracking and data records of one channel in the same cycle, every record
+  // read start_errors the next pair, sequence numbers contiguous in both streams.
+  task automatic test_coincide();
+    int          start_errors;
+    int unsigned seq;
+    int unsigned prev         [STREAMS];
+    bit          started      [STREAMS];
+    start_errors = errors;
+    started = '{default: 1'b0};
+    for (int round = 0; round < 40; round++) begin
+      int ch;
+      ch = (round < 20) ? 5 % NUM_CHANNELS : $urandom_range(NUM_CHANNELS - 1);
+      present(ch, ch);
+      idle_after();
+      check_ready(TRACK, ch / 32);
+      if (HAS_DATA) check_ready(DATA, ch / 32);
+      for (int s = 0; s < (HAS_DATA ? 2 : 1); s++) begin
+        read_record(s, ch, seq);
+        if (seq != history[s][ch][$].seq) fail("coinciding record is not the newest one");
+        if (round < 20) begin
+          if (started[s] && seq != ((prev[s] + 1) % 65536)) begin
+            fail($sformatf("stream %0d sequence %0d after %0d", s, seq, prev[s]));
+          end
+          prev[s]    = seq;
+          started[s] = 1'b1;
+        end
+        clear_ready(s, ch / 32, 32'(1) << (ch % 32));
+        check_ready(s, ch / 32);
+      end
+    end
+    verdict("coincide", start_errors);
+  endtask
+
+  // One record per cycle for every channel, both streams, then every record.
+  task automatic test_back_to_back();
+    int          start_errors;
+    int unsigned seq;
+    start_errors = errors;
+    for (int round = 0; round < 3; round++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) present(ch, (round == 1) ? -1 : ch);
+      if (round == 1) for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) present(-1, ch);
+      idle_after();
+      for (int h = 0; h < (NUM_CHANNELS + 31) / 32; h++) begin
+        check_ready(TRACK, h);
+        check_ready(DATA, h);
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int s = 0; s < (HAS_DATA ? 2 : 1); s++) begin
+          read_record(s, ch, seq);
+          if (seq != history[s][ch][$].seq) fail("back-to-back record is not the newest one");
+        end
+      end
+      for (int h = 0; h < (NUM_CHANNELS + 31) / 32; h++) begin
+        clear_ready(TRACK, h, $urandom());
+        clear_ready(DATA, h, $urandom());
+        check_ready(TRACK, h);
+        check_ready(DATA, h);
+      end
+    end
+    verdict("back_to_back", start_errors);
+  endtask
+
+  // Refused accesses answer ERROR and change nothing.
+  task automatic test_errors();
+    int          start_errors;
+    logic [31:0] value;
+    start_errors = errors;
+    present(1 % NUM_CHANNELS, 1 % NUM_CHANNELS);
+    idle_after();
+    expect_error(1'b0, record_addr(TRACK, 0, num_words(TRACK)));
+    expect_error(1'b0, record_addr(TRACK, 0, 31));
+    expect_error(1'b1, record_addr(DATA, 0, num_words(DATA)));
+    expect_error(1'b0, record_addr(TRACK, 0, 0) + 2);
+    expect_error(1'b0, HADDR_W'(CHAN_BASE) + HADDR_W'(10'h300));
+    expect_error(1'b1, HADDR_W'(REG_IRQ_STATUS));
+    expect_error(1'b0, HADDR_W'(12'h050));
+    expect_error(1'b0, HADDR_W'(CODE_BASE));
+    if (!HAS_DATA) expect_error(1'b0, record_addr(DATA, 0, 0));
+    if (NUM_CHANNELS < MAX_CHANNELS) expect_error(1'b0, record_addr(TRACK, NUM_CHANNELS, 0));
+    for (int h = 0; h < 2; h++) begin
+      check_ready(TRACK, h);
+      check_ready(DATA, h);
+    end
+    begin
+      logic   [31:0] rdata;
+      bit            err;
+      bit            aborted;
+      longint        first;
+      longint        last;
+      access (1'b1, record_addr(TRACK, 1 % NUM_CHANNELS, 0), 32'h1234_5678, rdata, err, first, last,
+              aborted);
+      if (err) fail("write to a record word was refused");
+    end
+    for (int w = 0; w < num_words(TRACK); w++) read_word(TRACK, 1 % NUM_CHANNELS, w, value);
+    verdict("errors", start_errors);
+  endtask
+
+  // Random records on both streams with random reads, clears and gaps.
+  task automatic test_random(int records_pct, int operations);
+    int          start_errors;
+    int unsigned seq;
+    start_errors = errors;
+    noise_rate   = records_pct;
+    noise_on     = 1'b1;
+    for (int op = 0; op < operations; op++) begin
+      int ch;
+      int s;
+      ch = $urandom_range(NUM_CHANNELS - 1);
+      s  = HAS_DATA ? $urandom_range(1) : TRACK;
+      case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3, 4: begin
+          if (history[s][ch].size() > 0) read_record(s, ch, seq);
+        end
+        5: begin
+          logic [31:0] value;
+          if (history[s][ch].size() > 0) read_word(s, ch, $urandom_range(num_words(s) - 1), value);
+        end
+        6, 7: check_ready(s, $urandom_range(1));
+        8: clear_ready(s, $urandom_range(1), $urandom());
+        default: gap(8);
+      endcase
+      gap(3);
+    end
+    noise_on = 1'b0;
+    repeat (2) @(posedge clk);
+    verdict($sformatf("random_%0d", records_pct), start_errors);
+  endtask
+
+  // Reset with a read waiting and records arriving, then an access in the
+  // first cycle after reset.
+  task automatic test_reset();
+    int                 start_errors;
+    logic        [31:0] rdata;
+    bit                 err;
+    bit                 aborted;
+    longint             first;
+    longint             last;
+    int unsigned        seq;
+    start_errors = errors;
+    noise_rate   = 80;
+    noise_on     = 1'b1;
+    repeat (20) @(negedge clk);
+    fork
+      begin
+        logic [31:0] value;
+        read_word(TRACK, 0, 0, value);
+      end
+      begin
+        repeat (1) @(negedge clk);
+        noise_on = 1'b0;
+        do_reset(3);
+      end
+    join
+    for (int h = 0; h < 2; h++) begin
+      check_ready(TRACK, h);
+      check_ready(DATA, h);
+    end
+
+    // first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    model_reset();
+    rst_n     = 1'b1;
+    regs.req  = 1'b1;
+    regs.we   = 1'b0;
+    regs.addr = HADDR_W'(REG_TRACK_READY_LO);
+    first     = cycle;
+    #(HALF_PERIOD - 1);
+    if (!regs.done || regs.err || regs.rdata != '0) fail("first access after reset failed");
+    @(negedge clk);
+    regs.req = 1'b0;
+    present(2 % NUM_CHANNELS, 2 % NUM_CHANNELS);
+    idle_after();
+    check_ready(TRACK, 0);
+    read_record(TRACK, 2 % NUM_CHANNELS, seq);
+    if (seq != history[TRACK][2%NUM_CHANNELS][$].seq) fail("record after reset not read back");
+    verdict("reset", start_errors);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors         = 0;
+    torn_reads     = 0;
+    record_reads   = 0;
+    max_extra_wait = 0;
+    passed         = 0;
+    failed         = 0;
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) next_seq[s][c] = $urandom_range(65535);
+    end
+    model_reset();
+    regs.req   = 1'b0;
+    regs.we    = 1'b0;
+    regs.addr  = '0;
+    regs.wdata = '0;
+    idle_dump();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_first_word();
+    test_coincide();
+    test_back_to_back();
+    test_errors();
+    test_random(5, 600);
+    test_random(60, 600);
+    test_reset();
+
+    $display("channels %0d, arms %0d: %0d record reads, %0d torn, longest extra wait %0d cycles",
+             NUM_CHANNELS, NUM_ARMS, record_reads, torn_reads, max_extra_wait);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_dump failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+// =============================================================================
+// wb_dump_bind.sv : checker attachment for dump and results
+// =============================================================================
+bind wb_dump_results wb_dump_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_ARMS    (NUM_ARMS)
+) u_dump_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ch_valid   (dump.ch_valid),
+    .ch         (dump.ch),
+    .track_valid(dump.track_valid),
+    .data_valid (dump.data_valid),
+    .req        (regs.req),
+    .we         (regs.we),
+    .addr       (regs.addr),
+    .wdata      (regs.wdata),
+    .done       (regs.done),
+    .ev_result  (csr.ev_result)
+);
+
+bind wb_dump_stream wb_dump_stream_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_stream_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .wr_valid     (wr_valid),
+    .wr_ch        (wr_ch),
+    .wr_half      (wr_half),
+    .rd_grant     (rd_grant),
+    .rd_first     (rd_first),
+    .rd_ch        (rd_ch),
+    .rd_half      (rd_half),
+    .latch_valid_q(latch_valid_q),
+    .latch_ch_q   (latch_ch_q),
+    .latch_half_q (latch_half_q),
+    .ram_we       (ram_we),
+    .ram_en       (ram_en),
+    .ram_addr     (ram_addr),
+    .visible_q    (visible_q),
+    .ready_q      (ready_q)
+);

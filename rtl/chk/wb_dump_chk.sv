@@ -1,0 +1,77 @@
+// =============================================================================
+// wb_dump_chk.sv : dump and results unit assertions
+// =============================================================================
+module wb_dump_chk
+  import wb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 64,
+    parameter int NUM_ARMS     = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // dump stream
+    input logic            ch_valid,
+    input logic [CH_W-1:0] ch,
+    input logic            track_valid,
+    input logic            data_valid,
+
+    // register bus
+    input logic               req,
+    input logic               we,
+    input logic [HADDR_W-1:0] addr,
+    input logic [       31:0] wdata,
+    input logic               done,
+
+    // result event
+    input logic ev_result
+);
+
+  localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Dump input
+  // ---------------------------------------------------------------------------
+  a_track_channel :
+  assert property (disable iff (!rst_n) track_valid |-> ch_valid && (32'(ch) < NUM_CHANNELS))
+  else $error("tracking record for a channel the build lacks");
+
+  if (HAS_DATA) begin : g_data
+    a_data_channel :
+    assert property (disable iff (!rst_n) data_valid |-> ch_valid && (32'(ch) < NUM_CHANNELS))
+    else $error("data record for a channel the build lacks");
+  end else begin : g_no_data
+    a_no_data :
+    assert property (disable iff (!rst_n) !data_valid)
+    else $error("data record in a build without the data arm");
+  end
+
+  a_event :
+  assert property (disable iff (!rst_n) ev_result == $past(ch_valid && (track_valid || data_valid)))
+  else $error("result event does not follow the record");
+
+  // ---------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------
+  a_request_hold :
+  assert property (disable iff (!rst_n) req && !done |=> req && $stable(
+      we
+  ) && $stable(
+      addr
+  ) && $stable(
+      wdata
+  ))
+  else $error("register request changed before done");
+
+  a_done_with_req :
+  assert property (disable iff (!rst_n) done |-> req)
+  else $error("done without a request");
+
+  a_single_done :
+  assert property (disable iff (!rst_n) done |=> !done)
+  else $error("two done pulses for one request");
+
+endmodule

@@ -1,0 +1,94 @@
+// =============================================================================
+// wb_dump_stream_chk.sv : record buffer ordering assertions
+// =============================================================================
+module wb_dump_stream_chk
+  import wb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // record write
+    input logic            wr_valid,
+    input logic [CH_W-1:0] wr_ch,
+    input logic            wr_half,
+
+    // host read
+    input logic            rd_grant,
+    input logic            rd_first,
+    input logic [CH_W-1:0] rd_ch,
+    input logic            rd_half,
+    input logic            latch_valid_q,
+    input logic [CH_W-1:0] latch_ch_q,
+    input logic            latch_half_q,
+
+    // buffers
+    input logic [             1:0]           ram_we,
+    input logic [             1:0]           ram_en,
+    input logic [             1:0][CH_W-1:0] ram_addr,
+    input logic [NUM_CHANNELS-1:0]           visible_q,
+    input logic [NUM_CHANNELS-1:0]           ready_q
+);
+
+  localparam int HALVES = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  logic [MAX_CHANNELS-1:0]           visible_all;
+  logic [      HALVES-1:0]           we_prev;
+  logic [      HALVES-1:0][CH_W-1:0] addr_prev;
+
+  assign visible_all = MAX_CHANNELS'(visible_q);
+
+  always_ff @(posedge clk) begin
+    we_prev   <= ram_we;
+    addr_prev <= ram_addr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writes and reads
+  // ---------------------------------------------------------------------------
+  a_channel_range :
+  assert property (disable iff (!rst_n) wr_valid |-> 32'(wr_ch) < NUM_CHANNELS)
+  else $error("record for a channel the build lacks");
+
+  a_one_write :
+  assert property (disable iff (!rst_n) $onehot0(ram_we) && (wr_valid == |ram_we))
+  else $error("record not written to exactly one half");
+
+  a_read_after_write :
+  assert property (disable iff (!rst_n) !(rd_grant && wr_valid && (wr_half == rd_half)))
+  else $error("host read granted on the half being written");
+
+  a_latched_half :
+  assert property (disable iff (!rst_n) rd_grant && !rd_first && latch_valid_q
+      && (latch_ch_q == rd_ch) |-> rd_half == latch_half_q)
+  else $error("later record word read from another half");
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    a_write_hidden :
+    assert property (disable iff (!rst_n) ram_we[half] |->
+        ram_en[half] && (visible_all[ram_addr[half]] != 1'(half)))
+    else $error("record written into the visible half");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write, then flip, then ready
+  // ---------------------------------------------------------------------------
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
+    a_flip_after_write :
+    assert property (disable iff (!rst_n) $changed(
+        visible_q[ch]
+    ) |-> $past(
+        rst_n
+    ) && we_prev[visible_q[ch]] && (addr_prev[visible_q[ch]] == CH_W'(ch)))
+    else $error("half made visible without a record written into it");
+
+    a_ready_after_flip :
+    assert property (disable iff (!rst_n) $rose(ready_q[ch]) |-> $changed(visible_q[ch]))
+    else $error("ready flag set without a flip");
+  end
+
+endmodule

@@ -1,0 +1,135 @@
+// =============================================================================
+// wb_dump_stream.sv : double-buffered records of one dump stream
+// =============================================================================
+module wb_dump_stream
+  import wb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 64,
+    parameter int RECORD_W     = 99
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // records from the engine
+    input logic                wr_valid,
+    input logic [    CH_W-1:0] wr_ch,
+    input logic [RECORD_W-1:0] wr_record,
+
+    // host read
+    input  logic                rd_req,
+    input  logic [    CH_W-1:0] rd_ch,
+    input  logic                rd_first,
+    output logic                rd_grant,
+    output logic [RECORD_W-1:0] rd_record,
+
+    // ready flags
+    input  logic [NUM_CHANNELS-1:0] ready_clr,
+    output logic [NUM_CHANNELS-1:0] ready
+);
+
+  localparam int HALVES = 2;
+  localparam int RAM_DEPTH = MAX_CHANNELS;
+
+  logic [NUM_CHANNELS-1:0]               visible_q;
+  logic [NUM_CHANNELS-1:0]               ready_q;
+  logic [MAX_CHANNELS-1:0]               visible_all;
+
+  logic                                  latch_valid_q;
+  logic [        CH_W-1:0]               latch_ch_q;
+  logic                                  latch_half_q;
+  logic                                  rd_half_q;
+
+  logic                                  wr_half;
+  logic                                  rd_half;
+
+  logic [      HALVES-1:0]               ram_en;
+  logic [      HALVES-1:0]               ram_we;
+  logic [      HALVES-1:0][    CH_W-1:0] ram_addr;
+  logic [      HALVES-1:0][RECORD_W-1:0] ram_rdata;
+
+  assign visible_all = MAX_CHANNELS'(visible_q);
+
+  // ---------------------------------------------------------------------------
+  // Half selection
+  // ---------------------------------------------------------------------------
+  // A record always goes to the hidden half. A read of word 0 takes the half
+  // visible now and latches it, and later words of the same channel reuse it.
+  assign wr_half = !visible_all[wr_ch];
+
+  always_comb begin
+    if (!rd_first && latch_valid_q && (latch_ch_q == rd_ch)) rd_half = latch_half_q;
+    else rd_half = visible_all[rd_ch];
+  end
+
+  // Dump writes have priority, and the host read retries on the next cycle.
+  assign rd_grant = rd_req && !(wr_valid && (wr_half == rd_half));
+
+  // ---------------------------------------------------------------------------
+  // One RAM per half
+  // ---------------------------------------------------------------------------
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    assign ram_we[half]   = wr_valid && (wr_half == 1'(half));
+    assign ram_en[half]   = ram_we[half] || (rd_grant && (rd_half == 1'(half)));
+    assign ram_addr[half] = ram_we[half] ? wr_ch : rd_ch;
+
+    wb_ram_sp #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(RECORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en[half]),
+        .we   (ram_we[half]),
+        .addr (ram_addr[half]),
+        .wdata(wr_record),
+        .rdata(ram_rdata[half])
+    );
+  end
+
+  assign rd_record = ram_rdata[rd_half_q];
+
+  // ---------------------------------------------------------------------------
+  // Visible half and ready flags
+  // ---------------------------------------------------------------------------
+  // The flip and the ready flag take effect at the edge that writes the
+  // record, so a read in the next cycle already finds the new row. A new
+  // record wins over a host clear in the same cycle.
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
+    logic hit;
+
+    assign hit = wr_valid && (wr_ch == CH_W'(ch));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        visible_q[ch] <= 1'b0;
+        ready_q[ch]   <= 1'b0;
+      end else if (hit) begin
+        visible_q[ch] <= !visible_q[ch];
+        ready_q[ch]   <= 1'b1;
+      end else if (ready_clr[ch]) begin
+        ready_q[ch] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First-word latch
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_valid_q <= 1'b0;
+      latch_ch_q    <= '0;
+      latch_half_q  <= 1'b0;
+      rd_half_q     <= 1'b0;
+    end else if (rd_grant) begin
+      rd_half_q <= rd_half;
+      if (rd_first) begin
+        latch_valid_q <= 1'b1;
+        latch_ch_q    <= rd_ch;
+        latch_half_q  <= rd_half;
+      end
+    end
+  end
+
+  assign ready = ready_q;
+
+endmodule
