@@ -572,8 +572,9 @@ write.
    0x000  ID             RO   0x5742_0001
    0x004  BUILD          RO   [7:0] channels, [11:8] arms, [13:12] bands,
                               [21:16] code RAM slots
-   0x008  CTRL           RW   [0] RUN, [2:1] L1 format, [4:3] L5 format;
-                              a format value of 3 gets ERROR
+   0x008  CTRL           RW   [0] RUN, [2:1] L1 format, [4:3] L5 format
+                              (reads 0 in the small build); a format value
+                              of 3 gets ERROR
    0x00C  BAND_STATUS    W1C  [0] L1 overflow, [1] L1 gap, [2] L5 overflow,
                               [3] L5 gap
    0x010  HEAD_L1        RO   next block index of band L1
@@ -663,23 +664,31 @@ the package by ``sw/gen_regs.py``.
 11. Timing
 ==========
 
-Registers without RAM behind them complete with zero wait states. Row words,
-records and code RAM words insert wait states. The bound on the wait states
-of every access is given in the table below, and the top-level tests measure
-it.
+Reads of global registers complete with zero wait states. Writes whose value
+is checked, and every access routed to a unit, insert wait states. The bound
+on the wait states of every access is given in the table below, and the
+top-level tests measure it. An ERROR response adds its two cycles after the
+wait states.
 
 .. table:: Wait-state bounds
 
-   ====================== ===============
-   Access                 Wait states, at most
-   ====================== ===============
-   global register        0
-   row word read          to be set
-   row word write         to be set
-   record word            to be set
-   code RAM word          to be set
-   CMD ENABLE             to be set
-   ====================== ===============
+   ========================== =========================================
+   Access                     Wait states, at most
+   ========================== =========================================
+   global register read       0
+   global register write      2
+   ready register read        1
+   ready register write       2
+   record word read           2 + NUM_CHANNELS
+   row word read              to be set
+   row word write             to be set
+   code RAM word              to be set
+   CMD ENABLE                 to be set
+   ========================== =========================================
+
+A record read waits while dumps of the same stream are written into the half
+being read, because dump writes go first. A channel cannot dump twice in one
+unbroken run of such writes, which gives the bound.
 
 12. Units of a later release
 ============================

@@ -43,6 +43,17 @@ module wb_async_fifo_chk #(
   always @(posedge wr_clk) if (!wr_rst_n) wr_cleared <= 1'b1;
   always @(posedge rd_clk) if (!rd_rst_n) rd_cleared <= 1'b1;
 
+  // The synchronized read pointer is defined two write clocks after the read
+  // side's first clear, and random before that.
+  int wr_settle;
+
+  initial wr_settle = 0;
+
+  always @(posedge wr_clk) begin
+    if (!rd_cleared) wr_settle <= 0;
+    else if (wr_settle < 3) wr_settle <= wr_settle + 1;
+  end
+
   // ---------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------
@@ -60,7 +71,7 @@ module wb_async_fifo_chk #(
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared) wr_accept |-> !wr_full);
 
   a_wr_occupancy :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared)
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared || wr_settle < 3)
       (PTR_W'(wr_bin - gray_to_bin(
       rd_gray_sync
   ))) <= PTR_W'(DEPTH));

@@ -434,7 +434,9 @@ def host_script(case, model_channels, records, final):
     script.read(regs.ID, regs.ID_VALUE)
     script.write(regs.CTRL, ctrl_word(case, False))
     script.write(regs.CTRL, 3 << 1, error=True)
-    script.read(regs.CTRL, ctrl_word(case, False))
+    # a one-band build keeps no L5 format and reads it as zero
+    ctrl_mask = 0x1F if case.build.bands > 1 else 0x07
+    script.read(regs.CTRL, ctrl_word(case, False) & ctrl_mask)
     script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR)
 
     if case.memory:
