@@ -1,0 +1,121 @@
+# =============================================================================
+# engine.mk : engine unit testbench, both builds
+# =============================================================================
+ROOT          ?= $(CURDIR)
+UNIT_ENGINE   := $(ROOT)/build/unit_engine
+ENGINE_TB_DIR := $(ROOT)/dv/unit/engine
+VERILATOR     ?= verilator
+ENGINE_SEEDS  ?= 1 2
+ENGINE_JOBS   ?= $(shell nproc)
+
+ENGINE_RTL := \
+	$(ROOT)/rtl/pkg/wb_pkg.sv \
+	$(ROOT)/rtl/engine/wb_engine_pkg.sv \
+	$(ROOT)/rtl/if/wb_visit_if.sv \
+	$(ROOT)/rtl/if/wb_ring_rd_if.sv \
+	$(ROOT)/rtl/if/wb_coderam_if.sv \
+	$(ROOT)/rtl/if/wb_dump_if.sv \
+	$(ROOT)/rtl/if/wb_setup_if.sv \
+	$(ROOT)/rtl/if/wb_issue_if.sv \
+	$(ROOT)/rtl/if/wb_marker_if.sv \
+	$(ROOT)/rtl/if/wb_phase_if.sv \
+	$(ROOT)/rtl/if/wb_mix_if.sv \
+	$(ROOT)/rtl/if/wb_replica_if.sv \
+	$(ROOT)/rtl/if/wb_psum_if.sv \
+	$(ROOT)/rtl/if/wb_final_if.sv \
+	$(ROOT)/rtl/engine/wb_split_tree.sv \
+	$(ROOT)/rtl/engine/wb_code_window.sv \
+	$(ROOT)/rtl/engine/wb_visit_setup.sv \
+	$(ROOT)/rtl/engine/wb_code_nco.sv \
+	$(ROOT)/rtl/engine/wb_code_gen.sv \
+	$(ROOT)/rtl/engine/wb_carrier_nco.sv \
+	$(ROOT)/rtl/engine/wb_mixer.sv \
+	$(ROOT)/rtl/engine/wb_correlator.sv \
+	$(ROOT)/rtl/engine/wb_accum.sv \
+	$(ROOT)/rtl/engine/wb_visit_end.sv \
+	$(ROOT)/rtl/engine/wb_engine.sv \
+	$(ROOT)/rtl/chk/wb_engine_chk.sv \
+	$(ROOT)/rtl/chk/wb_engine_bind.sv
+
+ENGINE_TB := \
+	$(ENGINE_TB_DIR)/tb_engine_pkg.sv \
+	$(ENGINE_TB_DIR)/tb_engine_ring.sv \
+	$(ENGINE_TB_DIR)/tb_engine_code.sv \
+	$(ENGINE_TB_DIR)/tb_engine.sv \
+	$(ENGINE_TB_DIR)/engine_model.cpp
+
+CODE_RAM_RTL := \
+	$(ROOT)/rtl/pkg/wb_pkg.sv \
+	$(ROOT)/rtl/if/wb_coderam_if.sv \
+	$(ROOT)/rtl/if/wb_reg_if.sv \
+	$(ROOT)/rtl/common/wb_ram_sp.sv \
+	$(ROOT)/rtl/engine/wb_code_ram.sv \
+	$(ROOT)/rtl/chk/wb_code_ram_chk.sv \
+	$(ROOT)/rtl/chk/wb_engine_bind.sv
+
+ENGINE_VFLAGS := --binary --timing --assert -j $(ENGINE_JOBS) --top-module tb_engine \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH \
+	-CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+.PHONY: unit_engine
+unit_engine: $(UNIT_ENGINE)/large/Vtb_engine $(UNIT_ENGINE)/small/Vtb_engine \
+             $(UNIT_ENGINE)/large/Vtb_code_ram $(UNIT_ENGINE)/small/Vtb_code_ram
+	@status=0; \
+	for build in large small; do \
+	  for bench in engine code_ram; do \
+	    for seed in $(ENGINE_SEEDS); do \
+	      log=$(UNIT_ENGINE)/$$build/$${bench}_$$seed.log; \
+	      if timeout 120 $(UNIT_ENGINE)/$$build/Vtb_$$bench +seed=$$seed \
+	          +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 \
+	          && grep -q "unit_$$bench: PASS" $$log; then \
+	        echo "unit_$$bench $$build seed $$seed: PASS ($$(grep -m1 ' passed, ' $$log))"; \
+	      else \
+	        echo "unit_$$bench $$build seed $$seed: FAIL (see $$log)"; \
+	        grep -m10 "ERROR\|Error\|Assertion" $$log; \
+	        status=1; \
+	      fi; \
+	    done; \
+	  done; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "unit_engine: PASS"; else echo "unit_engine: FAIL"; fi; \
+	exit $$status
+
+$(UNIT_ENGINE)/%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ROOT)/rtl/cfg/wb_cfg_%.sv
+	@mkdir -p $(UNIT_ENGINE)/$*
+	@$(VERILATOR) $(ENGINE_VFLAGS) --Mdir $(UNIT_ENGINE)/$*/obj -o ../Vtb_engine \
+	  $(ROOT)/rtl/cfg/wb_cfg_$*.sv $(ENGINE_RTL) $(ENGINE_TB) > $(UNIT_ENGINE)/$*/build.log 2>&1 \
+	  || (tail -40 $(UNIT_ENGINE)/$*/build.log; exit 1)
+
+$(UNIT_ENGINE)/%/Vtb_code_ram: $(CODE_RAM_RTL) $(ENGINE_TB_DIR)/tb_code_ram.sv $(ROOT)/rtl/cfg/wb_cfg_%.sv
+	@mkdir -p $(UNIT_ENGINE)/$*
+	@$(VERILATOR) $(subst tb_engine,tb_code_ram,$(ENGINE_VFLAGS)) --Mdir $(UNIT_ENGINE)/$*/ram_obj \
+	  -o ../Vtb_code_ram $(ROOT)/rtl/cfg/wb_cfg_$*.sv $(CODE_RAM_RTL) \
+	  $(ENGINE_TB_DIR)/tb_code_ram.sv > $(UNIT_ENGINE)/$*/ram_build.log 2>&1 \
+	  || (tail -40 $(UNIT_ENGINE)/$*/ram_build.log; exit 1)
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration of the engine and the code RAM, both builds
+# -----------------------------------------------------------------------------
+ENGINE_LINT_SRC := $(filter-out %_chk.sv %_bind.sv,$(ENGINE_RTL)) \
+	$(ROOT)/rtl/if/wb_reg_if.sv $(ROOT)/rtl/common/wb_ram_sp.sv $(ROOT)/rtl/engine/wb_code_ram.sv
+ENGINE_CHK_SRC  := $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_chk.sv \
+	$(ROOT)/rtl/chk/wb_engine_bind.sv
+
+.PHONY: lint_engine
+lint_engine:
+	@mkdir -p $(ROOT)/build/engine_elab
+	@printf '(* blackbox *)\nmodule fakeram7_2048x39 (input logic clk, input logic ce_in, input logic we_in,\n  input logic [10:0] addr_in, input logic [38:0] wd_in, output logic [38:0] rd_out);\nendmodule\n' \
+	  > $(ROOT)/build/engine_elab/fakeram_bb.sv
+	@set -e; for build in large small; do \
+	  $(VERILATOR) --lint-only -Wall $(ENGINE_TB_DIR)/lint.vlt $(ROOT)/rtl/cfg/wb_cfg_$$build.sv \
+	    $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) $(ENGINE_TB_DIR)/wb_engine_lint_top.sv \
+	    --top-module wb_engine_lint_top; \
+	  slang -q $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) \
+	    $(ENGINE_TB_DIR)/wb_engine_lint_top.sv --top wb_engine_lint_top; \
+	  yosys -q -l $(ROOT)/build/engine_elab/elab_$$build.log -p "read_slang \
+	    $(ROOT)/build/engine_elab/fakeram_bb.sv $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) \
+	    $(ENGINE_TB_DIR)/wb_engine_lint_top.sv --top wb_engine_lint_top; \
+	    hierarchy -top wb_engine_lint_top; proc; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr" > /dev/null; \
+	  echo "lint_engine $$build: PASS"; \
+	done

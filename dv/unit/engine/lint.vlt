@@ -1,0 +1,5 @@
+`verilator_config
+// The build constant packages are named after the build, not the file.
+lint_off -rule DECLFILENAME -file "*rtl/cfg/*"
+// The engine trusts the scheduler's grant and never reads the ring heads.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wb_ring_rd_if.sv" -match "*head*"

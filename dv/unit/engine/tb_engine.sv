@@ -1,0 +1,752 @@
+// =============================================================================
+// tb_engine.sv : engine unit testbench against the per-sample model
+// =============================================================================
+module tb_engine;
+  import wb_pkg::*;
+  import wb_cfg_pkg::*;
+  import tb_engine_pkg::*;
+
+  localparam int MAX_JOBS = 64;
+  localparam int MAX_CYCLES = 600000;
+  localparam int VISIT_LIMIT = 600;
+  localparam int SETUP_LEAD = 16;
+  localparam int MAX_BUBBLES = 4;
+  localparam int MAX_LAG = 420;
+  localparam logic [BLK_IDX_W-1:0] BASE_BLK = 32'hFFFF_FE00;
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+  import "DPI-C" function void m_init(
+    input int seed,
+    input int code_words,
+    input int num_arms
+  );
+  import "DPI-C" function int m_sample_word(
+    input int band,
+    input int blk
+  );
+  import "DPI-C" function void m_chan_cfg(
+    input int id,
+    input bit [27:0][31:0] fields
+  );
+  import "DPI-C" function void m_set_dyn(
+    input int id,
+    input int field,
+    input int value
+  );
+  import "DPI-C" function int m_dyn(
+    input int id,
+    input int field
+  );
+  import "DPI-C" function void m_set_acc(
+    input int id,
+    input int arm,
+    input int comp,
+    input int value
+  );
+  import "DPI-C" function int m_acc(
+    input int id,
+    input int arm,
+    input int comp
+  );
+  import "DPI-C" function void m_run(
+    input int id,
+    input int nblk
+  );
+  import "DPI-C" function int m_run_dump_blocks(input int id);
+  import "DPI-C" function int m_last_block_dump(input int id);
+  import "DPI-C" function int m_rec_count(
+    input int id,
+    input int stream
+  );
+  import "DPI-C" function int m_rec_field(
+    input int id,
+    input int stream,
+    input int field
+  );
+  import "DPI-C" function void m_rec_pop(
+    input int id,
+    input int stream
+  );
+  import "DPI-C" function int m_cov(
+    input int id,
+    input int item
+  );
+
+  // ===========================================================================
+  // Clock, reset and the unit under test
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+  logic refuse;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  wb_visit_if #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS)
+  ) visit ();
+  wb_ring_rd_if #(.NUM_BANDS(NUM_BANDS)) ring ();
+  wb_coderam_if code ();
+  wb_dump_if #(.NUM_ARMS(NUM_ARMS)) dump ();
+
+  wb_engine #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS),
+      .CODE_SLOTS  (CODE_SLOTS)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .visit(visit),
+      .ring (ring),
+      .code (code),
+      .dump (dump)
+  );
+
+  tb_engine_ring #(
+      .NUM_BANDS(NUM_BANDS)
+  ) u_ring (
+      .clk (clk),
+      .ring(ring)
+  );
+
+  tb_engine_code u_code (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .refuse(refuse),
+      .code  (code)
+  );
+
+  // ===========================================================================
+  // Jobs in flight
+  // ===========================================================================
+  tb_rng                    sched;
+
+  job_t                     jobs        [           $];
+  int                       job_ch      [    MAX_JOBS];
+  int                       job_done    [    MAX_JOBS];
+  bit                       job_started [    MAX_JOBS];
+  bit                       job_inflight[    MAX_JOBS];
+  bit                       job_finished[    MAX_JOBS];
+  dyn_row_t                 job_dyn     [    MAX_JOBS];
+  logic     [ACC_ROW_W-1:0] job_acc     [    MAX_JOBS];
+  rec_t                     job_pending [    MAX_JOBS] [$];
+  rec_t                     job_history [    MAX_JOBS] [$];
+  int                       chan_job    [NUM_CHANNELS];
+
+  function automatic int unsigned rnd();
+    return sched.rnd();
+  endfunction
+
+  function automatic int unsigned rnd_range(input int unsigned lo, input int unsigned hi);
+    return sched.rnd_range(lo, hi);
+  endfunction
+
+  // ===========================================================================
+  // Checks and counters
+  // ===========================================================================
+  int    errors;
+  int    checks;
+  longint cycle;
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("[%0d] ERROR %s", cycle, msg);
+    end
+  endfunction
+
+  function automatic void expect_eq(input string what, input longint got, input longint want);
+    checks++;
+    if (got != want) begin
+      fail($sformatf("%s: got %0h, expected %0h", what, got, want));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Visits in acceptance order
+  // ===========================================================================
+  typedef struct {
+    int                   ch;
+    int                   job;
+    logic [BLK_IDX_W-1:0] pos;
+    int                   granted;
+    longint               accept_cycle;
+    longint               first_cycle;
+    longint               last_cycle;
+    int                   blocks;
+    bit                   ended;
+    bit                   stopped;
+    bit                   reload;
+  } visit_t;
+
+  visit_t                 visits           [           $];
+  int                     issue_idx;
+  int                     end_idx;
+  int                     n_zero_visits;
+  int                     n_stopped_visits;
+  int                     n_dump_visits;
+  int                     n_full_visits;
+  int                     n_reload_visits;
+
+  // ===========================================================================
+  // Scheduler and head
+  // ===========================================================================
+  logic   [BLK_IDX_W-1:0] head;
+  int                     rr;
+  int                     next_job;
+  int                     stop_hold        [NUM_CHANNELS];
+  bit                     presenting;
+  bit                     accept_pending;
+
+  function automatic int job_lag(input int jid);
+    return int'(head - job_dyn[jid].blk_pos);
+  endfunction
+
+  task automatic start_job(input int jid, input int ch);
+    job_t j;
+    bit [27:0][31:0] f;
+    j                = jobs[jid];
+    job_ch[jid]      = ch;
+    chan_job[ch]     = jid;
+    job_started[jid] = 1'b1;
+    job_dyn[jid]     = j.dyn;
+    job_acc[jid]     = j.acc;
+    if (j.twin >= 0 && job_started[j.twin]) begin
+      job_dyn[jid].blk_pos = job_dyn[j.twin].blk_pos - BLK_IDX_W'(job_done[j.twin]);
+    end else begin
+      job_dyn[jid].blk_pos = head - BLK_IDX_W'(j.lag);
+    end
+    f = '0;
+    f[0] = 32'(j.cfg.code_len);
+    f[1] = 32'(j.cfg.code_src);
+    f[2] = 32'(j.cfg.boc_en);
+    f[3] = 32'(j.cfg.sec_en);
+    f[4] = 32'(j.cfg.data_en);
+    f[5] = 32'(j.cfg.lfsr_a_taps);
+    f[6] = 32'(j.cfg.lfsr_a_out);
+    f[7] = 32'(j.cfg.lfsr_a_init);
+    f[8] = 32'(j.cfg.lfsr_a_short);
+    f[9] = 32'(j.cfg.lfsr_b_taps);
+    f[10] = 32'(j.cfg.lfsr_b_out);
+    f[11] = 32'(j.cfg.lfsr_b_init);
+    f[12] = 32'(j.cfg.lfsr_b_short);
+    f[13] = 32'(j.cfg.lfsr_b2_init);
+    f[14] = 32'(j.cfg.track_slot);
+    f[15] = 32'(j.cfg.data_slot);
+    f[16] = 32'(j.cfg.el_spacing);
+    f[17] = 32'(j.cfg.vv_spacing);
+    f[18] = 32'(j.cfg.track_len);
+    f[19] = 32'(j.cfg.data_len);
+    f[20] = 32'(j.rate.band);
+    f[21] = j.rate.carr_freq;
+    f[22] = j.rate.code_rate;
+    f[23] = 32'(j.sec.sec_len);
+    f[24] = j.sec.sec_chips[31:0];
+    f[25] = j.sec.sec_chips[63:32];
+    f[26] = j.sec.sec_chips[95:64];
+    f[27] = j.sec.sec_chips[127:96];
+    m_chan_cfg(jid, f);
+    for (int n = 0; n < NUM_FIELDS; n++) begin
+      m_set_dyn(jid, n, int'(dyn_field(job_dyn[jid], n)));
+    end
+    for (int a = 0; a < NUM_ARMS; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        m_set_acc(jid, a, c, int'({{8{j.acc[(2*a+c)*ACC_W+ACC_W-1]}}, j.acc[(2*a+c)*ACC_W+:ACC_W]
+                  }));
+      end
+    end
+  endtask
+
+  function automatic int pick_nblk(input int jid);
+    int room;
+    int n;
+    room = job_lag(jid);
+    if (jobs[jid].blocks - job_done[jid] < room) room = jobs[jid].blocks - job_done[jid];
+    if (room > VISIT_MAX) room = VISIT_MAX;
+    case (jobs[jid].mode)
+      MODE_LONG:  n = room;
+      MODE_SHORT: n = int'(rnd_range(1, 6));
+      default: begin
+        case (rnd() % 10)
+          0, 1, 2, 3: n = room;
+          4, 5:       n = int'(rnd_range(1, 4));
+          default:    n = int'(rnd_range(1, VISIT_MAX));
+        endcase
+      end
+    endcase
+    return (n > room) ? room : n;
+  endfunction
+
+  // ===========================================================================
+  // Visit end: compare with the model
+  // ===========================================================================
+  task automatic check_end(input visit_t v);
+    int jid;
+    int nblk;
+    dyn_row_t d;
+    logic [BLK_IDX_W-1:0] last_blk;
+    logic [BLK_IDX_W-1:0] next_pos;
+    jid  = v.job;
+    nblk = int'(visit.end_nblk);
+    d    = visit.end_dyn;
+
+    expect_eq("end_ch", longint'(visit.end_ch), longint'(v.ch));
+    expect_eq("end_nblk vs issued blocks", longint'(nblk), longint'(v.blocks));
+    if (nblk > v.granted) fail("visit issued more blocks than granted");
+    if (!visit.end_stopped && !visit.end_track_dump && nblk != v.granted) begin
+      fail($sformatf(
+           "job %s: visit ended early after %0d of %0d blocks", jobs[jid].name, nblk, v.granted));
+    end
+
+    m_run(jid, nblk);
+    expect_eq("dump blocks in visit", longint'(m_run_dump_blocks(jid)),
+              longint'(visit.end_track_dump));
+    expect_eq("last block dump", longint'(m_last_block_dump(jid)), longint'(visit.end_track_dump));
+    last_blk = v.pos + BLK_IDX_W'(nblk - 1);
+    next_pos = v.pos + BLK_IDX_W'(nblk);
+    if (visit.end_track_dump) begin
+      expect_eq("end_dump_blk", longint'(visit.end_dump_blk), longint'(last_blk));
+      n_dump_visits++;
+    end
+    if (visit.end_stopped) n_stopped_visits++;
+    if (nblk == 0) n_zero_visits++;
+    if (!visit.end_stopped && !visit.end_track_dump) n_full_visits++;
+
+    // records of the visit
+    for (int s = 0; s < 2; s++) begin
+      int want;
+      int got;
+      want = m_rec_count(jid, s);
+      got  = 0;
+      for (int n = 0; n < job_pending[jid].size(); n++) begin
+        if (job_pending[jid][n].data == s[0]) got++;
+      end
+      expect_eq($sformatf("job %s stream %0d record count", jobs[jid].name, s), longint'(got),
+                longint'(want));
+    end
+    while (job_pending[jid].size() > 0) begin
+      rec_t r;
+      int   s;
+      int   arms;
+      r = job_pending[jid].pop_front();
+      s = int'(r.data);
+      if (m_rec_count(jid, s) == 0) break;
+      arms = r.data ? 1 : TRACK_ARMS;
+      expect_eq($sformatf("job %s rec seq", jobs[jid].name), longint'(r.seq), longint'(m_rec_field(
+                jid, s, 0)));
+      expect_eq($sformatf("job %s rec blk", jobs[jid].name), longint'(r.blk),
+                longint'(unsigned'(m_rec_field(jid, s, 1))));
+      expect_eq($sformatf("job %s rec ofs", jobs[jid].name), longint'(r.ofs), longint'(m_rec_field(
+                jid, s, 2)));
+      for (int a = 0; a < arms; a++) begin
+        for (int c = 0; c < 2; c++) begin
+          expect_eq($sformatf(
+                    "job %s stream %0d blk %0h arm %0d comp %0d", jobs[jid].name, s, r.blk, a, c),
+                    longint'(r.vals[(2*a+c)*ACC_W+:ACC_W]), longint'(m_rec_field(
+                    jid, s, 3 + 2 * a + c)));
+        end
+      end
+      m_rec_pop(jid, s);
+    end
+    for (int s = 0; s < 2; s++) begin
+      while (m_rec_count(jid, s) > 0) m_rec_pop(jid, s);
+    end
+
+    // final dynamic row and accumulators
+    for (int n = 0; n < NUM_FIELDS; n++) begin
+      expect_eq($sformatf("job %s %s", jobs[jid].name, field_name(n)), longint'(dyn_field(d, n)),
+                longint'(unsigned'(m_dyn(jid, n))));
+    end
+    for (int a = 0; a < NUM_ARMS; a++) begin
+      for (int c = 0; c < 2; c++) begin
+        expect_eq($sformatf("job %s acc arm %0d comp %0d", jobs[jid].name, a, c),
+                  longint'(visit.end_acc[(2*a+c)*ACC_W+:ACC_W]), longint'(m_acc(jid, a, c)));
+      end
+    end
+    expect_eq("end blk_pos", longint'(d.blk_pos), longint'(next_pos));
+
+    job_dyn[jid] = d;
+    job_acc[jid] = visit.end_acc;
+    job_done[jid] += nblk;
+    job_inflight[jid] = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Cycle loop: sample outputs and drive inputs between clock edges
+  // ===========================================================================
+  tb_engine_jobs builder;
+  int seed;
+  int bubble_pairs;
+  int bubble_max;
+  int bubble_hist[8];
+  int setup_min;
+  int setup_max;
+
+  task automatic drive_idle();
+    visit.start_valid = 1'b0;
+    visit.stop_mask   = '0;
+    refuse            = 1'b0;
+  endtask
+
+  task automatic advance_head();
+    int max_lag;
+    max_lag = 0;
+    foreach (jobs[jid]) begin
+      if (job_started[jid] && !job_finished[jid] && job_done[jid] < jobs[jid].blocks) begin
+        if (job_lag(jid) > max_lag) max_lag = job_lag(jid);
+      end
+    end
+    if (max_lag < MAX_LAG && rnd() % 4 != 0) begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        u_ring.put(b, head, BLOCK_W'(m_sample_word(b, int'(head))));
+      end
+      head = head + 1'b1;
+    end
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      ring.head[b] = head;
+    end
+  endtask
+
+  task automatic observe();
+    // blocks issued
+    if (visit.blk_valid) begin
+      int v;
+      // a visit's blocks are contiguous and visits issue in acceptance order
+      v = issue_idx;
+      while (v < visits.size() && !(visits[v].ch == int'(visit.blk_ch)
+                                    && visits[v].pos + BLK_IDX_W'(visits[v].blocks) == visit.blk_idx
+                                    && !visits[v].ended)) begin
+        v++;
+      end
+      if (v >= visits.size()) begin
+        fail($sformatf(
+             "block %0h of channel %0d is not the next block of a visit in order",
+             visit.blk_idx,
+             visit.blk_ch
+             ));
+      end else begin
+        issue_idx = v;
+        if (visits[v].blocks == 0) visits[v].first_cycle = cycle;
+        visits[v].last_cycle = cycle;
+        visits[v].blocks++;
+      end
+    end
+
+    // dump records
+    if (dump.track_valid || dump.data_valid) begin
+      int jid;
+      jid = chan_job[dump.ch];
+      if (!dump.ch_valid) fail("record without ch_valid");
+      if (jid < 0) begin
+        fail("record of an idle channel");
+      end else begin
+        if (dump.track_valid) begin
+          rec_t r;
+          r.data = 1'b0;
+          r.seq  = dump.track_hdr.seq;
+          r.blk  = dump.track_hdr.blk;
+          r.ofs  = dump.track_hdr.offset;
+          r.vals = dump.track_vals;
+          job_pending[jid].push_back(r);
+          job_history[jid].push_back(r);
+        end
+        if (dump.data_valid) begin
+          rec_t r;
+          r.data = 1'b1;
+          r.seq  = dump.data_hdr.seq;
+          r.blk  = dump.data_hdr.blk;
+          r.ofs  = dump.data_hdr.offset;
+          r.vals = TRACK_W'(dump.data_vals);
+          job_pending[jid].push_back(r);
+          job_history[jid].push_back(r);
+        end
+      end
+    end
+
+    // visit ends, in order
+    if (visit.end_valid) begin
+      if (end_idx >= visits.size()) begin
+        fail("end without a visit");
+      end else begin
+        visits[end_idx].ended   = 1'b1;
+        visits[end_idx].stopped = visit.end_stopped;
+        check_end(visits[end_idx]);
+        end_idx++;
+      end
+    end
+  endtask
+
+  task automatic schedule();
+    int jid;
+    // the context seen ready at the last falling edge was taken at the rising edge
+    if (accept_pending) begin
+      visit_t v;
+      jid            = chan_job[visit.start_ch];
+      v.ch           = int'(visit.start_ch);
+      v.job          = jid;
+      v.pos          = visit.start_dyn.blk_pos;
+      v.granted      = int'(visit.start_nblk);
+      v.accept_cycle = cycle;
+      v.first_cycle  = -1;
+      v.last_cycle   = -1;
+      v.blocks       = 0;
+      v.ended        = 1'b0;
+      v.stopped      = 1'b0;
+      v.reload       = (visit.start_cfg.code_src == CODE_SRC_MEMORY) && !visit.start_dyn.buf_valid;
+      visits.push_back(v);
+      if (v.reload) n_reload_visits++;
+      job_inflight[jid] = 1'b1;
+      presenting        = 1'b0;
+      accept_pending    = 1'b0;
+      if (rnd() % 60 == 0) stop_hold[visit.start_ch] = int'(rnd_range(4, 12));
+    end
+
+    // release finished jobs and start new ones
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      jid = chan_job[ch];
+      if (jid >= 0 && !job_inflight[jid] && job_done[jid] >= jobs[jid].blocks) begin
+        job_finished[jid] = 1'b1;
+        chan_job[ch]      = -1;
+        jid               = -1;
+      end
+      if (jid < 0 && next_job < jobs.size()) begin
+        start_job(next_job, ch);
+        next_job++;
+      end
+    end
+
+    // next context
+    if (!presenting) begin
+      for (int k = 0; k < NUM_CHANNELS; k++) begin
+        int ch;
+        ch  = (rr + k) % NUM_CHANNELS;
+        jid = chan_job[ch];
+        if (jid >= 0 && !job_inflight[jid] && job_done[jid] < jobs[jid].blocks && job_lag(
+                jid
+            ) > 0 && rnd() % 8 != 0) begin
+          visit.start_ch   = CH_W'(ch);
+          visit.start_nblk = VISIT_CNT_W'(pick_nblk(jid));
+          visit.start_cfg  = jobs[jid].cfg;
+          visit.start_rate = jobs[jid].rate;
+          visit.start_sec  = jobs[jid].sec;
+          visit.start_dyn  = job_dyn[jid];
+          visit.start_acc  = job_acc[jid];
+          if (jobs[jid].cfg.code_src == CODE_SRC_MEMORY && rnd() % 12 == 0) begin
+            visit.start_dyn.buf_valid = 1'b0;
+          end
+          presenting = 1'b1;
+          rr         = ch + 1;
+          break;
+        end
+      end
+    end
+    visit.start_valid = presenting;
+    accept_pending    = presenting && visit.start_ready;
+
+    // disable requests on channels in flight
+    if (rnd() % 150 == 0) begin
+      int ch;
+      ch = int'(rnd_range(0, NUM_CHANNELS - 1));
+      if (chan_job[ch] >= 0 && job_inflight[chan_job[ch]]) stop_hold[ch] = int'(rnd_range(1, 3));
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      visit.stop_mask[ch] = stop_hold[ch] > 0;
+      if (stop_hold[ch] > 0) stop_hold[ch]--;
+    end
+
+    refuse = (rnd() % 10 == 0);
+  endtask
+
+  // ===========================================================================
+  // Final checks
+  // ===========================================================================
+  function automatic int cov_sum(input string prefix, input int item);
+    int total;
+    total = 0;
+    foreach (jobs[jid]) begin
+      if (prefix == "" || jobs[jid].name.substr(0, prefix.len() - 1) == prefix) begin
+        total += m_cov(jid, item);
+      end
+    end
+    return total;
+  endfunction
+
+  task automatic cover_check(input string what, input bit ok);
+    checks++;
+    if (!ok) begin
+      fail($sformatf("coverage: %s", what));
+    end else begin
+      $display("  covered: %s", what);
+    end
+  endtask
+
+  task automatic final_checks();
+    // bubbles between back-to-back visits
+    for (int v = 1; v < visits.size(); v++) begin
+      visit_t p;
+      visit_t n;
+      p = visits[v-1];
+      n = visits[v];
+      if (p.blocks > 0 && n.blocks > 0 && !p.stopped && !n.stopped
+          && n.accept_cycle + SETUP_LEAD <= p.last_cycle) begin
+        longint gap;
+        gap = n.first_cycle - p.last_cycle - 1;
+        bubble_pairs++;
+        if (gap > bubble_max) bubble_max = int'(gap);
+        bubble_hist[(gap>7)?7 : int'(gap)]++;
+        if (gap > MAX_BUBBLES) begin
+          fail($sformatf("%0d idle issue cycles between visits %0d and %0d", gap, v - 1, v));
+        end
+      end
+      if (n.blocks > 0 && p.blocks > 0 && !p.stopped && p.last_cycle < n.accept_cycle) begin
+        int lat;
+        lat = int'(n.first_cycle - n.accept_cycle);
+        if (!n.reload && lat < setup_min) setup_min = lat;
+        if (!n.reload && lat > setup_max) setup_max = lat;
+      end
+    end
+    $display("  visits %0d, back-to-back pairs measured %0d, most idle issue cycles %0d",
+             visits.size(), bubble_pairs, bubble_max);
+    $display("  idle cycles histogram 0..7+: %0d %0d %0d %0d %0d %0d %0d %0d", bubble_hist[0],
+             bubble_hist[1], bubble_hist[2], bubble_hist[3], bubble_hist[4], bubble_hist[5],
+             bubble_hist[6], bubble_hist[7]);
+    $display("  setup latency from accept to first block, idle engine: %0d to %0d cycles",
+             setup_min, setup_max);
+    cover_check("back-to-back visits measured", bubble_pairs >= 100);
+
+    // identical records from long and short visits
+    foreach (jobs[jid]) begin
+      if (jobs[jid].twin > jid) begin
+        int t;
+        t = jobs[jid].twin;
+        expect_eq("split twin record count", longint'(job_history[jid].size()),
+                  longint'(job_history[t].size()));
+        for (int n = 0; n < job_history[jid].size() && n < job_history[t].size(); n++) begin
+          checks++;
+          if (job_history[jid][n] != job_history[t][n]) fail($sformatf("split twin record %0d", n));
+        end
+        cover_check("split visits give the records of long visits", job_history[jid].size() > 20);
+      end
+    end
+
+    cover_check("prompt epoch dump on sample 0", cov_sum("epoch_first", 0) > 5);
+    cover_check("prompt epoch dump on sample 7", cov_sum("epoch_last", 7) > 5);
+    for (int i = 0; i < 8; i++) begin
+      cover_check($sformatf("dump at offset %0d", i), cov_sum("", i) > 0);
+    end
+    cover_check("dump period of 256 samples", cov_sum("doppler", 16) > 3);
+    cover_check("dump period stretched to 257 samples", cov_sum("doppler", 17) > 3);
+    cover_check("accumulator wrap", cov_sum("acc_wrap", 18) > 0);
+    cover_check("LFSR A short cycle at 8190", cov_sum("lfsr_short", 19) > 0);
+    cover_check("LFSR code wrap", cov_sum("lfsr_short", 21) > 0);
+    cover_check("memory code across two slots", cov_sum("mem_", 22) > 0);
+    cover_check("memory code last word", cov_sum("mem_", 23) > 0);
+    cover_check("block jumping over a one-chip last word", cov_sum("mem_", 24) > 0);
+    cover_check("data records", (NUM_ARMS == 3) || (cov_sum("", 26) > 10));
+    for (int s = 1; s <= 16; s++) begin
+      cover_check($sformatf("spacing %0d with dumps", s), cov_sum($sformatf("spacing_%0d", s), 25
+                  ) >= 4);
+    end
+    cover_check("visits ended by a tracking dump", n_dump_visits > 50);
+    cover_check("visits ended by their grant", n_full_visits > 50);
+    cover_check("visits ended by a stop", n_stopped_visits > 5);
+    cover_check("visits stopped before their first block", n_zero_visits > 2);
+    cover_check("memory code buffers reloaded", n_reload_visits > 5);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    sched   = new(seed, 64'hC2B2_AE3D_27D4_EB4F);
+    builder = new(seed);
+    m_init(seed, CODE_SLOTS * SLOT_WORDS, NUM_ARMS);
+    errors         = 0;
+    checks         = 0;
+    cycle          = 0;
+    issue_idx      = 0;
+    end_idx        = 0;
+    bubble_max     = 0;
+    bubble_pairs   = 0;
+    setup_min      = 1000;
+    setup_max      = 0;
+    next_job       = 0;
+    rr             = 0;
+    presenting     = 1'b0;
+    accept_pending = 1'b0;
+    head           = BASE_BLK;
+    foreach (chan_job[ch]) chan_job[ch] = -1;
+    foreach (stop_hold[ch]) stop_hold[ch] = 0;
+    for (int n = 0; n < MAX_JOBS; n++) begin
+      job_ch[n]       = -1;
+      job_done[n]     = 0;
+      job_started[n]  = 1'b0;
+      job_inflight[n] = 1'b0;
+      job_finished[n] = 1'b0;
+    end
+    builder.build(jobs);
+    if (jobs.size() > MAX_JOBS) $fatal(1, "too many jobs");
+
+    // fill the ring so the first jobs can lag behind the head
+    for (int n = 0; n < 320; n++) begin
+      for (int b = 0; b < NUM_BANDS; b++)
+      u_ring.put(b, head, BLOCK_W'(m_sample_word(b, int'(head))));
+      head = head + 1'b1;
+    end
+    for (int b = 0; b < NUM_BANDS; b++) ring.head[b] = head;
+
+    rst_n = 1'b0;
+    drive_idle();
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      cycle++;
+      observe();
+      advance_head();
+      schedule();
+      if (next_job >= jobs.size()) begin
+        bit all_done;
+        all_done = 1'b1;
+        foreach (jobs[jid]) if (!job_finished[jid]) all_done = 1'b0;
+        if (all_done && end_idx == visits.size()) break;
+      end
+      for (int v = end_idx; v < visits.size() && v < end_idx + 4; v++) begin
+        if (cycle - visits[v].accept_cycle > VISIT_LIMIT) begin
+          fail($sformatf(
+               "visit %0d of channel %0d has not ended after %0d cycles",
+               v,
+               visits[v].ch,
+               VISIT_LIMIT
+               ));
+          $fatal(1, "watchdog");
+        end
+      end
+      if (cycle > MAX_CYCLES) begin
+        fail("cycle watchdog expired");
+        break;
+      end
+    end
+
+    $display("unit_engine (%0d arms, %0d channels, seed %0d): %0d cycles", NUM_ARMS, NUM_CHANNELS,
+             seed, cycle);
+    final_checks();
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) begin
+      $display("unit_engine: PASS");
+      $finish;
+    end else begin
+      $display("unit_engine: FAIL");
+      $fatal(1, "unit_engine failed");
+    end
+  end
+
+endmodule

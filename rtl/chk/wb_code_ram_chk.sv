@@ -1,0 +1,107 @@
+// =============================================================================
+// wb_code_ram_chk.sv : code RAM port assertions, attached with bind
+// =============================================================================
+module wb_code_ram_chk (
+    input logic clk,
+    input logic rst_n,
+
+    // engine and acquisition ports
+    input logic engine_req,
+    input logic engine_we,
+    input logic engine_gnt,
+    input logic engine_rvalid,
+    input logic acq_req,
+    input logic acq_we,
+    input logic acq_gnt,
+    input logic acq_rvalid,
+
+    // host port and its grant
+    input logic host_req,
+    input logic host_done,
+    input logic host_err,
+    input logic host_pending,
+    input logic host_gnt,
+    input logic host_forced
+);
+
+  // done follows the first cycle of req by at most this many cycles
+  localparam int HOST_BOUND = 3;
+  localparam int WAIT_W = 3;
+
+  // ===========================================================================
+  // Grants
+  // ===========================================================================
+  a_no_grant_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !engine_gnt && !acq_gnt && !host_gnt);
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({engine_gnt, acq_gnt, host_gnt}));
+
+  a_engine_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_gnt |-> engine_req);
+
+  a_acq_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_req);
+
+  a_engine_first :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_req && !engine_gnt |-> host_forced);
+
+  a_acq_last :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> !engine_req && !host_pending);
+
+  // ===========================================================================
+  // Read data one cycle after the grant
+  // ===========================================================================
+  logic engine_read_q;
+  logic acq_read_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_read_q <= 1'b0;
+      acq_read_q    <= 1'b0;
+    end else begin
+      engine_read_q <= engine_gnt && !engine_we;
+      acq_read_q    <= acq_gnt && !acq_we;
+    end
+  end
+
+  a_engine_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_rvalid == engine_read_q);
+
+  a_acq_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_rvalid == acq_read_q);
+
+  // ===========================================================================
+  // Host completion
+  // ===========================================================================
+  logic [WAIT_W-1:0] host_wait;
+  logic              host_open;
+
+  // host_open marks a request that has not completed; the done cycle itself
+  // still shows the request that it completes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_open <= 1'b0;
+      host_wait <= '0;
+    end else if (host_done) begin
+      host_open <= 1'b0;
+      host_wait <= '0;
+    end else if (host_req) begin
+      host_open <= 1'b1;
+      host_wait <= host_wait + 1'b1;
+    end
+  end
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) host_done |=> !host_done);
+
+  a_err_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) host_err |-> host_done);
+
+  a_done_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) host_done |-> host_open);
+
+  a_host_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) host_wait <= WAIT_W'(HOST_BOUND));
+
+endmodule

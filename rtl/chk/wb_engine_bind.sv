@@ -1,0 +1,66 @@
+// =============================================================================
+// wb_engine_bind.sv : attaches the engine and code RAM checkers
+// =============================================================================
+bind wb_engine wb_engine_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_ARMS    (NUM_ARMS)
+) u_engine_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start_valid    (visit.start_valid),
+    .start_ready    (visit.start_ready),
+    .start_ch       (visit.start_ch),
+    .start_pos      (visit.start_dyn.blk_pos),
+    .start_nblk     (visit.start_nblk),
+    .start_code_rate(visit.start_rate.code_rate),
+    .blk_valid      (visit.blk_valid),
+    .blk_ch         (visit.blk_ch),
+    .blk_idx        (visit.blk_idx),
+    .end_valid      (visit.end_valid),
+    .end_ch         (visit.end_ch),
+    .end_nblk       (visit.end_nblk),
+    .load           (setup_bus.load),
+    .end_now        (final_bus.end_now),
+    .tok_valid      (issue_bus.tok_valid),
+    .tok_first      (issue_bus.tok_first),
+    .issue_block    (issue_bus.tok_block),
+    .issue_ch       (issue_bus.tok_ch),
+    .issue_blk      (issue_bus.tok_blk),
+    .prompt_vec     (u_code_nco.prompt_vec),
+    .lead_epoch     (marker_bus.epoch),
+    .track_cross    (u_code_gen.u_track_window.crossing),
+    .track_skip     (u_code_gen.u_track_window.skip),
+    .track_v1       (u_code_gen.u_track_window.v1),
+    .track_v2       (u_code_gen.u_track_window.v2),
+    .data_cross     (u_code_gen.u_data_window.crossing),
+    .data_skip      (u_code_gen.u_data_window.skip),
+    .data_v1        (u_code_gen.u_data_window.v1),
+    .data_v2        (u_code_gen.u_data_window.v2),
+    .tree_valid     (u_correlator.b3_valid),
+    .tree_term      (u_correlator.term),
+    .psum_valid     (psum_bus.tok_valid),
+    .psum_pre       (psum_bus.pre),
+    .psum_post      (psum_bus.post),
+    .code_req       (code.req),
+    .code_gnt       (code.gnt),
+    .code_rvalid    (code.rvalid)
+);
+
+bind wb_code_ram wb_code_ram_chk u_code_ram_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .engine_req   (engine.req),
+    .engine_we    (engine.we),
+    .engine_gnt   (engine.gnt),
+    .engine_rvalid(engine.rvalid),
+    .acq_req      (acq.req),
+    .acq_we       (acq.we),
+    .acq_gnt      (acq.gnt),
+    .acq_rvalid   (acq.rvalid),
+    .host_req     (host.req),
+    .host_done    (host.done),
+    .host_err     (host.err),
+    .host_pending (host_pending),
+    .host_gnt     (host_gnt),
+    .host_forced  (host_forced)
+);

@@ -1,0 +1,170 @@
+// =============================================================================
+// wb_code_ram.sv : shared memory code RAM and its three ports
+// =============================================================================
+module wb_code_ram
+  import wb_pkg::*;
+#(
+    parameter int CODE_SLOTS = 36
+) (
+    input logic             clk,
+    input logic             rst_n,
+          wb_coderam_if.ram engine,
+          wb_coderam_if.ram acq,
+          wb_reg_if.slave   host
+);
+
+  localparam int DEPTH = CODE_SLOTS * SLOT_WORDS;
+  localparam int RAM_ADDR_W = $clog2(DEPTH);
+  localparam int WINDOW_W = 15;
+  localparam int HOST_WAIT_W = 2;
+
+  // The engine has priority. A host access that has waited HOST_WAIT_MAX
+  // cycles takes the next cycle, and the engine's request waits instead,
+  // because engine reads have many blocks of slack and the host needs a bound.
+  localparam logic [HOST_WAIT_W-1:0] HOST_WAIT_MAX = 2'd2;
+
+  typedef enum logic [1:0] {
+    HOST_IDLE = 2'd0,
+    HOST_WAIT = 2'd1,
+    HOST_DONE = 2'd2
+  } host_state_e;
+
+  // ===========================================================================
+  // Host window decode
+  // ===========================================================================
+  // The window is aligned to its 32 KiB size, so the decode is a bit compare.
+  localparam logic [HADDR_W-WINDOW_W-1:0] WINDOW_TAG = CODE_BASE[HADDR_W-1:WINDOW_W];
+
+  if (CODE_BASE[WINDOW_W-1:0] != '0) begin : g_bad_window
+    $error("wb_code_ram: code RAM window must be aligned to its size");
+  end
+  if (DEPTH > (1 << (WINDOW_W - 2))) begin : g_bad_depth
+    $error("wb_code_ram: code RAM larger than its window");
+  end
+
+  logic [  WINDOW_W-3:0] host_index;
+  logic                  host_word_ok;
+  logic [RAM_ADDR_W-1:0] host_word;
+
+  assign host_index = host.addr[WINDOW_W-1:2];
+  assign host_word_ok = (host.addr[HADDR_W-1:WINDOW_W] == WINDOW_TAG) && (host.addr[1:0] == 2'b00)
+                        && (host_index < (WINDOW_W - 2)'(DEPTH));
+  assign host_word = RAM_ADDR_W'(host_index);
+
+  // ===========================================================================
+  // Host access control
+  // ===========================================================================
+  host_state_e                   host_state;
+  logic        [HOST_WAIT_W-1:0] host_waited;
+  logic                          host_pending;
+  logic                          host_forced;
+  logic                          host_gnt;
+  logic                          host_read_q;
+
+  // no port is granted at a clock edge that resets the unit
+  assign host_pending = rst_n && host.req && host_word_ok
+                        && ((host_state == HOST_IDLE) || (host_state == HOST_WAIT));
+  assign host_forced = host_pending && (host_waited == HOST_WAIT_MAX);
+  assign host_gnt = host_pending && (!engine.req || host_forced);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_state  <= HOST_IDLE;
+      host_waited <= '0;
+      host.done   <= 1'b0;
+      host.err    <= 1'b0;
+      host_read_q <= 1'b0;
+    end else begin
+      host.done   <= 1'b0;
+      host.err    <= 1'b0;
+      host_read_q <= host_gnt && !host.we;
+      case (host_state)
+        HOST_IDLE, HOST_WAIT: begin
+          if (host.req && !host_word_ok) begin
+            host_state <= HOST_DONE;
+            host.done  <= 1'b1;
+            host.err   <= 1'b1;
+          end else if (host_gnt) begin
+            host_state  <= HOST_DONE;
+            host_waited <= '0;
+            host.done   <= 1'b1;
+          end else if (host_pending) begin
+            host_state  <= HOST_WAIT;
+            host_waited <= host_waited + 1'b1;
+          end
+        end
+        default: begin
+          host_state <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Port arbitration: engine, then host, then acquisition
+  // ===========================================================================
+  logic                   engine_gnt;
+  logic                   acq_gnt;
+  logic                   ram_en;
+  logic                   ram_we;
+  logic [ RAM_ADDR_W-1:0] ram_addr;
+  logic [CODE_WORD_W-1:0] ram_wdata;
+  logic [CODE_WORD_W-1:0] ram_rdata;
+
+  assign engine_gnt = rst_n && engine.req && !host_forced;
+  assign acq_gnt    = rst_n && acq.req && !engine.req && !host_pending;
+
+  always_comb begin
+    ram_en    = engine_gnt || host_gnt || acq_gnt;
+    ram_we    = 1'b0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    if (engine_gnt) begin
+      ram_we    = engine.we;
+      ram_addr  = RAM_ADDR_W'(engine.addr);
+      ram_wdata = engine.wdata;
+    end else if (host_gnt) begin
+      ram_we    = host.we;
+      ram_addr  = host_word;
+      ram_wdata = host.wdata;
+    end else if (acq_gnt) begin
+      ram_we    = acq.we;
+      ram_addr  = RAM_ADDR_W'(acq.addr);
+      ram_wdata = acq.wdata;
+    end
+  end
+
+  assign engine.gnt = engine_gnt;
+  assign acq.gnt    = acq_gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine.rvalid <= 1'b0;
+      acq.rvalid    <= 1'b0;
+    end else begin
+      engine.rvalid <= engine_gnt && !engine.we;
+      acq.rvalid    <= acq_gnt && !acq.we;
+    end
+  end
+
+  assign engine.rdata = ram_rdata;
+  assign acq.rdata    = ram_rdata;
+  assign host.rdata   = host_read_q ? ram_rdata : '0;
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  wb_ram_sp #(
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_WORD_W),
+      .MACRO("fakeram7_2048x39")
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+endmodule

@@ -1,0 +1,145 @@
+// =============================================================================
+// wb_visit_end.sv : final channel state of each visit
+// =============================================================================
+module wb_visit_end
+  import wb_pkg::*;
+  import wb_engine_pkg::*;
+#(
+    parameter int NUM_ARMS = 6
+) (
+    input logic               clk,
+    input logic               rst_n,
+          wb_final_if.collect final_state,
+
+    output logic                            end_valid,
+    output logic     [            CH_W-1:0] end_ch,
+    output logic     [     VISIT_CNT_W-1:0] end_nblk,
+    output logic                            end_track_dump,
+    output logic                            end_stopped,
+    output logic     [       BLK_IDX_W-1:0] end_dump_blk,
+    output dyn_row_t                        end_dyn,
+    output logic     [NUM_ARMS*2*ACC_W-1:0] end_acc
+);
+
+  // The issue-stage state is captured when the visit ends. The cycle count is
+  // read three cycles later, the delay lines four and the accumulators five,
+  // each after the visit's last block has left that stage and before the next
+  // visit's first block, which issues two cycles after the end at the earliest,
+  // has reached it.
+  localparam int END_STAGES = 4;
+  localparam int END_DEPTH = 3;
+  localparam int PTR_W = 2;
+
+  typedef struct packed {
+    logic [CH_W-1:0]        ch;
+    logic [VISIT_CNT_W-1:0] nblk;
+    logic                   stopped;
+    logic                   track_dump;
+    logic [BLK_IDX_W-1:0]   dump_blk;
+    dyn_row_t               dyn;
+  } end_entry_t;
+
+  // ===========================================================================
+  // Issue-stage state at the end cycle
+  // ===========================================================================
+  end_entry_t entry_in;
+  end_entry_t entry[END_DEPTH];
+  logic [PTR_W-1:0] wr_ptr;
+
+  always_comb begin
+    entry_in                 = '0;
+    entry_in.ch              = final_state.ch;
+    entry_in.nblk            = final_state.nblk;
+    entry_in.stopped         = final_state.stopped;
+    entry_in.track_dump      = final_state.track_dump;
+    entry_in.dump_blk        = final_state.dump_blk;
+    entry_in.dyn.blk_pos     = final_state.blk_pos;
+    entry_in.dyn.carr_phase  = final_state.carr_phase;
+    entry_in.dyn.code_frac   = final_state.code_frac;
+    entry_in.dyn.code_chip   = final_state.code_chip;
+    entry_in.dyn.epoch_next  = final_state.epoch_next;
+    entry_in.dyn.sec_idx     = final_state.sec_idx;
+    entry_in.dyn.track_cnt   = final_state.track_cnt;
+    entry_in.dyn.data_cnt    = final_state.data_cnt;
+    entry_in.dyn.prim_cnt    = final_state.prim_cnt;
+    entry_in.dyn.track_seq   = final_state.track_seq;
+    entry_in.dyn.data_seq    = final_state.data_seq;
+    entry_in.dyn.lfsr_a      = final_state.lfsr_a;
+    entry_in.dyn.lfsr_b      = final_state.lfsr_b;
+    entry_in.dyn.lfsr_b2     = final_state.lfsr_b2;
+    entry_in.dyn.cnt_a       = final_state.cnt_a;
+    entry_in.dyn.cnt_b       = final_state.cnt_b;
+    entry_in.dyn.dline_epoch = final_state.dline_epoch;
+    entry_in.dyn.buf_valid   = final_state.buf_valid;
+    entry_in.dyn.buf_track   = final_state.buf_track;
+    entry_in.dyn.buf_data    = final_state.buf_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+    end else if (final_state.end_now) begin
+      wr_ptr <= (wr_ptr == PTR_W'(END_DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_state.end_now) begin
+      entry[wr_ptr] <= entry_in;
+    end
+  end
+
+  // ===========================================================================
+  // End token pipeline
+  // ===========================================================================
+  logic [END_STAGES:1]            stage_valid;
+  logic [END_STAGES:1][PTR_W-1:0] stage_ptr;
+  logic [ CYCLE_W-1:0]            cycles_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[END_STAGES-1:1], final_state.end_now};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_ptr <= {stage_ptr[END_STAGES-1:1], wr_ptr};
+    if (stage_valid[3]) begin
+      cycles_hold <= final_state.carr_cycles;
+    end
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+  end_entry_t entry_out;
+
+  assign entry_out = entry[stage_ptr[END_STAGES]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_valid <= 1'b0;
+    end else begin
+      end_valid <= stage_valid[END_STAGES];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[END_STAGES]) begin
+      end_ch              <= entry_out.ch;
+      end_nblk            <= entry_out.nblk;
+      end_stopped         <= entry_out.stopped;
+      end_track_dump      <= entry_out.track_dump;
+      end_dump_blk        <= entry_out.dump_blk;
+      end_dyn             <= entry_out.dyn;
+      end_dyn.carr_cycles <= cycles_hold;
+      end_dyn.dline_track <= final_state.dline_track;
+      end_dyn.dline_data  <= final_state.dline_data;
+    end
+  end
+
+  assign end_acc = final_state.acc;
+
+endmodule
