@@ -55,7 +55,7 @@ The port list is the same in every build. The small build ignores
    ============ ===== ===== ======== =============================================
    clk          in    1     --       core clock, 600 MHz, also HCLK
    rst_n        in    1     clk      core reset, synchronous, active low, HRESETn
-   adc_clk      in    1     --       sample clock, 45 MHz
+   adc_clk      in    1     --       sample clock, 45 MHz, at most half of clk
    adc_rst_n    in    1     adc_clk  ADC-side reset, synchronous, active low
    adc_l1       in    2     adc_clk  L1/E1 sample code
    adc_l5       in    2     adc_clk  L5/E5a sample code
@@ -77,7 +77,10 @@ The port list is the same in every build. The small build ignores
    irq_error    out   1     clk      level, band error or channel overrun
    ============ ===== ===== ======== =============================================
 
-Every input is sampled on the rising edge of its clock. The interrupt
+Every input is sampled on the rising edge of its clock. The ring margin of
+section 4.3 covers the time from a channel's selection to the last block of
+its visit only while ``adc_clk`` runs at no more than half the ``clk``
+frequency, so a faster ``adc_clk`` is outside the specification. The interrupt
 outputs and every AHB output come from flip-flops.
 
 3. Clocks and resets
@@ -260,7 +263,13 @@ When several checks fail, the cause reported is the first in the order of
 the table. A rate or shadow row write that sets a code rate word above
 0x4000_0000, or band L5 in a one-band build, gets an ERROR response, so the
 CODE_RATE and BAND causes are seen only for rows left over from before a core
-reset. The small build ignores ``data_en``.
+reset. The small build ignores ``data_en``, so it keeps ``data_cnt`` and
+``data_seq`` unchanged.
+The host must write ``epoch_next`` as zero unless ``code_chip`` is zero, and
+``dline_epoch`` with marks at least one code period apart. A row that breaks
+this rule can put two prompt epochs into one block, and the engine then
+counts only the later one.
+
 The start block is the dynamic row's ``blk_pos``. It is compared at full
 width with the head of the channel's band at the time of the enable. A start
 block ahead of the head is legal: the channel is IDLE but not eligible, and
@@ -407,17 +416,18 @@ counter equals S - 1 reloads its initial state and clears its counter. From
 chip L - 1 to chip 0 every register reloads. The tracking code bit is
 out(A) xor out(B) and the data code bit is out(A) xor out(B2). The dynamic
 row holds the registers and counters for the chip of the next block's
-sample 0, and both counters are zero at chip 0. For a memory-code channel the
-register and counter fields are not defined.
+sample 0, and both counters are zero at chip 0. While ``code_src`` selects a
+memory code, the registers and counters hold their values.
 
 *Memory codes.* The code RAM holds 32-chip words. Slot S starts at word
 128 S, so a slot holds 4,096 chips, and chip c of a code in slot S is bit
 c mod 32 of word 128 S + floor(c / 32). A code of L chips uses ceil(L / 4096)
 consecutive slots. The tracking code comes from ``track_slot`` and the data
 code from ``data_slot``. The engine prefetches code words into
-``buf_track`` and ``buf_data`` of the dynamic row. The host writes
-``buf_valid`` as zero when it initializes a channel, and the engine then loads
-the buffers before the channel's first block.
+``buf_track`` and ``buf_data`` of the dynamic row, whose contents are the
+engine's own. After every host write of the dynamic row ``buf_valid`` must be
+zero, and the engine then loads the buffers before the channel's next block,
+which delays that visit's first block by a few cycles.
 
 *Replica.* For sample n of the leading replica with code phase (c, f),
 secondary index j and code bits b_t and b_d:
@@ -426,11 +436,13 @@ secondary index j and code bits b_t and b_d:
   ``sec_chips``\ [j]),
 * data bit d = b_d xor (``boc_en`` and f[31]).
 
+With a memory code and ``data_en`` clear, b_d is 0 and ``data_slot`` is not
+read.
+
 Bit 0 is the value +1 and bit 1 is -1. The BOC(1,1) subcarrier is therefore
 +1 in the first half of every chip. The secondary index j counts the leading
 code periods modulo ``sec_len``. It advances at every epoch of the leading
-replica whether ``sec_en`` is set or not, and holds while ``sec_len`` is
-zero. ``sec_idx`` of the dynamic row holds it for the next block's sample 0,
+replica while ``sec_en`` is set, and holds while ``sec_en`` is clear. ``sec_idx`` of the dynamic row holds it for the next block's sample 0,
 already advanced when that sample is an epoch (``epoch_next`` set).
 
 6.4 Arms
@@ -646,10 +658,11 @@ the package by ``sw/gen_regs.py``.
    ============================== =================================================
    host and engine on one bank    the engine goes first; the host's access waits
                                   and completes within the bound of section 11
-   host and engine on the code    the engine goes first; the host waits within the
-   RAM                            bound of section 11. A host write to a slot that
-                                  an active channel uses is not refused, and the
-                                  engine may fetch the old or the new word
+   host and engine on the code    the engine goes first, except that a host access
+   RAM                            that has waited two cycles takes the next cycle.
+                                  A host write to a slot that an active channel
+                                  uses is not refused, and the engine may fetch
+                                  the old or the new word
    commit and dump                decided by the target block alone (section 5.5)
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
@@ -682,7 +695,8 @@ wait states.
    record word read           2 + NUM_CHANNELS
    row word read              to be set
    row word write             to be set
-   code RAM word              to be set
+   code RAM word read         4
+   code RAM word write        5
    CMD ENABLE                 to be set
    ========================== =========================================
 

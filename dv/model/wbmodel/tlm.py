@@ -117,10 +117,10 @@ def sec_chip(sec, index):
     return (sec["sec_chips"] >> index) & 1
 
 
-def next_sec_idx(sec, index):
-    # with a zero length the index cannot count, so it is held
+def next_sec_idx(cfg, sec, index):
+    # the index counts only with the secondary code on, and a zero length holds it
     length = sec["sec_len"]
-    return (index + 1) % length if length else index
+    return (index + 1) % length if length and cfg["sec_en"] else index
 
 
 # -----------------------------------------------------------------------------
@@ -148,7 +148,7 @@ class PlainChannel:
         cfg, dyn = self.cfg, self.dyn
         if cfg["code_src"]:
             track = self.ram_bit(cfg["track_slot"], chip)
-            data = self.ram_bit(cfg["data_slot"], chip)
+            data = self.ram_bit(cfg["data_slot"], chip) if cfg["data_en"] else 0
             return track, data
         a_cfg, b_cfg, _ = lfsr_configs(cfg)
         out_a = parity(dyn["lfsr_a"] & a_cfg.out)
@@ -208,7 +208,7 @@ class PlainChannel:
             else:
                 epoch = self.code_step()
                 if epoch:
-                    dyn["sec_idx"] = next_sec_idx(sec, dyn["sec_idx"])
+                    dyn["sec_idx"] = next_sec_idx(cfg, sec, dyn["sec_idx"])
             track, data = self.code_bits(dyn["code_chip"])
             boc = cfg["boc_en"] & (dyn["code_frac"] >> 31)
             lead_track.append(track ^ boc ^ (cfg["sec_en"] & sec_chip(sec, dyn["sec_idx"])))
@@ -216,7 +216,7 @@ class PlainChannel:
             lead_epoch.append(int(epoch))
         epoch = self.code_step()
         if epoch:
-            dyn["sec_idx"] = next_sec_idx(sec, dyn["sec_idx"])
+            dyn["sec_idx"] = next_sec_idx(cfg, sec, dyn["sec_idx"])
         dyn["epoch_next"] = int(epoch)
 
         # delay line
@@ -315,7 +315,10 @@ class CodeTable:
         length = cfg["code_len"]
         if cfg["code_src"]:
             self.track = self.ram_chips(code_ram, cfg["track_slot"], length)
-            self.data = self.ram_chips(code_ram, cfg["data_slot"], length)
+            if cfg["data_en"]:
+                self.data = self.ram_chips(code_ram, cfg["data_slot"], length)
+            else:
+                self.data = np.zeros_like(self.track)
             self.state = None
             return
         a_cfg, b_cfg, b2_cfg = lfsr_configs(cfg)
@@ -392,7 +395,7 @@ class FastChannel:
 
         # secondary index, already counted for the first sample
         later_epochs = np.cumsum(epoch) - int(epoch[0])
-        if sec["sec_len"]:
+        if sec["sec_len"] and cfg["sec_en"]:
             sec_index = (dyn["sec_idx"] + later_epochs) % sec["sec_len"]
         else:
             sec_index = np.full(count + 1, dyn["sec_idx"], dtype=np.int64)
