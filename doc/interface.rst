@@ -2,9 +2,9 @@
 .. interface.rst : ports, registers and behaviour of wb_gnss_top
 .. ============================================================================
 
-=====================================
+======================================
 Whitebeam-GNSS Interface Specification
-=====================================
+======================================
 
 1. Design
 =========
@@ -222,7 +222,8 @@ register.
    INACTIVE  0     the host owns every row of the channel
    IDLE      1     the state rests in the banks
    INFLIGHT  2     a visit holds the state, the bank copy is stale
-   APPLY     3     a dump visit's write-back, with any shadow apply, has not landed
+   APPLY     3     a dump visit's write-back, with any shadow apply, and then the
+                   loop's rate write have not landed
    ========= ===== ==================================================================
 
 A host write to the config, rate, dynamic or secondary row of a channel that
@@ -326,12 +327,15 @@ row's ``commit_mask`` field, replacing whatever the host wrote there.
    ===== =========== ====================================================
 
 A commit gets an ERROR response and changes nothing when the channel is
-inactive, when a commit is already pending, when the mask is zero, or when the
+inactive or stopping, when a commit is already pending, when the mask is zero, or when the
 target is not ahead of the head of the channel's band. An accepted commit sets
 ``STATUS.COMMIT``. It applies in the write-back of the visit that holds the
 first tracking dump whose dump block is at or after the target, exactly once,
-to the selected groups only. The new values are used from the block after the
-dump block. Because the target is ahead of the head when the commit is
+to the selected groups only, and the commit clears in that write-back. The
+new values are used from the block after the dump block, also when the
+channel is visited again before the write-back has landed. A commit whose
+target lies before a future start block applies at the channel's first
+tracking dump. Because the target is ahead of the head when the commit is
 accepted, the dump that applies it never depends on the schedule. A disable
 cancels a pending commit.
 
@@ -712,6 +716,10 @@ write-back, including any shadow apply, has landed in the banks. The loop
 then reads the rate and loop rows, so a dump that applies a commit is the
 first dump to use the new coefficients and band. The channel stays in APPLY
 until the loop's rate write has landed and is not visited meanwhile.
+
+*Measurement.* Arming writes the record of a channel whose start block is
+after the measurement index as missed at once, because that channel never
+crosses the index.
 
 *Acquisition.* The second peak is the largest cell outside a host-set window
 of code phase (circular distance) and Doppler around the peak. A new peak
