@@ -1,0 +1,160 @@
+.. ============================================================================
+.. test_plan.rst : top-level tests of wb_gnss_top
+.. ============================================================================
+
+==================================
+Whitebeam-GNSS Top-Level Test Plan
+==================================
+
+1. Testbench
+============
+
+The top-level testbench (``dv/tb/tb_top.sv``) drives ``wb_gnss_top`` only
+through its ports. A behavioral ADC model plays a sample file of the
+reference model on ``adc_clk`` for both bands, and an AHB-Lite master with
+random idle cycles executes the host script of the same case. Records are
+collected on ``irq_result``: the ready registers are read, every ready record
+is read through its channel page and its ready bit is cleared. A scoreboard
+compares every record with the model's expected records by channel, stream
+and sequence number, including the block index, the sample offset and every
+dump value. A missing, extra or out-of-order record is a failure, and so is
+a record after the channel stopped.
+
+The design starts from random register and RAM contents
+(``+verilator+rand+reset+2`` with a seed derived from the test name) and runs
+with assertions on. The testbench checks the port rules of sections 2 and 3
+of the interface specification as concurrent assertions and measures the
+wait states of every access, which the wait-state test compares with the
+bounds of section 11. A cycle watchdog ends a hung run as a failure. Every
+run writes the records it read (``records.txt``) and every bus transfer with
+its response and wait states (``bus.txt``) into its folder under
+``build/tb_run``.
+
+A case can be run on copies of its channels (``+replicate=N``): every
+channel page access of the script is repeated on channel c + 8, c + 16 and so
+on, and the copies must deliver the records of the original channel. This
+loads the engine with up to 64 channels from the cases of the model.
+
+The ADC clock is set with ``+adc_halfclk``. Most tests run faster than the
+real sample rate, which leaves the results unchanged because they never
+depend on the schedule. The table below lists the settings in use.
+
+.. table:: Clocks
+
+   ================ ============ ==========================================
+   Setting          adc_clk      Use
+   ================ ============ ==========================================
+   ``halfclk=27``   44.5 MHz     default, the real sample rate
+   ``halfclk=9``    133 MHz      short cases, wait-state measurement
+   ``halfclk=5``    240 MHz      long cases
+   ``halfclk=3``    400 MHz      enable checks, to fill the ring quickly
+   ``halfclk=2``    600 MHz      overrun test
+   ================ ============ ==========================================
+
+The setting is the ``adc_clk`` period in half periods of ``clk``. Every
+``adc_clk`` edge falls midway between two ``clk`` edges.
+
+The ADC model holds ``adc_clk`` low from the address phase of a ``CTRL``
+write until four ``clk`` cycles after its data phase, so that no ``adc_clk``
+edge meets the update of ``RUN``. Sample 0 of block 0 is then driven for the
+third rising ``adc_clk`` edge (``+adc_lat=3``). After the last line of a file
+the model gives seven more edges and stops ``adc_clk``, so the head ends at
+the line count divided by 8.
+
+2. Tests
+========
+
+Every test is self-checking against the reference model or against the
+interface specification. The tests are listed in ``dv/tests/top_tests.txt``
+and run with ``make test_top``, which prints one line per test and a final
+``N passed, M failed`` line. A test that cannot build, cannot find its case or
+exceeds its time limit counts as failed. The table below lists the tests.
+
+.. table:: Top-level tests
+
+   =================== ===== ==================================================== ===========
+   Test                Build Checks                                               Status
+   =================== ===== ==================================================== ===========
+   l1_ca               large one GPS L1 C/A channel end to end at 44.5 MHz,       pass
+                             every record and the final rows against the model
+   l1_ca_small         small the same case in the small build (E, P, L arms)       pass
+   smoke_lfsr          large short LFSR channel with many dumps                    pass
+   smoke_small         small short LFSR channel, small build                      pass
+   e1_boc              large Galileo E1 with memory codes loaded into the code     pass
+                             RAM, BOC(1,1), pilot tracking and data stream
+   l5                  large L5 channel on the second band, data and pilot         pass
+   multi4              large 4 channels on both bands from one sample file         pass
+   multi8              large 8 channels on both bands from one sample file         pass
+   multi64             large ``multi8`` run eight times over (64 channels) at      pass
+                             44.5 MHz, every record exact and ``WORST_LAG``
+                             below 256 blocks (2,048 samples)
+   multi8_only0        large channel 0 of ``multi8`` alone, records identical to   pass
+                             the 8-channel run
+   multi8_only7        large channel 7 of ``multi8`` alone, records identical to   pass
+                             the 8-channel run
+   corner_epoch_first  large prompt epoch on sample 0 of a block                   pass
+   corner_epoch_last   large prompt epoch on sample 7 of a block                   pass
+   corner_stretch      large Doppler stretching a dump period by one sample        pass
+   corner_wrap         large working accumulator wrapping modulo 2^24              pass
+   future_start        large channel enabled with a start block ahead of the      pass
+                             head waits (``STATUS.WAITING``), then tracks
+   shadow_commit       large shadow commits with field-group masks and target     pass
+                             blocks, applied at the model's dump
+   enable_script       large enable checks written by the model                    pass
+   first_word          large record word 0 read, next dump let through, rest of    pass
+                             the record read: it matches the record of word 0
+   reset_core          large core reset in mid-traffic: AHB outputs idle and       pass
+                             transfers ignored during it, a write in the first
+                             cycle after it, reset values, no capture without
+                             RUN, then the whole case again with every record
+   reset_adc           large ADC reset in mid-traffic: head frozen, gap flag in    pass
+                             both bands, ``irq_error``, heads aligned, records
+                             before the gap against the model and after it
+                             identical on both bands
+   disable             large DISABLE while the channel is in flight:               pass
+                             ``STOPPING``, then INACTIVE, every record before
+                             the stop position delivered, none after it
+   overrun             large ``multi8`` run four times over (32 channels) at       fails (3.1)
+                             600 MHz sampling: channels halted with cause
+                             OVERRUN, ``irq_error``, ``WORST_LAG`` within the
+                             limit, records up to the halt correct, none after
+                             it, survivors exact
+   overrun_400         large the same at 400 MHz sampling                          pass
+   wait_states         large maximum wait states per access class under engine    fails (3.2)
+                             load, against the bounds of the specification
+   illegal             large every ERROR case of the register map, refused row,    fails (3.3)
+                             shadow, commit and enable writes, writes to
+                             read-only registers, read back unchanged
+   illegal_small       small the same in the small build                           fails (3.3)
+   enable_checks       large every enable check at its limits, START_BLK 495 and   pass
+                             496 behind and 2,048 and 2,049 ahead of the head
+   enable_checks_small small the same in the small build                           pass
+   =================== ===== ==================================================== ===========
+
+The status is that of the last run of ``make test_top`` against the
+assembled top level. A failing test stays in the suite until the design or
+the specification is fixed.
+
+3. Known issues
+===============
+
+The failures of the last run are listed below.
+
+1. With ``adc_clk`` at 600 MHz and 32 channels, the design checker
+   ``a_ring_read_behind_head`` fires, and channels that are never halted
+   deliver first records that differ from the model by a few counts per arm.
+   Their later records are exact. At 400 MHz every surviving channel is
+   exact.
+2. Section 11 of the interface specification does not yet give the bounds
+   for row words, code RAM words and ``CMD`` ENABLE. The measured maxima under
+   load are 6 (row read), 8 (row write), 5 (code RAM) and 44 (ENABLE). The
+   bounds that are given all hold.
+
+3. A write to the read-only channel ``STATUS`` register gets an ERROR
+   response, where the interface specification asks for OKAY with the write
+   ignored.
+
+Sample 0 of block 0 follows the third rising ``adc_clk`` edge after ``RUN``
+is set. The interface specification does not state this latency yet. The
+testbench uses three edges, which matches the model bit for bit at every
+clock ratio tried, while two or four edges do not.

@@ -1,0 +1,163 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_top.sh : runs the top-level tests, one result line each
+# =============================================================================
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+list=dv/tests/top_tests.txt
+out=build/tb_run
+cases=build/model/cases
+jobs=${TB_JOBS:-$(nproc)}
+limit=${TB_TIMEOUT:-240}
+filter=${TB_ONLY:-}
+mkdir -p "$out" "$cases"
+
+# -----------------------------------------------------------------------------
+# Wait-state bounds from the specification, where it gives them
+# -----------------------------------------------------------------------------
+bound_table=$(awk '
+  /Wait-state bounds/ { on = 1; next }
+  on && /^12\./ { on = 0 }
+  on && /^   [a-zA-Z]/ {
+    line = $0
+    sub(/^ +/, "", line)
+    split(line, field, /  +/)
+    print field[1] "|" field[2]
+  }
+' doc/interface.rst)
+
+bounds_for() {
+  local channels
+  channels=$(sed -n 's/.*NUM_CHANNELS *= *\([0-9]*\).*/\1/p' "rtl/cfg/wb_cfg_$1.sv")
+  while IFS='|' read -r access value; do
+    local name
+    case "$access" in
+      "global register read")  name=global_read ;;
+      "global register write") name=global_write ;;
+      "ready register read")   name=ready_read ;;
+      "ready register write")  name=ready_write ;;
+      "record word read")      name=record ;;
+      "row word read")         name=row_read ;;
+      "row word write")        name=row_write ;;
+      "code RAM word")         name=code_ram ;;
+      "CMD ENABLE")            name=cmd_enable ;;
+      *) continue ;;
+    esac
+    value=${value//NUM_CHANNELS/$channels}
+    if [[ "$value" =~ ^[0-9+\ ]+$ ]]; then
+      printf ' +ws_%s=%d' "$name" $((value))
+    fi
+  done <<< "$bound_table"
+}
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+names=()
+declare -A build case test args compare
+while read -r name b c t rest; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ -n "$filter" && ! "$name" =~ $filter ]] && continue
+  names+=("$name")
+  build[$name]=$b
+  case[$name]=$c
+  test[$name]=$t
+  compare[$name]=""
+  args[$name]=""
+  for word in $rest; do
+    if [[ "$word" == compare=* ]]; then compare[$name]=${word#compare=}
+    else args[$name]+=" $word"; fi
+  done
+done < "$list"
+
+# -----------------------------------------------------------------------------
+# Model cases, once per case and build
+# -----------------------------------------------------------------------------
+declare -A made
+for name in "${names[@]}"; do
+  c=${case[$name]}
+  b=${build[$name]}
+  [[ "$c" == "-" || -n "${made[$b/$c]:-}" ]] && continue
+  made[$b/$c]=1
+  rm -rf "${cases:?}/$b/$c"
+  mkdir -p "$cases/$b"
+  if ! PYTHONPATH=dv/model timeout 300 python3 -m wbmodel.gen "$c" --build "$b" \
+      --out "$cases/$b" > "$cases/$b/$c.log" 2>&1; then
+    echo "model case $b/$c failed, see $cases/$b/$c.log" >&2
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+run_one() {
+  local name=$1 b=$2 c=$3 t=$4 a=$5
+  local dir=$out/$name
+  local seed
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  seed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))
+  local binary=build/tb_$b/obj/Vtb_top
+  local start=$SECONDS
+  if [[ ! -x "$binary" ]]; then
+    echo "FAIL no testbench build for $b" > "$dir/result"
+    return
+  fi
+  if [[ "$c" != "-" && ! -f "$cases/$b/$c/host.txt" ]]; then
+    echo "FAIL model case $c missing" > "$dir/result"
+    return
+  fi
+  # shellcheck disable=SC2086
+  timeout "$limit" "$binary" +test="$t" +case="$cases/$b/$c" +run_dir="$dir" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000 \
+    $(bounds_for "$b") $a > "$dir/log" 2>&1
+  local code=$?
+  local took=$((SECONDS - start))
+  if [[ $code -eq 124 ]]; then
+    echo "FAIL timeout after ${limit} s" > "$dir/result"
+  elif grep -q "^TB RESULT: PASS" "$dir/log" && [[ $code -eq 0 ]] \
+      && ! grep -q "%Error" "$dir/log"; then
+    echo "PASS ${took} s" > "$dir/result"
+  else
+    echo "FAIL $(grep -m1 -E 'TB ERROR|%Error|TB RESULT' "$dir/log" | cut -c1-150) (${took} s)" \
+      > "$dir/result"
+  fi
+}
+export -f run_one bounds_for
+export out cases limit bound_table
+
+for name in "${names[@]}"; do
+  printf '%s\0%s\0%s\0%s\0%s\0' "$name" "${build[$name]}" "${case[$name]}" \
+    "${test[$name]}" "${args[$name]}"
+done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _
+
+# -----------------------------------------------------------------------------
+# Records of a one-channel run against the same channel of the full run
+# -----------------------------------------------------------------------------
+for name in "${names[@]}"; do
+  ref=${compare[$name]}
+  [[ -z "$ref" ]] && continue
+  grep -q '^PASS' "$out/$name/result" 2>/dev/null || continue
+  channel=$(sed -n 's/.*+only_channel=\([0-9]*\).*/\1/p' <<< "${args[$name]}")
+  if [[ ! -f "$out/$ref/records.txt" ]]; then
+    echo "FAIL reference run $ref has no records" > "$out/$name/result"
+  elif ! diff -q <(grep -E "^[TD] $channel " "$out/$ref/records.txt") \
+      <(grep -E "^[TD] $channel " "$out/$name/records.txt") > /dev/null; then
+    echo "FAIL channel $channel records differ from $ref" > "$out/$name/result"
+  elif [[ ! -s "$out/$name/records.txt" ]]; then
+    echo "FAIL no records to compare" > "$out/$name/result"
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  result=$(cat "$out/$name/result" 2>/dev/null || echo "FAIL no result")
+  printf '%s %-22s %s\n' "${result%% *}" "$name" "${result#* }"
+  if [[ "$result" == PASS* ]]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+done
+echo "$passed passed, $failed failed"

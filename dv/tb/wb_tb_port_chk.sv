@@ -1,0 +1,73 @@
+// =============================================================================
+// wb_tb_port_chk.sv : port rules of wb_gnss_top
+// =============================================================================
+module wb_tb_port_chk
+  import wb_tb_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        HREADYOUT,
+    input logic        HRESP,
+    input logic [31:0] HRDATA,
+    input logic        irq_result,
+    input logic        irq_meas,
+    input logic        irq_acq,
+    input logic        irq_error
+);
+  logic reset_seen = 1'b0;
+  logic reset_last = 1'b0;
+
+  always_ff @(posedge clk) begin
+    reset_last <= !rst_n;
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Core reset
+  // ---------------------------------------------------------------------------
+  // outputs come from flops, so they show the reset one edge after rst_n
+  property p_reset_outputs;
+    @(posedge clk) reset_last |-> HREADYOUT && !HRESP && HRDATA == '0;
+  endproperty
+  a_reset_outputs :
+  assert property (p_reset_outputs)
+  else tb_error("AHB outputs not idle during core reset");
+
+  // ---------------------------------------------------------------------------
+  // AHB-Lite response
+  // ---------------------------------------------------------------------------
+  property p_error_second_cycle;
+    @(posedge clk) disable iff (!rst_n) HRESP && !HREADYOUT |=> HRESP && HREADYOUT;
+  endproperty
+  a_error_second_cycle :
+  assert property (p_error_second_cycle)
+  else tb_error("ERROR response without its second cycle");
+
+  property p_error_first_cycle;
+    @(posedge clk) disable iff (!rst_n) HRESP && HREADYOUT |-> $past(
+        HRESP && !HREADYOUT
+    );
+  endproperty
+  a_error_first_cycle :
+  assert property (p_error_first_cycle)
+  else tb_error("ERROR response without its first cycle");
+
+  property p_known;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
+        {HREADYOUT, HRESP, irq_result, irq_meas, irq_acq, irq_error}
+    );
+  endproperty
+  a_known :
+  assert property (p_known)
+  else tb_error("unknown value on a control output");
+
+  // ---------------------------------------------------------------------------
+  // Units of a later release
+  // ---------------------------------------------------------------------------
+  property p_later_units;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !irq_meas && !irq_acq;
+  endproperty
+  a_later_units :
+  assert property (p_later_units)
+  else tb_error("irq_meas or irq_acq raised");
+endmodule
