@@ -1,0 +1,38 @@
+[tasks]
+blocks_prove
+bound_prove
+reach_cover
+
+[options]
+blocks_prove: mode prove
+blocks_prove: depth 6
+bound_prove: mode prove
+bound_prove: depth 8
+reach_cover: mode cover
+reach_cover: depth 24
+
+[engines]
+blocks_prove: smtbmc bitwuzla
+bound_prove: abc pdr
+reach_cover: smtbmc yices
+
+[script]
+blocks_prove: read_slang -D PROVE_BLOCKS --top wb_sched_formal -f files.f
+bound_prove: read_slang -D PROVE_BOUND --top wb_sched_formal -f files.f
+reach_cover: read_slang -D COVER_SCHED --top wb_sched_formal -f files.f
+prep -top wb_sched_formal
+memory_map
+opt_clean
+techmap -map +/techmap.v t:$dff t:$sdff t:$dffe t:$sdffe t:$sdffce
+splitcells
+opt_clean -purge
+
+[files]
+files.f
+../../../rtl/pkg/wb_pkg.sv
+../../../rtl/if/wb_visit_if.sv
+../../../rtl/if/wb_bank_if.sv
+../../../rtl/sched/wb_sched_status.sv
+../../../rtl/sched/wb_sched_select.sv
+../../../rtl/sched/wb_sched_visit.sv
+wb_sched_formal.sv

@@ -1,0 +1,623 @@
+// =============================================================================
+// wb_sched_formal.sv : scheduler core in a free engine and host environment
+// =============================================================================
+module wb_sched_formal
+  import wb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 4,
+    parameter  int NUM_ARMS     = 3,
+    parameter  int VISIT_LEN    = 4,
+    parameter  int HALT_LAG     = 12,
+    parameter  int POS_BITS     = 6,
+    parameter  int AHEAD_MAX    = 8,
+    parameter  int WB_DEPTH     = 2,
+    parameter  int THRESH_MAX   = 3,
+    // the head never runs this far past a channel, as the ring margin allows
+    parameter  int LAG_CAP      = HALT_LAG + 4,
+    localparam int LAG_W        = $clog2(HALT_LAG),
+    localparam int IDX_W        = $clog2(NUM_CHANNELS),
+    localparam int ACC_ROW_W    = NUM_ARMS * 2 * ACC_W,
+    localparam int DYN_ACC_W    = DYN_ROW_W + ACC_ROW_W,
+    // positions stay within a window of the head, so low bits identify them
+    localparam int TRACK_W      = POS_BITS + 2
+) (
+    input logic clk,
+
+    // time base and host commands
+    input logic                head_step,
+    input logic [THRESH_W-1:0] any_threshold,
+    input logic                any_enable,
+    input logic [   IDX_W-1:0] any_enable_ch,
+    input logic                any_enable_ok,
+    input logic [ TRACK_W-1:0] any_start,
+    input logic                any_disable,
+    input logic [   IDX_W-1:0] any_disable_ch,
+    input logic                any_commit,
+    input logic [   IDX_W-1:0] any_commit_ch,
+    input logic                any_hold,
+    input logic [   IDX_W-1:0] any_hold_ch,
+    input logic                any_worst_clr,
+
+    // engine
+    input logic any_ready,
+    input logic any_issue,
+    input logic any_dump,
+
+    // bank contents that the properties do not follow
+    input logic        [DYN_ACC_W-1:0] any_row,
+    input cfg_row_t                    any_cfg,
+    input rate_row_t                   any_rate,
+    input shadow_row_t                 any_shadow,
+    input loop_row_t                   any_loop,
+    input sec_row_t                    any_sec
+);
+
+  localparam int TREE_DELAY = (IDX_W + 1) / 2;
+  localparam int SELECT_BOUND = TREE_DELAY + 1;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Design under proof
+  // ---------------------------------------------------------------------------
+  wb_visit_if #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS)
+  ) visit ();
+
+  wb_bank_if #(.WIDTH(CFG_ROW_W)) cfg_port ();
+  wb_bank_if #(.WIDTH(RATE_ROW_W)) rate_port ();
+  wb_bank_if #(.WIDTH(DYN_ACC_W)) dyn_port ();
+  wb_bank_if #(.WIDTH(SHADOW_ROW_W)) shadow_port ();
+  wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_port ();
+  wb_bank_if #(.WIDTH(SEC_ROW_W)) sec_port ();
+
+  logic        [     TRACK_W-1:0]               head;
+  logic        [    THRESH_W-1:0]               threshold;
+  logic        [             0:0][POS_BITS-1:0] head_pos;
+  own_state_e  [NUM_CHANNELS-1:0]               own;
+  logic        [NUM_CHANNELS-1:0]               stopping;
+  logic        [NUM_CHANNELS-1:0]               commit;
+  logic        [NUM_CHANNELS-1:0]               waiting;
+  chan_cause_e [NUM_CHANNELS-1:0]               cause;
+  band_e       [NUM_CHANNELS-1:0]               band;
+  logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
+  logic        [NUM_CHANNELS-1:0]               eligible;
+  logic        [NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
+  logic        [NUM_CHANNELS-1:0]               buffered;
+  logic        [    POS_BITS-1:0]               worst_lag;
+  logic                                         overrun_event;
+  logic                                         cand_valid;
+  logic        [        CH_W-1:0]               cand_ch;
+  logic        [       LAG_W-1:0]               cand_key;
+  logic                                         select_valid;
+  logic        [        CH_W-1:0]               select_ch;
+  logic                                         finish_valid;
+  logic        [        CH_W-1:0]               finish_ch;
+  logic        [ VISIT_CNT_W-1:0]               finish_nblk;
+  logic                                         finish_dump;
+  logic                                         land_valid;
+  logic        [        CH_W-1:0]               land_ch;
+  logic                                         land_dump;
+  logic                                         land_applied;
+  logic                                         land_band_we;
+  band_e                                        land_band;
+  logic                                         enable_valid;
+  logic                                         disable_valid;
+  logic                                         commit_valid;
+  logic                                         hold_valid;
+
+  wb_sched_status #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_BANDS   (1),
+      .POS_BITS    (POS_BITS),
+      .HALT_LAG    (HALT_LAG)
+  ) u_status (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head         (BLK_IDX_W'(head)),
+      .threshold    (threshold),
+      .head_pos     (head_pos),
+      .enable_valid (enable_valid),
+      .enable_ch    (CH_W'(any_enable_ch)),
+      .enable_ok    (any_enable_ok),
+      .enable_cause (CAUSE_START_BLK),
+      .enable_pos   (any_start[POS_BITS-1:0]),
+      .enable_band  (BAND_L1),
+      .disable_valid(disable_valid),
+      .disable_ch   (CH_W'(any_disable_ch)),
+      .commit_valid (commit_valid),
+      .commit_ch    (CH_W'(any_commit_ch)),
+      .select_valid (select_valid),
+      .select_ch    (select_ch),
+      .finish_valid (finish_valid),
+      .finish_ch    (finish_ch),
+      .finish_nblk  (finish_nblk),
+      .finish_dump  (finish_dump),
+      .land_valid   (land_valid),
+      .land_ch      (land_ch),
+      .land_dump    (land_dump),
+      .land_applied (land_applied),
+      .land_band_we (land_band_we),
+      .land_band    (land_band),
+      .buffered     (buffered),
+      .eligible     (eligible),
+      .lag_key      (lag_key),
+      .cand_valid   (cand_valid),
+      .cand_key     (cand_key),
+      .own          (own),
+      .stopping     (stopping),
+      .commit       (commit),
+      .waiting      (waiting),
+      .cause        (cause),
+      .band         (band),
+      .pos          (pos),
+      .worst_lag_clr(any_worst_clr),
+      .worst_lag    (worst_lag),
+      .overrun_event(overrun_event)
+  );
+
+  wb_sched_select #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .KEY_W       (LAG_W)
+  ) u_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  (eligible),
+      .key       (lag_key),
+      .cand_valid(cand_valid),
+      .cand_ch   (cand_ch),
+      .cand_key  (cand_key)
+  );
+
+  wb_sched_visit #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (1),
+      .POS_BITS    (POS_BITS),
+      .VISIT_LEN   (VISIT_LEN),
+      .HALT_LAG    (HALT_LAG),
+      .WB_DEPTH    (WB_DEPTH)
+  ) u_visit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cand_valid  (cand_valid),
+      .cand_ch     (cand_ch),
+      .own         (own),
+      .stopping    (stopping),
+      .commit      (commit),
+      .band        (band),
+      .pos         (pos),
+      .head_pos    (head_pos),
+      .hold_valid  (hold_valid),
+      .hold_ch     (CH_W'(any_hold_ch)),
+      .visit       (visit.sched),
+      .select_valid(select_valid),
+      .select_ch   (select_ch),
+      .finish_valid(finish_valid),
+      .finish_ch   (finish_ch),
+      .finish_nblk (finish_nblk),
+      .finish_dump (finish_dump),
+      .land_valid  (land_valid),
+      .land_ch     (land_ch),
+      .land_dump   (land_dump),
+      .land_applied(land_applied),
+      .land_band_we(land_band_we),
+      .land_band   (land_band),
+      .buffered    (buffered),
+      .cfg_port    (cfg_port.master),
+      .rate_port   (rate_port.master),
+      .dyn_port    (dyn_port.master),
+      .shadow_port (shadow_port.master),
+      .loop_port   (loop_port.master),
+      .sec_port    (sec_port.master)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Time base and host
+  // ---------------------------------------------------------------------------
+  // Enables follow the checks of the channel page: only an inactive channel,
+  // with a start block inside the limits. The host wrote the start block into
+  // the dynamic row before the enable.
+  logic [TRACK_W-1:0] start_ahead;
+  logic [TRACK_W-1:0] start_behind;
+  logic               start_legal;
+
+  assign start_ahead = any_start - head;
+  assign start_behind = head - any_start;
+  assign start_legal = (start_ahead <= TRACK_W'(AHEAD_MAX)) || (start_behind < TRACK_W'(HALT_LAG));
+
+  assign enable_valid  = rst_n && any_enable && (own[any_enable_ch] == OWN_INACTIVE)
+                         && (!any_enable_ok || start_legal);
+  assign disable_valid = rst_n && any_disable;
+  assign commit_valid = rst_n && any_commit;
+  assign hold_valid = any_hold;
+
+  logic [TRACK_W-1:0] head_prev;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head      <= '0;
+      head_prev <= '0;
+      threshold <= THRESH_W'(1);
+    end else begin
+      head_prev <= head;
+      head <= head + TRACK_W'(head_step);
+      if ((any_threshold != '0) && (any_threshold <= THRESH_W'(THRESH_MAX)))
+        threshold <= any_threshold;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks: only the position of the dynamic row is kept
+  // ---------------------------------------------------------------------------
+  logic [TRACK_W-1:0] bank_pos[NUM_CHANNELS];
+  logic [TRACK_W-1:0] bank_rd_pos;
+
+  always_ff @(posedge clk) begin
+    if (enable_valid && any_enable_ok) bank_pos[any_enable_ch] <= any_start;
+    if (dyn_port.req && dyn_port.we)
+      bank_pos[dyn_port.ch[IDX_W-1:0]] <= dyn_port.wdata[TRACK_W-1:0];
+    if (dyn_port.req && !dyn_port.we) bank_rd_pos <= bank_pos[dyn_port.ch[IDX_W-1:0]];
+  end
+
+  assign dyn_port.rdata     = {any_row[DYN_ACC_W-1:TRACK_W], bank_rd_pos};
+  assign cfg_port.rdata     = any_cfg;
+  assign rate_port.rdata    = any_rate;
+  assign shadow_port.rdata  = any_shadow;
+  assign loop_port.rdata    = any_loop;
+  assign sec_port.rdata     = any_sec;
+
+  assign cfg_port.gnt       = cfg_port.req;
+  assign rate_port.gnt      = rate_port.req;
+  assign dyn_port.gnt       = dyn_port.req;
+  assign shadow_port.gnt    = shadow_port.req;
+  assign loop_port.gnt      = loop_port.req;
+  assign sec_port.gnt       = sec_port.req;
+  assign cfg_port.rvalid    = 1'b0;
+  assign rate_port.rvalid   = 1'b0;
+  assign dyn_port.rvalid    = 1'b0;
+  assign shadow_port.rvalid = 1'b0;
+  assign loop_port.rvalid   = 1'b0;
+  assign sec_port.rvalid    = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Engine: one setup slot, one visit issuing, ends in visit order
+  // ---------------------------------------------------------------------------
+  logic                   setup_q;
+  logic [      IDX_W-1:0] setup_ch_q;
+  logic [    TRACK_W-1:0] setup_pos_q;
+  logic [VISIT_CNT_W-1:0] setup_nblk_q;
+  logic                   busy_q;
+  logic [      IDX_W-1:0] cur_ch_q;
+  logic [    TRACK_W-1:0] cur_pos_q;
+  logic [    TRACK_W-1:0] first_q;
+  logic [VISIT_CNT_W-1:0] left_q;
+  logic                   end_q;
+  logic [      IDX_W-1:0] end_ch_q;
+  logic [    TRACK_W-1:0] end_pos_q;
+  logic [VISIT_CNT_W-1:0] end_nblk_q;
+  logic                   end_dump_q;
+  logic                   end_stop_q;
+  logic                   start_take;
+  logic                   issue_now;
+  logic                   stop_now;
+  logic                   last_now;
+
+  assign visit.start_ready = rst_n && any_ready && !setup_q;
+  assign start_take        = visit.start_valid && visit.start_ready;
+  assign stop_now          = busy_q && visit.stop_mask[cur_ch_q];
+  assign issue_now         = busy_q && !stop_now && any_issue;
+  assign last_now          = issue_now && (any_dump || (left_q == VISIT_CNT_W'(1)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+      busy_q  <= 1'b0;
+      end_q   <= 1'b0;
+    end else begin
+      end_q <= 1'b0;
+
+      if (start_take) begin
+        setup_q      <= 1'b1;
+        setup_ch_q   <= visit.start_ch[IDX_W-1:0];
+        setup_pos_q  <= visit.start_dyn.blk_pos[TRACK_W-1:0];
+        setup_nblk_q <= visit.start_nblk;
+      end
+
+      if (issue_now) begin
+        cur_pos_q <= cur_pos_q + 1;
+        left_q    <= left_q - 1'b1;
+      end
+
+      if (stop_now || last_now) begin
+        busy_q     <= 1'b0;
+        end_q      <= 1'b1;
+        end_ch_q   <= cur_ch_q;
+        end_pos_q  <= cur_pos_q + TRACK_W'(issue_now);
+        end_nblk_q <= VISIT_CNT_W'(cur_pos_q - first_q) + VISIT_CNT_W'(issue_now);
+        end_dump_q <= last_now && any_dump;
+        end_stop_q <= stop_now;
+      end else if (!busy_q && setup_q && !start_take) begin
+        busy_q    <= 1'b1;
+        setup_q   <= 1'b0;
+        cur_ch_q  <= setup_ch_q;
+        cur_pos_q <= setup_pos_q;
+        first_q   <= setup_pos_q;
+        left_q    <= setup_nblk_q;
+      end
+    end
+  end
+
+  assign visit.blk_valid      = issue_now;
+  assign visit.blk_ch         = CH_W'(cur_ch_q);
+  assign visit.blk_idx        = {any_row[BLK_IDX_W-1:TRACK_W], cur_pos_q};
+  assign visit.end_valid      = end_q;
+  assign visit.end_ch         = CH_W'(end_ch_q);
+  assign visit.end_nblk       = end_nblk_q;
+  assign visit.end_track_dump = end_dump_q;
+  assign visit.end_stopped    = end_stop_q;
+  assign visit.end_dump_blk   = {any_row[BLK_IDX_W-1:TRACK_W], end_pos_q - TRACK_W'(1)};
+  assign visit.end_dyn        = dyn_row_t'({any_row[DYN_ROW_W-1:TRACK_W], end_pos_q});
+  assign visit.end_acc        = any_row[DYN_ACC_W-1:DYN_ROW_W];
+
+  // ---------------------------------------------------------------------------
+  // Property 1: every block of a channel once, in order
+  // ---------------------------------------------------------------------------
+  // The reference position counts the blocks issued since the enable. Every
+  // visit must start there and every block must be the next one.
+  logic [     TRACK_W-1:0] ref_pos[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      if (enable_valid && any_enable_ok) ref_pos[any_enable_ch] <= any_start;
+      if (issue_now) ref_pos[cur_ch_q] <= ref_pos[cur_ch_q] + 1;
+      if (start_take) open_q[visit.start_ch[IDX_W-1:0]] <= 1'b1;
+      if (end_q) open_q[end_ch_q] <= 1'b0;
+    end
+  end
+
+  // Visits are short against the head rate, so the head never runs more than
+  // LAG_CAP blocks past an active channel.
+  logic head_may_step;
+
+  always_comb begin
+    head_may_step = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [TRACK_W-1:0] behind;
+      behind = head - ref_pos[c];
+      if ((own[c] != OWN_INACTIVE) && !behind[TRACK_W-1] && (behind >= TRACK_W'(LAG_CAP)))
+        head_may_step = 1'b0;
+    end
+    assume (!head_step || head_may_step);
+  end
+
+`ifdef PROVE_BLOCKS
+  always_comb begin
+    if (rst_n && start_take) begin
+      assert (visit.start_dyn.blk_pos[TRACK_W-1:0] == ref_pos[visit.start_ch[IDX_W-1:0]]);
+      assert (visit.start_dyn.blk_pos[POS_BITS-1:0] == pos[visit.start_ch[IDX_W-1:0]]);
+      assert (!open_q[visit.start_ch[IDX_W-1:0]]);
+      assert (!((head - visit.start_dyn.blk_pos[TRACK_W-1:0] - TRACK_W'(visit.start_nblk))
+                >> (TRACK_W - 1)));
+    end
+    if (rst_n && issue_now) begin
+      assert (cur_pos_q == ref_pos[cur_ch_q]);
+      assert ((cur_pos_q - head) >> (TRACK_W - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Induction strengthening
+  // ---------------------------------------------------------------------------
+  // Where every visit of a channel is, and which copy of its position is the
+  // latest: the youngest buffered write-back, else the bank.
+  localparam int PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
+
+  logic [NUM_CHANNELS-1:0] at_rsp;
+  logic [NUM_CHANNELS-1:0] at_ctx;
+  logic [NUM_CHANNELS-1:0] at_setup;
+  logic [NUM_CHANNELS-1:0] at_busy;
+  logic [NUM_CHANNELS-1:0] at_end;
+  logic [NUM_CHANNELS-1:0] young_valid;
+  logic [     TRACK_W-1:0] young_pos      [NUM_CHANNELS];
+  logic [             7:0] inflight_count;
+  logic [       PTR_W-1:0] fwd_idx;
+
+  assign fwd_idx = u_visit.rsp_fwd_idx_q;
+
+  always_comb begin
+    inflight_count = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      at_rsp[c]      = u_visit.rsp_q && (u_visit.rsp_ch_q == CH_W'(c));
+      at_ctx[c]      = u_visit.ctx_valid_q && (u_visit.ctx_ch_q == CH_W'(c));
+      at_setup[c]    = setup_q && (setup_ch_q == IDX_W'(c));
+      at_busy[c]     = busy_q && (cur_ch_q == IDX_W'(c));
+      at_end[c]      = end_q && (end_ch_q == IDX_W'(c));
+      young_valid[c] = 1'b0;
+      young_pos[c]   = '0;
+      for (int k = 0; k < WB_DEPTH; k++) begin
+        logic [PTR_W-1:0] idx;
+        idx = u_visit.rd_ptr_q + PTR_W'(k);
+        if ((k < int'(u_visit.count_q)) && (u_visit.buf_tag[idx].ch == CH_W'(c))) begin
+          young_valid[c] = 1'b1;
+          young_pos[c]   = u_visit.buf_row[idx][TRACK_W-1:0];
+        end
+      end
+      if (own[c] == OWN_INFLIGHT) inflight_count = inflight_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (8'(u_visit.owed_q) == inflight_count + 8'(u_visit.count_q));
+      assert (32'(u_visit.count_q) <= WB_DEPTH);
+      assert (PTR_W'(u_visit.rd_ptr_q + PTR_W'(u_visit.count_q)) == u_visit.wr_ptr_q);
+      assert (32'(u_visit.owed_q) <= WB_DEPTH);
+      assert (!(u_visit.rsp_q && u_visit.ctx_valid_q));
+      assert (u_status.head_q[0] == head_prev[POS_BITS-1:0]);
+      assert ((head - head_prev) <= TRACK_W'(1));
+      assert (!(busy_q && (left_q == '0)));
+      assert (!u_visit.rsp_q || ((u_visit.rsp_nblk_q != '0)
+                                 && (u_visit.rsp_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      assert (!u_visit.ctx_valid_q || ((u_visit.ctx_nblk_q != '0)
+                                       && (u_visit.ctx_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      assert (!setup_q || ((setup_nblk_q != '0) && (setup_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      assert (!busy_q || (left_q <= VISIT_CNT_W'(VISIT_LEN)));
+      assert (!end_q || (end_nblk_q <= VISIT_CNT_W'(VISIT_LEN)));
+      assert (!u_visit.rsp_q || (u_visit.rsp_ch_q < CH_W'(NUM_CHANNELS)));
+      assert (!u_visit.ctx_valid_q || (u_visit.ctx_ch_q < CH_W'(NUM_CHANNELS)));
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (u_visit.slot_valid[i]) assert (u_visit.buf_tag[i].ch < CH_W'(NUM_CHANNELS));
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        logic [TRACK_W-1:0] behind;
+        behind = head - ref_pos[c];
+        if (own[c] == OWN_INFLIGHT)
+          assert (3'(at_rsp[c]) + 3'(at_ctx[c]) + 3'(at_setup[c]) + 3'(at_busy[c])
+                  + 3'(at_end[c]) == 3'd1);
+          else assert ({at_rsp[c], at_ctx[c], at_setup[c], at_busy[c], at_end[c]} == '0);
+        assert (open_q[c] == (at_setup[c] || at_busy[c] || at_end[c]));
+        if (own[c] == OWN_INACTIVE) assert (!young_valid[c]);
+        if (own[c] != OWN_INACTIVE)
+          assert (behind + TRACK_W'(AHEAD_MAX) <= TRACK_W'(AHEAD_MAX + LAG_CAP));
+        if ((own[c] == OWN_IDLE) || (own[c] == OWN_APPLY)) begin
+          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          if (young_valid[c])
+            assert (young_pos[c] == ref_pos[c]);
+            else assert (bank_pos[c] == ref_pos[c]);
+        end
+        if (at_rsp[c]) begin
+          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          assert (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.rsp_nblk_q)) >> (TRACK_W - 1)));
+          if (u_visit.rsp_fwd_q) begin
+            assert (u_visit.slot_valid[fwd_idx]);
+            assert (u_visit.buf_tag[fwd_idx].ch == CH_W'(c));
+            assert (u_visit.buf_row[fwd_idx][TRACK_W-1:0] == ref_pos[c]);
+          end else begin
+            assert (!young_valid[c]);
+            assert (bank_rd_pos == ref_pos[c]);
+          end
+        end
+        if (at_ctx[c]) begin
+          assert (u_visit.ctx_dyn_q[TRACK_W-1:0] == ref_pos[c]);
+          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          assert (!((head - ref_pos[c] - TRACK_W'(u_visit.ctx_nblk_q)) >> (TRACK_W - 1)));
+        end
+        if (at_setup[c]) begin
+          assert (setup_pos_q == ref_pos[c]);
+          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          assert (!((head - ref_pos[c] - TRACK_W'(setup_nblk_q)) >> (TRACK_W - 1)));
+        end
+        if (at_busy[c]) begin
+          assert (cur_pos_q == ref_pos[c]);
+          assert (pos[c] == first_q[POS_BITS-1:0]);
+          assert (!((head - cur_pos_q - TRACK_W'(left_q)) >> (TRACK_W - 1)));
+          assert (TRACK_W'(cur_pos_q - first_q) < TRACK_W'(VISIT_LEN));
+          assert (TRACK_W'(cur_pos_q - first_q) + TRACK_W'(left_q) <= TRACK_W'(VISIT_LEN));
+        end
+        if (at_end[c]) begin
+          assert (end_pos_q == ref_pos[c]);
+          assert (POS_BITS'(pos[c] + POS_BITS'(end_nblk_q)) == ref_pos[c][POS_BITS-1:0]);
+        end
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Property 2: visit bound
+  // ---------------------------------------------------------------------------
+  // The candidate is the oldest eligible channel of TREE_DELAY cycles ago, and
+  // the oldest eligible channel is selected within SELECT_BOUND cycles in
+  // which the visit pipeline can take a context.
+  logic                  best_valid;
+  logic [     IDX_W-1:0] best_ch;
+  logic [     LAG_W-1:0] best_key;
+  logic [TREE_DELAY-1:0] ref_valid_q;
+  logic [     IDX_W-1:0] ref_ch_q    [TREE_DELAY];
+
+  always_comb begin
+    best_valid = 1'b0;
+    best_ch    = '0;
+    best_key   = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (eligible[c] && (!best_valid || (lag_key[c] > best_key))) begin
+        best_valid = 1'b1;
+        best_ch    = IDX_W'(c);
+        best_key   = lag_key[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_valid_q <= '0;
+    end else begin
+      ref_valid_q[0] <= best_valid;
+      ref_ch_q[0]    <= best_ch;
+      for (int i = 1; i < TREE_DELAY; i++) begin
+        ref_valid_q[i] <= ref_valid_q[i-1];
+        ref_ch_q[i]    <= ref_ch_q[i-1];
+      end
+    end
+  end
+
+  logic [3:0] wait_q[NUM_CHANNELS];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_wait
+    logic ready;
+
+    assign ready = u_visit.read_free && u_visit.credit_ok && u_visit.engine_slot
+                   && !(hold_valid && (any_hold_ch == IDX_W'(c)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !(best_valid && (best_ch == IDX_W'(c)))
+          || (select_valid && (select_ch == CH_W'(c))))
+        wait_q[c] <= '0;
+      else if (ready && (wait_q[c] != '1)) wait_q[c] <= wait_q[c] + 1'b1;
+    end
+  end
+
+`ifdef PROVE_BOUND
+  always_comb begin
+    if (rst_n) begin
+      assert (cand_valid == ref_valid_q[TREE_DELAY-1]);
+      assert (!cand_valid || (cand_ch[IDX_W-1:0] == ref_ch_q[TREE_DELAY-1]));
+      for (int c = 0; c < NUM_CHANNELS; c++) assert (wait_q[c] <= 4'(SELECT_BOUND));
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Reachability of the proof conditions
+  // ---------------------------------------------------------------------------
+`ifdef COVER_SCHED
+  logic [NUM_CHANNELS-1:0] visited_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) visited_q <= '0;
+    else if (end_q) visited_q[end_ch_q] <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (start_take && visited_q[visit.start_ch[IDX_W-1:0]]);
+      cover (u_visit.rsp_q && u_visit.rsp_fwd_q);
+      cover (end_q && end_stop_q);
+      cover (land_valid && land_dump);
+      cover (u_status.overrun_event);
+      cover (wait_q[0] == 4'(SELECT_BOUND - 1));
+    end
+  end
+`endif
+
+endmodule

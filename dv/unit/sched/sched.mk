@@ -1,0 +1,41 @@
+# =============================================================================
+# sched.mk : channel scheduler unit test
+# =============================================================================
+SCHED_BUILD := $(BUILD_DIR)/unit_sched
+SCHED_SEEDS := 1 2 3
+# channel counts of the large build, then the small build at 16 channels
+SCHED_RUNS  := 4 64 16small
+SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
+               rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_reg_if.sv \
+               rtl/if/wb_bank_if.sv rtl/if/wb_bank_word_if.sv \
+               rtl/common/wb_ram_sp.sv dv/unit/ingest/wb_macro_models.sv \
+               rtl/sched/wb_sched_status.sv rtl/sched/wb_sched_select.sv \
+               rtl/sched/wb_state_bank.sv rtl/sched/wb_state_banks.sv \
+               rtl/sched/wb_sched_visit.sv rtl/sched/wb_chan_regs.sv rtl/sched/wb_sched.sv \
+               rtl/chk/wb_sched_chk.sv rtl/chk/wb_sched_bind.sv \
+               dv/unit/sched/tb_sched.sv
+
+# The banks are built from the macro models, whose read data is unknown in
+# every cycle without a read, so a stale read shows up as X.
+SCHED_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+                --x-assign unique --x-initial unique +define+WB_RAM_MACROS --top-module tb_sched
+
+.PHONY: unit_sched
+
+$(SCHED_BUILD)/%/Vtb_sched: $(SCHED_SRCS) dv/unit/sched/sched.mk
+	@mkdir -p $(SCHED_BUILD)/$*
+	@echo "== build tb_sched $*"
+	@$(VERILATOR) $(SCHED_VFLAGS) $(if $(findstring small,$*),-GNUM_ARMS=3 -GNUM_BANDS=1 -GCODE_SLOTS=16,) \
+	  -GNUM_CHANNELS=$(subst small,,$*) -Mdir $(SCHED_BUILD)/$* -o Vtb_sched $(SCHED_SRCS) \
+	  >$(SCHED_BUILD)/$*/build.log 2>&1 \
+	  || { cat $(SCHED_BUILD)/$*/build.log; echo "FAIL unit_sched_build_$*"; exit 1; }
+
+unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched)
+	@status=0; for n in $(SCHED_RUNS); do for seed in $(SCHED_SEEDS); do \
+	  echo "== tb_sched $$n channels seed $$seed"; \
+	  $(SCHED_BUILD)/$$n/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    >$(SCHED_BUILD)/$$n/seed$$seed.log 2>&1; rc=$$?; grep "^   \|^ERROR" $(SCHED_BUILD)/$$n/seed$$seed.log | head -20; \
+	  sed -n "s#^CASE \([a-z_]*\) \(PASS\|FAIL\)#\2 \1/$$n/seed$$seed#p" $(SCHED_BUILD)/$$n/seed$$seed.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_sched" $(SCHED_BUILD)/$$n/seed$$seed.log; then \
+	    status=1; echo "FAIL sched_$${n}_seed$$seed"; else echo "PASS sched_$${n}_seed$$seed"; fi; \
+	done; done; exit $$status

@@ -1,0 +1,359 @@
+// =============================================================================
+// wb_sched_chk.sv : scheduler assertions and channel reference copies
+// =============================================================================
+module wb_sched_chk
+  import wb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 64,
+    parameter  int NUM_ARMS     = 6,
+    parameter  int POS_BITS     = wb_pkg::POS_W,
+    parameter  int HALT_LAG     = wb_pkg::OVERRUN_LAG,
+    parameter  int WB_DEPTH     = 4,
+    localparam int LAG_W        = $clog2(HALT_LAG),
+    localparam int ACC_ROW_W    = NUM_ARMS * 2 * ACC_W
+) (
+    // Channel numbers are six bits wide on every bus, and a build with fewer
+    // channels uses only their low bits.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk,
+    input logic rst_n,
+
+    // visit interface
+    input logic                         start_valid,
+    input logic                         start_ready,
+    input logic      [        CH_W-1:0] start_ch,
+    input logic      [ VISIT_CNT_W-1:0] start_nblk,
+    input cfg_row_t                     start_cfg,
+    input rate_row_t                    start_rate,
+    input dyn_row_t                     start_dyn,
+    input logic      [   ACC_ROW_W-1:0] start_acc,
+    input sec_row_t                     start_sec,
+    input logic      [NUM_CHANNELS-1:0] stop_mask,
+    input logic                         blk_valid,
+    input logic      [        CH_W-1:0] blk_ch,
+    input logic      [   BLK_IDX_W-1:0] blk_idx,
+    input logic                         end_valid,
+    input logic      [        CH_W-1:0] end_ch,
+    input logic      [ VISIT_CNT_W-1:0] end_nblk,
+    input logic                         end_track_dump,
+    input dyn_row_t                     end_dyn,
+    input logic      [   ACC_ROW_W-1:0] end_acc,
+
+    // status flops
+    input own_state_e [NUM_CHANNELS-1:0]               own,
+    input logic       [NUM_CHANNELS-1:0]               stopping,
+    input logic       [NUM_CHANNELS-1:0]               commit,
+    input logic       [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
+    input logic       [NUM_CHANNELS-1:0]               eligible,
+    input logic       [NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key,
+    input logic       [NUM_CHANNELS-1:0]               buffered,
+
+    // selection and visit pipeline
+    input logic                           cand_valid,
+    input logic [               CH_W-1:0] cand_ch,
+    input logic                           select_valid,
+    input logic [               CH_W-1:0] select_ch,
+    input logic                           hold_valid,
+    input logic [               CH_W-1:0] hold_ch,
+    input logic                           read_free,
+    input logic                           credit_ok,
+    input logic                           engine_slot,
+    input logic                           land_valid,
+    input logic [               CH_W-1:0] land_ch,
+    input logic                           land_dump,
+    input logic                           land_applied,
+    input logic [DYN_ROW_W+ACC_ROW_W-1:0] land_row,
+    input logic                           land_row_we,
+    input logic [ $clog2(WB_DEPTH+1)-1:0] wb_count,
+    input logic [ $clog2(WB_DEPTH+1)-1:0] owed,
+    input logic                           eng_bank_req
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int TREE_LEVELS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int TREE_DELAY = (TREE_LEVELS + 1) / 2;
+  localparam int DYN_ACC_W = DYN_ROW_W + ACC_ROW_W;
+
+  // an oldest eligible channel waits for the tree, then one accept
+  localparam int SELECT_BOUND = TREE_DELAY + 1;
+
+  // ---------------------------------------------------------------------------
+  // Handshake and buffer
+  // ---------------------------------------------------------------------------
+  a_start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_ready |=> start_valid && $stable(
+      start_ch
+  ) && $stable(
+      start_nblk
+  ) && $stable(
+      start_cfg
+  ) && $stable(
+      start_rate
+  ) && $stable(
+      start_dyn
+  ) && $stable(
+      start_acc
+  ) && $stable(
+      start_sec
+  ));
+
+  a_grant_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> (start_nblk >= VISIT_CNT_W'(1)) && (start_nblk <= VISIT_CNT_W'(VISIT_MAX)));
+
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> wb_count < $bits(
+      wb_count
+  )'(WB_DEPTH));
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= $bits(owed)'(WB_DEPTH));
+
+  a_buffer_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_count <= owed);
+
+  a_read_before_landing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(select_valid && land_valid));
+
+  a_host_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !engine_slot |-> !eng_bank_req);
+
+  // ---------------------------------------------------------------------------
+  // Ownership
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_own
+    a_own_step :
+    assert property (@(posedge clk) disable iff (!rst_n) own[c] != $past(
+        own[c]
+    ) |-> (($past(
+        own[c]
+    ) == OWN_INACTIVE) && (own[c] == OWN_IDLE)) || (($past(
+        own[c]
+    ) == OWN_IDLE) && (own[c] == OWN_INFLIGHT)) || (($past(
+        own[c]
+    ) == OWN_IDLE) && (own[c] == OWN_INACTIVE)) || (($past(
+        own[c]
+    ) == OWN_INFLIGHT) && (own[c] == OWN_IDLE)) || (($past(
+        own[c]
+    ) == OWN_INFLIGHT) && (own[c] == OWN_APPLY)) || (($past(
+        own[c]
+    ) == OWN_APPLY) && (own[c] == OWN_IDLE)));
+
+    a_retire_clean :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && ($past(
+        own[c]
+    ) == OWN_IDLE) && (own[c] == OWN_INACTIVE) |-> $past(
+        stopping[c]
+    ) && !$past(
+        buffered[c]
+    ));
+
+    a_inactive_holds_nothing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own[c] == OWN_INACTIVE |-> !stopping[c] && !commit[c] && !buffered[c]);
+
+    a_apply_has_writeback :
+    assert property (@(posedge clk) disable iff (!rst_n) own[c] == OWN_APPLY |-> buffered[c]);
+  end
+
+  a_stop_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_mask == stopping);
+
+  a_dump_to_apply :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && end_track_dump && !stopping[end_ch[IDX_W-1:0]] |=>
+      own[$past(
+      end_ch[IDX_W-1:0]
+  )] == OWN_APPLY);
+
+  a_select_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_valid |-> (own[select_ch[IDX_W-1:0]] == OWN_IDLE)
+      && !stopping[select_ch[IDX_W-1:0]]);
+
+  a_start_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> own[start_ch[IDX_W-1:0]] == OWN_INFLIGHT);
+
+  a_end_inflight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> own[end_ch[IDX_W-1:0]] == OWN_INFLIGHT);
+
+  // ---------------------------------------------------------------------------
+  // Visits in flight and block order
+  // ---------------------------------------------------------------------------
+  // A channel has one visit between selection and end, and its blocks follow
+  // its position without a gap or a repeat.
+  logic [NUM_CHANNELS-1:0]                open_q;
+  logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] next_blk_q;
+  logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] first_blk_q;
+  logic [NUM_CHANNELS-1:0][VISIT_CNT_W:0] issued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q   <= '0;
+      issued_q <= '0;
+    end else begin
+      if (start_valid && start_ready) begin
+        open_q[start_ch[IDX_W-1:0]]      <= 1'b1;
+        next_blk_q[start_ch[IDX_W-1:0]]  <= start_dyn.blk_pos;
+        first_blk_q[start_ch[IDX_W-1:0]] <= start_dyn.blk_pos;
+        issued_q[start_ch[IDX_W-1:0]]    <= '0;
+      end
+      if (blk_valid) begin
+        next_blk_q[blk_ch[IDX_W-1:0]] <= blk_idx + 1;
+        issued_q[blk_ch[IDX_W-1:0]]   <= issued_q[blk_ch[IDX_W-1:0]] + 1'b1;
+      end
+      if (end_valid) open_q[end_ch[IDX_W-1:0]] <= 1'b0;
+    end
+  end
+
+  a_start_at_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> start_dyn.blk_pos[POS_BITS-1:0] == pos[start_ch[IDX_W-1:0]]);
+
+  a_one_visit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start_ready |-> !open_q[start_ch[IDX_W-1:0]]);
+
+  a_block_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid |-> open_q[blk_ch[IDX_W-1:0]] && (blk_idx == next_blk_q[blk_ch[IDX_W-1:0]]));
+
+  a_end_advances :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid |-> open_q[end_ch[IDX_W-1:0]]
+      && (end_dyn.blk_pos == first_blk_q[end_ch[IDX_W-1:0]] + BLK_IDX_W'(end_nblk))
+      && ((VISIT_CNT_W + 1)'(end_nblk) == issued_q[end_ch[IDX_W-1:0]]));
+
+  a_position_follows_end :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |=> pos[$past(
+      end_ch[IDX_W-1:0]
+  )] == $past(
+      end_dyn.blk_pos[POS_BITS-1:0]
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Latest state at every start
+  // ---------------------------------------------------------------------------
+  // The copy follows every visit end and every apply. A start must carry it,
+  // whether the row came from the bank or from the write-back buffer.
+  logic [NUM_CHANNELS-1:0]                known_q;
+  logic [NUM_CHANNELS-1:0][DYN_ACC_W-1:0] latest_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      known_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (own[c] == OWN_INACTIVE) known_q[c] <= 1'b0;
+      end
+      if (start_valid && start_ready) begin
+        known_q[start_ch[IDX_W-1:0]]  <= 1'b1;
+        latest_q[start_ch[IDX_W-1:0]] <= {start_acc, start_dyn};
+      end
+      if (end_valid) latest_q[end_ch[IDX_W-1:0]] <= {end_acc, end_dyn};
+      if (land_valid && land_applied && land_row_we) latest_q[land_ch[IDX_W-1:0]] <= land_row;
+    end
+  end
+
+  a_start_latest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && known_q[start_ch[IDX_W-1:0]] |->
+      {start_acc, start_dyn} == latest_q[start_ch[IDX_W-1:0]]);
+
+  // ---------------------------------------------------------------------------
+  // Shadow commit
+  // ---------------------------------------------------------------------------
+  logic [NUM_CHANNELS-1:0] applied_q;
+  logic [NUM_CHANNELS-1:0] commit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      applied_q <= '0;
+      commit_q  <= '0;
+    end else begin
+      commit_q <= commit;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (commit[c] && !commit_q[c]) applied_q[c] <= 1'b0;
+      end
+      if (land_valid && land_applied) applied_q[land_ch[IDX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  a_apply_needs_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_applied |-> land_dump && commit[land_ch[IDX_W-1:0]]
+      && !applied_q[land_ch[IDX_W-1:0]]);
+
+  a_apply_once :
+  assert property (@(posedge clk) disable iff (!rst_n) land_valid && land_applied |=> !commit[$past(
+      land_ch[IDX_W-1:0]
+  )]);
+
+  // ---------------------------------------------------------------------------
+  // Selection
+  // ---------------------------------------------------------------------------
+  // Reference argmax over the status flops, delayed by the tree latency.
+  logic                  best_valid;
+  logic [      CH_W-1:0] best_ch;
+  logic [TREE_DELAY-1:0] ref_valid_q;
+  logic [      CH_W-1:0] ref_ch_q    [TREE_DELAY];
+
+  always_comb begin
+    logic [LAG_W-1:0] best_key;
+    best_valid = 1'b0;
+    best_ch    = '0;
+    best_key   = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (eligible[c] && (!best_valid || (lag_key[c] > best_key))) begin
+        best_valid = 1'b1;
+        best_ch    = CH_W'(c);
+        best_key   = lag_key[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_valid_q <= '0;
+    end else begin
+      ref_valid_q[0] <= best_valid;
+      ref_ch_q[0]    <= best_ch;
+      for (int i = 1; i < TREE_DELAY; i++) begin
+        ref_valid_q[i] <= ref_valid_q[i-1];
+        ref_ch_q[i]    <= ref_ch_q[i-1];
+      end
+    end
+  end
+
+  a_oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n, TREE_DELAY
+  ) |-> (cand_valid == ref_valid_q[TREE_DELAY-1]) &&
+      (!cand_valid || (cand_ch == ref_ch_q[TREE_DELAY-1])));
+
+  // Visit bound: the oldest eligible channel is selected within SELECT_BOUND
+  // cycles in which the visit pipeline can take it.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_bound
+    logic [7:0] wait_q;
+    logic       oldest;
+    logic       ready;
+
+    assign oldest = best_valid && (best_ch == CH_W'(c));
+    assign ready  = read_free && credit_ok && engine_slot && !(hold_valid && (hold_ch == CH_W'(c)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !oldest || (select_valid && (select_ch == CH_W'(c)))) wait_q <= '0;
+      else if (ready && (wait_q != '1)) wait_q <= wait_q + 1'b1;
+    end
+
+    a_visit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q <= 8'(SELECT_BOUND));
+  end
+
+endmodule

@@ -1,0 +1,257 @@
+// =============================================================================
+// wb_sched.sv : channel scheduler and state banks
+// =============================================================================
+module wb_sched
+  import wb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 64,
+    parameter  int NUM_ARMS     = 6,
+    parameter  int NUM_BANDS    = 2,
+    parameter  int CODE_SLOTS   = 36,
+    parameter  int VISIT_LEN    = wb_pkg::VISIT_MAX,
+    parameter  int HALT_LAG     = wb_pkg::OVERRUN_LAG,
+    parameter  int POS_BITS     = wb_pkg::POS_W,
+    parameter  int AHEAD_MAX    = wb_pkg::FUTURE_LIMIT,
+    parameter  int WB_DEPTH     = 4,
+    localparam int LAG_W        = $clog2(HALT_LAG)
+) (
+    input logic             clk,
+    input logic             rst_n,
+          wb_visit_if.sched visit,
+          wb_csr_if.sched   csr,
+          wb_reg_if.slave   regs,
+          wb_bank_if.bank   loop_rate,
+          wb_bank_if.bank   loop_row
+);
+
+  localparam int DYN_ACC_W = DYN_ROW_W + acc_row_w(NUM_ARMS);
+
+  // ---------------------------------------------------------------------------
+  // Internal connections
+  // ---------------------------------------------------------------------------
+  wb_bank_if #(.WIDTH(CFG_ROW_W)) eng_cfg ();
+  wb_bank_if #(.WIDTH(RATE_ROW_W)) eng_rate ();
+  wb_bank_if #(.WIDTH(DYN_ACC_W)) eng_dyn ();
+  wb_bank_if #(.WIDTH(SHADOW_ROW_W)) eng_shadow ();
+  wb_bank_if #(.WIDTH(LOOP_ROW_W)) eng_loop ();
+  wb_bank_if #(.WIDTH(SEC_ROW_W)) eng_sec ();
+  wb_bank_word_if host_word ();
+
+  own_state_e  [NUM_CHANNELS-1:0]               own;
+  logic        [NUM_CHANNELS-1:0]               stopping;
+  logic        [NUM_CHANNELS-1:0]               commit;
+  logic        [NUM_CHANNELS-1:0]               waiting;
+  chan_cause_e [NUM_CHANNELS-1:0]               cause;
+  band_e       [NUM_CHANNELS-1:0]               band;
+  logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
+  logic        [   NUM_BANDS-1:0][POS_BITS-1:0] head_pos;
+  logic        [NUM_CHANNELS-1:0]               eligible;
+  logic        [NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
+  logic        [NUM_CHANNELS-1:0]               buffered;
+
+  logic                                         cand_valid;
+  logic        [        CH_W-1:0]               cand_ch;
+  logic        [       LAG_W-1:0]               cand_key;
+
+  logic                                         enable_valid;
+  logic        [        CH_W-1:0]               enable_ch;
+  logic                                         enable_ok;
+  chan_cause_e                                  enable_cause;
+  logic        [    POS_BITS-1:0]               enable_pos;
+  band_e                                        enable_band;
+  logic                                         disable_valid;
+  logic        [        CH_W-1:0]               disable_ch;
+  logic                                         commit_valid;
+  logic        [        CH_W-1:0]               commit_ch;
+  logic                                         hold_valid;
+  logic        [        CH_W-1:0]               hold_ch;
+
+  logic                                         select_valid;
+  logic        [        CH_W-1:0]               select_ch;
+  logic                                         finish_valid;
+  logic        [        CH_W-1:0]               finish_ch;
+  logic        [ VISIT_CNT_W-1:0]               finish_nblk;
+  logic                                         finish_dump;
+  logic                                         land_valid;
+  logic        [        CH_W-1:0]               land_ch;
+  logic                                         land_dump;
+  logic                                         land_applied;
+  logic                                         land_band_we;
+  band_e                                        land_band;
+
+  // ---------------------------------------------------------------------------
+  // Channel status
+  // ---------------------------------------------------------------------------
+  wb_sched_status #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_BANDS   (NUM_BANDS),
+      .POS_BITS    (POS_BITS),
+      .HALT_LAG    (HALT_LAG)
+  ) u_status (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head         (csr.head),
+      .threshold    (csr.threshold),
+      .head_pos     (head_pos),
+      .enable_valid (enable_valid),
+      .enable_ch    (enable_ch),
+      .enable_ok    (enable_ok),
+      .enable_cause (enable_cause),
+      .enable_pos   (enable_pos),
+      .enable_band  (enable_band),
+      .disable_valid(disable_valid),
+      .disable_ch   (disable_ch),
+      .commit_valid (commit_valid),
+      .commit_ch    (commit_ch),
+      .select_valid (select_valid),
+      .select_ch    (select_ch),
+      .finish_valid (finish_valid),
+      .finish_ch    (finish_ch),
+      .finish_nblk  (finish_nblk),
+      .finish_dump  (finish_dump),
+      .land_valid   (land_valid),
+      .land_ch      (land_ch),
+      .land_dump    (land_dump),
+      .land_applied (land_applied),
+      .land_band_we (land_band_we),
+      .land_band    (land_band),
+      .buffered     (buffered),
+      .eligible     (eligible),
+      .lag_key      (lag_key),
+      .cand_valid   (cand_valid),
+      .cand_key     (cand_key),
+      .own          (own),
+      .stopping     (stopping),
+      .commit       (commit),
+      .waiting      (waiting),
+      .cause        (cause),
+      .band         (band),
+      .pos          (pos),
+      .worst_lag_clr(csr.worst_lag_clr),
+      .worst_lag    (csr.worst_lag),
+      .overrun_event(csr.ev_overrun)
+  );
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_active
+    assign csr.active[c] = (own[c] != OWN_INACTIVE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deadline selection
+  // ---------------------------------------------------------------------------
+  wb_sched_select #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .KEY_W       (LAG_W)
+  ) u_select (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  (eligible),
+      .key       (lag_key),
+      .cand_valid(cand_valid),
+      .cand_ch   (cand_ch),
+      .cand_key  (cand_key)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Visits and write-back
+  // ---------------------------------------------------------------------------
+  wb_sched_visit #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS),
+      .POS_BITS    (POS_BITS),
+      .VISIT_LEN   (VISIT_LEN),
+      .HALT_LAG    (HALT_LAG),
+      .WB_DEPTH    (WB_DEPTH)
+  ) u_visit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cand_valid  (cand_valid),
+      .cand_ch     (cand_ch),
+      .own         (own),
+      .stopping    (stopping),
+      .commit      (commit),
+      .band        (band),
+      .pos         (pos),
+      .head_pos    (head_pos),
+      .hold_valid  (hold_valid),
+      .hold_ch     (hold_ch),
+      .visit       (visit),
+      .select_valid(select_valid),
+      .select_ch   (select_ch),
+      .finish_valid(finish_valid),
+      .finish_ch   (finish_ch),
+      .finish_nblk (finish_nblk),
+      .finish_dump (finish_dump),
+      .land_valid  (land_valid),
+      .land_ch     (land_ch),
+      .land_dump   (land_dump),
+      .land_applied(land_applied),
+      .land_band_we(land_band_we),
+      .land_band   (land_band),
+      .buffered    (buffered),
+      .cfg_port    (eng_cfg.master),
+      .rate_port   (eng_rate.master),
+      .dyn_port    (eng_dyn.master),
+      .shadow_port (eng_shadow.master),
+      .loop_port   (eng_loop.master),
+      .sec_port    (eng_sec.master)
+  );
+
+  // ---------------------------------------------------------------------------
+  // State banks
+  // ---------------------------------------------------------------------------
+  wb_state_banks #(
+      .NUM_ARMS(NUM_ARMS)
+  ) u_banks (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eng_cfg   (eng_cfg.bank),
+      .eng_rate  (eng_rate.bank),
+      .eng_dyn   (eng_dyn.bank),
+      .eng_shadow(eng_shadow.bank),
+      .eng_loop  (eng_loop.bank),
+      .eng_sec   (eng_sec.bank),
+      .loop_rate (loop_rate),
+      .loop_row  (loop_row),
+      .host      (host_word.bank)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Channel page
+  // ---------------------------------------------------------------------------
+  wb_chan_regs #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS),
+      .CODE_SLOTS  (CODE_SLOTS),
+      .POS_BITS    (POS_BITS),
+      .HALT_LAG    (HALT_LAG),
+      .AHEAD_MAX   (AHEAD_MAX)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .regs         (regs),
+      .bank         (host_word.master),
+      .head         (csr.head),
+      .own          (own),
+      .stopping     (stopping),
+      .commit       (commit),
+      .waiting      (waiting),
+      .cause        (cause),
+      .band         (band),
+      .enable_valid (enable_valid),
+      .enable_ch    (enable_ch),
+      .enable_ok    (enable_ok),
+      .enable_cause (enable_cause),
+      .enable_pos   (enable_pos),
+      .enable_band  (enable_band),
+      .disable_valid(disable_valid),
+      .disable_ch   (disable_ch),
+      .commit_valid (commit_valid),
+      .commit_ch    (commit_ch),
+      .hold_valid   (hold_valid),
+      .hold_ch      (hold_ch)
+  );
+
+endmodule

@@ -1,0 +1,233 @@
+// =============================================================================
+// wb_sched_status.sv : per-channel ownership, position and flags
+// =============================================================================
+module wb_sched_status
+  import wb_pkg::*;
+#(
+    parameter  int NUM_CHANNELS = 64,
+    parameter  int NUM_BANDS    = 2,
+    parameter  int POS_BITS     = wb_pkg::POS_W,
+    parameter  int HALT_LAG     = wb_pkg::OVERRUN_LAG,
+    localparam int LAG_W        = $clog2(HALT_LAG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // time base
+    input  logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
+    input  logic [ THRESH_W-1:0]                threshold,
+    output logic [NUM_BANDS-1:0][ POS_BITS-1:0] head_pos,
+
+    // host commands
+    input logic                       enable_valid,
+    input logic        [    CH_W-1:0] enable_ch,
+    input logic                       enable_ok,
+    input chan_cause_e                enable_cause,
+    input logic        [POS_BITS-1:0] enable_pos,
+    input band_e                      enable_band,
+    input logic                       disable_valid,
+    input logic        [    CH_W-1:0] disable_ch,
+    input logic                       commit_valid,
+    input logic        [    CH_W-1:0] commit_ch,
+
+    // visit events
+    input logic                     select_valid,
+    input logic  [        CH_W-1:0] select_ch,
+    input logic                     finish_valid,
+    input logic  [        CH_W-1:0] finish_ch,
+    input logic  [ VISIT_CNT_W-1:0] finish_nblk,
+    input logic                     finish_dump,
+    input logic                     land_valid,
+    input logic  [        CH_W-1:0] land_ch,
+    input logic                     land_dump,
+    input logic                     land_applied,
+    input logic                     land_band_we,
+    input band_e                    land_band,
+    input logic  [NUM_CHANNELS-1:0] buffered,
+
+    // selection
+    output logic [NUM_CHANNELS-1:0]            eligible,
+    output logic [NUM_CHANNELS-1:0][LAG_W-1:0] lag_key,
+    input  logic                               cand_valid,
+    input  logic [       LAG_W-1:0]            cand_key,
+
+    // per-channel state
+    output own_state_e  [NUM_CHANNELS-1:0]               own,
+    output logic        [NUM_CHANNELS-1:0]               stopping,
+    output logic        [NUM_CHANNELS-1:0]               commit,
+    output logic        [NUM_CHANNELS-1:0]               waiting,
+    output chan_cause_e [NUM_CHANNELS-1:0]               cause,
+    output band_e       [NUM_CHANNELS-1:0]               band,
+    output logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
+
+    // global status
+    input  logic                worst_lag_clr,
+    output logic [POS_BITS-1:0] worst_lag,
+    output logic                overrun_event
+);
+
+  // ---------------------------------------------------------------------------
+  // Time base
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANDS-1:0][POS_BITS-1:0] head_q;
+  logic [NUM_BANDS-1:0][POS_BITS-1:0] head_thr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q     <= '0;
+      head_thr_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        head_q[b]     <= head[b][POS_BITS-1:0];
+        head_thr_q[b] <= head[b][POS_BITS-1:0] - POS_BITS'(threshold);
+      end
+    end
+  end
+
+  assign head_pos = head_q;
+
+  // ---------------------------------------------------------------------------
+  // Status flops
+  // ---------------------------------------------------------------------------
+  own_state_e  [NUM_CHANNELS-1:0]               own_q;
+  logic        [NUM_CHANNELS-1:0]               stopping_q;
+  logic        [NUM_CHANNELS-1:0]               commit_q;
+  chan_cause_e [NUM_CHANNELS-1:0]               cause_q;
+  band_e       [NUM_CHANNELS-1:0]               band_q;
+  logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos_q;
+
+  logic        [NUM_CHANNELS-1:0]               overrun;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+    logic [POS_BITS-1:0] lag;
+    logic [POS_BITS-1:0] lag_thr;
+    logic                ahead;
+    logic                thr_ok;
+    logic                at_rest;
+    logic                hit_enable;
+    logic                hit_disable;
+    logic                hit_commit;
+    logic                hit_select;
+    logic                hit_finish;
+    logic                hit_land;
+    logic                stop_now;
+    logic                retire;
+    logic                band_idx;
+
+    // lag against the band head
+    if (NUM_BANDS > 1) begin : g_two_bands
+      assign band_idx = band_q[c];
+    end else begin : g_one_band
+      assign band_idx = '0;
+    end
+
+    assign lag = head_q[band_idx] - pos_q[c];
+    assign lag_thr = head_thr_q[band_idx] - pos_q[c];
+    assign ahead = lag[POS_BITS-1];
+    assign thr_ok = !lag_thr[POS_BITS-1];
+
+    assign at_rest = (own_q[c] == OWN_IDLE) || (own_q[c] == OWN_APPLY);
+    assign overrun[c] = at_rest && !stopping_q[c] && !ahead && (lag >= POS_BITS'(HALT_LAG));
+
+    assign eligible[c] = (own_q[c] == OWN_IDLE) && !stopping_q[c] && !ahead && thr_ok
+                         && (lag < POS_BITS'(HALT_LAG));
+    assign lag_key[c] = lag[LAG_W-1:0];
+    assign waiting[c] = (own_q[c] != OWN_INACTIVE) && ahead;
+
+    // events of this channel
+    assign hit_enable = enable_valid && (enable_ch == CH_W'(c));
+    assign hit_disable = disable_valid && (disable_ch == CH_W'(c));
+    assign hit_commit = commit_valid && (commit_ch == CH_W'(c));
+    assign hit_select = select_valid && (select_ch == CH_W'(c));
+    assign hit_finish = finish_valid && (finish_ch == CH_W'(c));
+    assign hit_land = land_valid && (land_ch == CH_W'(c));
+
+    assign stop_now = overrun[c] || (hit_disable && (own_q[c] != OWN_INACTIVE));
+    assign retire = (own_q[c] == OWN_IDLE) && stopping_q[c] && !buffered[c];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        own_q[c]      <= OWN_INACTIVE;
+        stopping_q[c] <= 1'b0;
+        commit_q[c]   <= 1'b0;
+        cause_q[c]    <= CAUSE_NONE;
+        band_q[c]     <= BAND_L1;
+        pos_q[c]      <= '0;
+      end else begin
+        // ownership
+        unique case (own_q[c])
+          OWN_INACTIVE: begin
+            if (hit_enable && enable_ok) own_q[c] <= OWN_IDLE;
+          end
+          OWN_IDLE: begin
+            if (hit_select) own_q[c] <= OWN_INFLIGHT;
+            else if (retire) own_q[c] <= OWN_INACTIVE;
+          end
+          OWN_INFLIGHT: begin
+            if (hit_finish) own_q[c] <= (finish_dump && !stopping_q[c]) ? OWN_APPLY : OWN_IDLE;
+          end
+          OWN_APPLY: begin
+            if (hit_land && land_dump) own_q[c] <= OWN_IDLE;
+          end
+          default: own_q[c] <= OWN_INACTIVE;
+        endcase
+
+        // stop request
+        if (stop_now) stopping_q[c] <= 1'b1;
+        else if (retire) stopping_q[c] <= 1'b0;
+
+        // pending commit
+        if (stop_now || (hit_land && land_applied)) commit_q[c] <= 1'b0;
+        else if (hit_commit && (own_q[c] != OWN_INACTIVE) && !stopping_q[c]) commit_q[c] <= 1'b1;
+
+        // cause
+        if (overrun[c]) cause_q[c] <= CAUSE_OVERRUN;
+        else if (hit_enable) cause_q[c] <= enable_ok ? CAUSE_NONE : enable_cause;
+
+        // position and band
+        if (hit_enable && enable_ok) begin
+          pos_q[c]  <= enable_pos;
+          band_q[c] <= (NUM_BANDS > 1) ? enable_band : BAND_L1;
+        end else begin
+          if (hit_finish) pos_q[c] <= pos_q[c] + POS_BITS'(finish_nblk);
+          if (hit_land && land_band_we) band_q[c] <= (NUM_BANDS > 1) ? land_band : BAND_L1;
+        end
+      end
+    end
+  end
+
+  assign own      = own_q;
+  assign stopping = stopping_q;
+  assign commit   = commit_q;
+  assign cause    = cause_q;
+  assign band     = band_q;
+  assign pos      = pos_q;
+
+  // ---------------------------------------------------------------------------
+  // Worst lag and overrun event
+  // ---------------------------------------------------------------------------
+  // The selection root carries the largest lag of every eligible channel, and
+  // a lag only grows while its channel waits, so the root sees every peak.
+  logic [POS_BITS-1:0] worst_q;
+  logic [POS_BITS-1:0] sample;
+
+  always_comb begin
+    sample = '0;
+    if (cand_valid) sample = POS_BITS'(cand_key);
+    if (|overrun) sample = POS_BITS'(HALT_LAG);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worst_q       <= '0;
+      overrun_event <= 1'b0;
+    end else begin
+      if (worst_lag_clr) worst_q <= sample;
+      else if (sample > worst_q) worst_q <= sample;
+      overrun_event <= |overrun;
+    end
+  end
+
+  assign worst_lag = worst_q;
+
+endmodule

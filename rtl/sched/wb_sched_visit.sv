@@ -1,0 +1,421 @@
+// =============================================================================
+// wb_sched_visit.sv : state read, visit context and write-back
+// =============================================================================
+module wb_sched_visit
+  import wb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 64,
+    parameter int NUM_ARMS     = 6,
+    parameter int NUM_BANDS    = 2,
+    parameter int POS_BITS     = wb_pkg::POS_W,
+    parameter int VISIT_LEN    = wb_pkg::VISIT_MAX,
+    parameter int HALT_LAG     = wb_pkg::OVERRUN_LAG,
+    parameter int WB_DEPTH     = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // selection
+    input logic            cand_valid,
+    input logic [CH_W-1:0] cand_ch,
+
+    // channel status
+    input own_state_e [NUM_CHANNELS-1:0]               own,
+    input logic       [NUM_CHANNELS-1:0]               stopping,
+    input logic       [NUM_CHANNELS-1:0]               commit,
+    input band_e      [NUM_CHANNELS-1:0]               band,
+    input logic       [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
+    input logic       [   NUM_BANDS-1:0][POS_BITS-1:0] head_pos,
+    input logic                                        hold_valid,
+    input logic       [        CH_W-1:0]               hold_ch,
+
+    // engine
+    wb_visit_if.sched visit,
+
+    // status events
+    output logic                     select_valid,
+    output logic  [        CH_W-1:0] select_ch,
+    output logic                     finish_valid,
+    output logic  [        CH_W-1:0] finish_ch,
+    output logic  [ VISIT_CNT_W-1:0] finish_nblk,
+    output logic                     finish_dump,
+    output logic                     land_valid,
+    output logic  [        CH_W-1:0] land_ch,
+    output logic                     land_dump,
+    output logic                     land_applied,
+    output logic                     land_band_we,
+    output band_e                    land_band,
+    output logic  [NUM_CHANNELS-1:0] buffered,
+
+    // engine ports of the state banks
+    wb_bank_if.master cfg_port,
+    wb_bank_if.master rate_port,
+    wb_bank_if.master dyn_port,
+    wb_bank_if.master shadow_port,
+    wb_bank_if.master loop_port,
+    wb_bank_if.master sec_port
+);
+
+  localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int ACC_W_ROW = acc_row_w(NUM_ARMS);
+  localparam int DYN_ACC_W = DYN_ROW_W + ACC_W_ROW;
+  localparam int PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
+  localparam int CNT_W = $clog2(WB_DEPTH + 1);
+
+  // the host owns every bank in this slot of the four-cycle frame
+  localparam logic [1:0] HOST_SLOT = 2'd3;
+
+  typedef struct packed {
+    logic [CH_W-1:0]      ch;
+    logic                 dump;
+    logic [BLK_IDX_W-1:0] dump_blk;
+  } entry_tag_t;
+
+  typedef enum logic [1:0] {
+    LAND_IDLE  = 2'd0,
+    LAND_MERGE = 2'd1,
+    LAND_WRITE = 2'd2
+  } land_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Bank frame
+  // ---------------------------------------------------------------------------
+  logic [1:0] phase_q;
+  logic       engine_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) phase_q <= '0;
+    else phase_q <= phase_q + 2'd1;
+  end
+
+  assign engine_slot = (phase_q != HOST_SLOT);
+
+  // ---------------------------------------------------------------------------
+  // Write-back buffer state
+  // ---------------------------------------------------------------------------
+  logic       [  DYN_ACC_W-1:0] buf_row       [WB_DEPTH];
+  entry_tag_t                   buf_tag       [WB_DEPTH];
+  logic       [      PTR_W-1:0] wr_ptr_q;
+  logic       [      PTR_W-1:0] rd_ptr_q;
+  logic       [      CNT_W-1:0] count_q;
+  logic       [   WB_DEPTH-1:0] slot_valid;
+  logic                         push;
+  logic                         pop;
+
+  // visits selected and not yet landed
+  logic       [      CNT_W-1:0] owed_q;
+
+  // ---------------------------------------------------------------------------
+  // Accept
+  // ---------------------------------------------------------------------------
+  logic                         rsp_q;
+  logic       [       CH_W-1:0] rsp_ch_q;
+  logic       [VISIT_CNT_W-1:0] rsp_nblk_q;
+  logic                         rsp_fwd_q;
+  logic       [      PTR_W-1:0] rsp_fwd_idx_q;
+
+  logic                         ctx_valid_q;
+  logic                         ctx_take;
+
+  logic       [   POS_BITS-1:0] lag_now;
+  logic                         cand_ok;
+  logic                         read_free;
+  logic                         credit_ok;
+  logic                         accept;
+  logic       [VISIT_CNT_W-1:0] grant;
+  logic                         fwd_hit;
+  logic       [      PTR_W-1:0] fwd_idx;
+  logic                         cand_band;
+  logic       [      IDX_W-1:0] cand_idx;
+
+  assign cand_idx = cand_ch[IDX_W-1:0];
+  assign cand_band = (NUM_BANDS > 1) ? band[cand_idx] : 1'b0;
+  assign lag_now = head_pos[cand_band] - pos[cand_idx];
+  assign ctx_take = ctx_valid_q && visit.start_ready;
+
+  assign cand_ok   = cand_valid
+                     && (own[cand_idx] == OWN_IDLE)
+                     && !stopping[cand_idx]
+                     && !(hold_valid && (hold_ch == cand_ch))
+                     && !lag_now[POS_BITS-1]
+                     && (lag_now != '0)
+                     && (lag_now < POS_BITS'(HALT_LAG));
+
+  // The context register must be free by the time the read data returns.
+  assign read_free = !rsp_q && (!ctx_valid_q || ctx_take);
+  assign credit_ok = (owed_q < CNT_W'(WB_DEPTH));
+  assign accept = cand_ok && read_free && credit_ok && engine_slot;
+
+  assign grant     = (lag_now >= POS_BITS'(VISIT_LEN)) ? VISIT_CNT_W'(VISIT_LEN)
+                                                    : VISIT_CNT_W'(lag_now);
+
+  // youngest buffered write-back of the candidate
+  always_comb begin
+    fwd_hit = 1'b0;
+    fwd_idx = '0;
+    for (int k = 0; k < WB_DEPTH; k++) begin
+      logic [PTR_W-1:0] idx;
+      idx = rd_ptr_q + PTR_W'(k);
+      if ((k < int'(count_q)) && (buf_tag[idx].ch == cand_ch)) begin
+        fwd_hit = 1'b1;
+        fwd_idx = idx;
+      end
+    end
+  end
+
+  assign select_valid = accept;
+  assign select_ch    = cand_ch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_q <= 1'b0;
+    end else begin
+      rsp_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      rsp_ch_q      <= cand_ch;
+      rsp_nblk_q    <= grant;
+      rsp_fwd_q     <= fwd_hit;
+      rsp_fwd_idx_q <= fwd_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Visit context
+  // ---------------------------------------------------------------------------
+  logic      [       CH_W-1:0] ctx_ch_q;
+  logic      [VISIT_CNT_W-1:0] ctx_nblk_q;
+  cfg_row_t                    ctx_cfg_q;
+  rate_row_t                   ctx_rate_q;
+  logic      [  DYN_ACC_W-1:0] ctx_dyn_q;
+  sec_row_t                    ctx_sec_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_valid_q <= 1'b0;
+    end else begin
+      if (rsp_q) ctx_valid_q <= 1'b1;
+      else if (ctx_take) ctx_valid_q <= 1'b0;
+    end
+  end
+
+  // A revisit takes the dynamic row from the write-back buffer when its last
+  // write-back has not landed yet.
+  always_ff @(posedge clk) begin
+    if (rsp_q) begin
+      ctx_ch_q   <= rsp_ch_q;
+      ctx_nblk_q <= rsp_nblk_q;
+      ctx_cfg_q  <= cfg_row_t'(cfg_port.rdata);
+      ctx_rate_q <= rate_row_t'(rate_port.rdata);
+      ctx_sec_q  <= sec_row_t'(sec_port.rdata);
+      ctx_dyn_q  <= rsp_fwd_q ? buf_row[rsp_fwd_idx_q] : dyn_port.rdata;
+    end
+  end
+
+  assign visit.start_valid = ctx_valid_q;
+  assign visit.start_ch    = ctx_ch_q;
+  assign visit.start_nblk  = ctx_nblk_q;
+  assign visit.start_cfg   = ctx_cfg_q;
+  assign visit.start_rate  = ctx_rate_q;
+  assign visit.start_dyn   = dyn_row_t'(ctx_dyn_q[DYN_ROW_W-1:0]);
+  assign visit.start_acc   = ctx_dyn_q[DYN_ACC_W-1:DYN_ROW_W];
+  assign visit.start_sec   = ctx_sec_q;
+  assign visit.stop_mask   = stopping;
+
+  // ---------------------------------------------------------------------------
+  // Visit end
+  // ---------------------------------------------------------------------------
+  assign push              = visit.end_valid;
+  assign finish_valid      = visit.end_valid;
+  assign finish_ch         = visit.end_ch;
+  assign finish_nblk       = visit.end_nblk;
+  assign finish_dump       = visit.end_track_dump;
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      buf_row[wr_ptr_q] <= {visit.end_acc, visit.end_dyn};
+      buf_tag[wr_ptr_q] <= '{
+          ch: visit.end_ch,
+          dump: visit.end_track_dump,
+          dump_blk: visit.end_dump_blk
+      };
+    end
+  end
+
+  always_comb begin
+    buffered = '0;
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      slot_valid[i] = (CNT_W'(PTR_W'(PTR_W'(i) - rd_ptr_q)) < count_q);
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (slot_valid[i] && (buf_tag[i].ch == CH_W'(c))) buffered[c] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Landing
+  // ---------------------------------------------------------------------------
+  land_state_e                     land_q;
+  entry_tag_t                      head_tag;
+  logic        [    DYN_ACC_W-1:0] head_row;
+  dyn_row_t                        head_dyn;
+  logic                            land_go;
+  logic                            apply_check;
+  logic                            apply_now;
+  logic        [        IDX_W-1:0] head_idx;
+
+  logic                            due_q;
+  logic        [COMMIT_MASK_W-1:0] mask_q;
+  rate_row_t                       rate_new_q;
+  loop_row_t                       loop_new_q;
+  logic        [   PRIM_CNT_W-1:0] prim_new_q;
+
+  shadow_row_t                     shadow;
+  rate_row_t                       rate_old;
+  loop_row_t                       loop_old;
+  logic        [    BLK_IDX_W-1:0] behind;
+  dyn_row_t                        dyn_out;
+
+  assign head_tag    = buf_tag[rd_ptr_q];
+  assign head_row    = buf_row[rd_ptr_q];
+  assign head_dyn    = dyn_row_t'(head_row[DYN_ROW_W-1:0]);
+  assign head_idx    = head_tag.ch[IDX_W-1:0];
+
+  // state reads go first, then write-backs, never in the host slot
+  assign land_go     = engine_slot && !accept && (count_q != '0);
+  assign apply_check = head_tag.dump && commit[head_idx];
+
+  // The apply is decided from the live commit flag, because a disable may
+  // cancel the commit while the rows are being merged.
+  assign apply_now   = due_q && commit[head_idx];
+
+  assign shadow      = shadow_row_t'(shadow_port.rdata);
+  assign rate_old    = rate_row_t'(rate_port.rdata);
+  assign loop_old    = loop_row_t'(loop_port.rdata);
+  assign behind      = head_tag.dump_blk - shadow.commit_target;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      land_q <= LAND_IDLE;
+    end else begin
+      unique case (land_q)
+        LAND_IDLE:  if (land_go && apply_check) land_q <= LAND_MERGE;
+        LAND_MERGE: land_q <= LAND_WRITE;
+        LAND_WRITE: if (land_go) land_q <= LAND_IDLE;
+        default:    land_q <= LAND_IDLE;
+      endcase
+    end
+  end
+
+  // merge of the selected shadow groups
+  always_ff @(posedge clk) begin
+    if (land_q == LAND_MERGE) begin
+      due_q      <= !behind[BLK_IDX_W-1];
+      mask_q     <= shadow.commit_mask;
+      prim_new_q <= head_dyn.prim_cnt + shadow.epoch_adj;
+
+      rate_new_q <= rate_old;
+      if (shadow.commit_mask[GRP_CARR_FREQ]) rate_new_q.carr_freq <= shadow.carr_freq;
+      if (shadow.commit_mask[GRP_CODE_RATE]) rate_new_q.code_rate <= shadow.code_rate;
+      if (shadow.commit_mask[GRP_BAND]) rate_new_q.band <= (NUM_BANDS > 1) ? shadow.band : BAND_L1;
+
+      loop_new_q <= loop_old;
+      if (shadow.commit_mask[GRP_LOOP]) begin
+        loop_new_q.pll_k1    <= shadow.pll_k1;
+        loop_new_q.pll_k2    <= shadow.pll_k2;
+        loop_new_q.pll_k3    <= shadow.pll_k3;
+        loop_new_q.dll_k1    <= shadow.dll_k1;
+        loop_new_q.dll_k2    <= shadow.dll_k2;
+        loop_new_q.fll_k1    <= shadow.fll_k1;
+        loop_new_q.loop_mode <= shadow.loop_mode;
+      end
+    end
+  end
+
+  always_comb begin
+    dyn_out = head_dyn;
+    if ((land_q == LAND_WRITE) && apply_now && mask_q[GRP_EPOCH_ADJ]) dyn_out.prim_cnt = prim_new_q;
+  end
+
+  assign pop = land_go && ((land_q == LAND_WRITE) || ((land_q == LAND_IDLE) && !apply_check));
+
+  assign land_valid = pop;
+  assign land_ch = head_tag.ch;
+  assign land_dump = head_tag.dump;
+  assign land_applied = (land_q == LAND_WRITE) && apply_now;
+  assign land_band_we = land_applied && mask_q[GRP_BAND];
+  assign land_band = rate_new_q.band;
+
+  // ---------------------------------------------------------------------------
+  // Bank requests
+  // ---------------------------------------------------------------------------
+  logic apply_read;
+
+  assign apply_read = land_go && (land_q == LAND_IDLE) && apply_check;
+
+  assign cfg_port.req = accept;
+  assign cfg_port.we = 1'b0;
+  assign cfg_port.ch = cand_ch;
+  assign cfg_port.wdata = '0;
+
+  assign sec_port.req = accept;
+  assign sec_port.we = 1'b0;
+  assign sec_port.ch = cand_ch;
+  assign sec_port.wdata = '0;
+
+  assign dyn_port.req = accept || pop;
+  assign dyn_port.we = !accept;
+  assign dyn_port.ch = accept ? cand_ch : head_tag.ch;
+  assign dyn_port.wdata = {head_row[DYN_ACC_W-1:DYN_ROW_W], dyn_out};
+
+  assign rate_port.req     = accept || apply_read
+                             || (pop && land_applied && (|mask_q[GRP_BAND:GRP_CARR_FREQ]));
+  assign rate_port.we = !accept && !apply_read;
+  assign rate_port.ch = accept ? cand_ch : head_tag.ch;
+  assign rate_port.wdata = rate_new_q;
+
+  assign shadow_port.req = apply_read;
+  assign shadow_port.we = 1'b0;
+  assign shadow_port.ch = head_tag.ch;
+  assign shadow_port.wdata = '0;
+
+  assign loop_port.req = apply_read || (pop && land_applied && mask_q[GRP_LOOP]);
+  assign loop_port.we = !apply_read;
+  assign loop_port.ch = head_tag.ch;
+  assign loop_port.wdata = loop_new_q;
+
+  // ---------------------------------------------------------------------------
+  // Signals only the checker watches
+  // ---------------------------------------------------------------------------
+  // Block issue and the stop flag of a visit end are observed by the bound
+  // checker. Engine ports are never refused, so their grants are not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+
+  assign unused = ^{visit.blk_valid, visit.blk_ch, visit.blk_idx, visit.end_stopped,
+                    cfg_port.gnt, cfg_port.rvalid, rate_port.gnt, rate_port.rvalid,
+                    dyn_port.gnt, dyn_port.rvalid, shadow_port.gnt, shadow_port.rvalid,
+                    loop_port.gnt, loop_port.rvalid, sec_port.gnt, sec_port.rvalid};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Pointers and credits
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+      owed_q   <= '0;
+    end else begin
+      if (push) wr_ptr_q <= wr_ptr_q + PTR_W'(1);
+      if (pop) rd_ptr_q <= rd_ptr_q + PTR_W'(1);
+      count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
+      owed_q  <= owed_q + CNT_W'(accept) - CNT_W'(pop);
+    end
+  end
+
+endmodule
