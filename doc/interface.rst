@@ -226,8 +226,8 @@ register.
                    loop's rate write have not landed
    ========= ===== ==================================================================
 
-A host write to the config, rate, dynamic or secondary row of a channel that
-is not INACTIVE gets an ERROR response and changes nothing. A host read of an
+A host write to the config, rate, dynamic, loop or secondary row of a channel
+that is not INACTIVE gets an ERROR response and changes nothing. A host read of an
 active channel's row returns the bank copy, which is not coherent with a visit
 in flight. A shadow write while a commit is pending gets an ERROR response.
 
@@ -292,8 +292,9 @@ the channel's position and ends at the first of these:
 * a disable request, checked before every block.
 
 Results never depend on the order or length of visits. A channel is visited
-again only after its previous visit has ended. The worst lag seen over all
-active channels is kept in ``WORST_LAG`` until the host clears it.
+again only after its previous visit has ended. ``WORST_LAG`` holds the
+largest lag, in blocks, of a channel waiting for a visit, or 496 after an
+overrun, since the host last cleared it.
 
 5.4 Disable and overrun
 -----------------------
@@ -697,14 +698,19 @@ wait states.
    ready register read        1
    ready register write       2
    record word read           2 + NUM_CHANNELS
-   row word read              to be set
-   row word write             to be set
+   row word read              8
+   row word write             14
    code RAM word read         4
    code RAM word write        5
-   CMD ENABLE                 to be set
+   CMD ENABLE                 57
+   COMMIT                     33
+   STATUS read                2
+   CMD DISABLE                3
    ========================== =========================================
 
-A record read waits while dumps of the same stream are written into the half
+Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
+that the engine leaves free. A row word write is a read and a write of the
+row, and ENABLE reads the config, rate, dynamic and secondary rows. A record read waits while dumps of the same stream are written into the half
 being read, because dump writes go first. A channel cannot dump twice in one
 unbroken run of such writes, which gives the bound.
 
