@@ -33,7 +33,8 @@ module wb_gnss_top
     output logic        irq_error
 );
 
-  localparam int CODE_ADDR_W = $clog2(CODE_SLOTS * SLOT_WORDS);
+  // the code RAM ports carry the large build's word address in every build
+  localparam int CODE_ADDR_W = wb_engine_pkg::CODE_ADDR_W;
 
   // ---------------------------------------------------------------------------
   // Unit boundaries
