@@ -700,8 +700,7 @@ wait states.
    record word read           2 + NUM_CHANNELS
    row word read              8
    row word write             14
-   code RAM word read         4
-   code RAM word write        5
+   code RAM word              5
    CMD ENABLE                 57
    COMMIT                     33
    STATUS read                2

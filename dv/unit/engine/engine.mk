@@ -68,9 +68,9 @@ unit_engine: $(UNIT_ENGINE)/large/Vtb_engine $(UNIT_ENGINE)/small/Vtb_engine \
 	      if timeout 120 $(UNIT_ENGINE)/$$build/Vtb_$$bench +seed=$$seed \
 	          +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 \
 	          && grep -q "unit_$$bench: PASS" $$log; then \
-	        echo "unit_$$bench $$build seed $$seed: PASS ($$(grep -m1 ' passed, ' $$log))"; \
+	        echo "PASS $${bench}_$${build}_seed$$seed ($$(grep -m1 ' passed, ' $$log))"; \
 	      else \
-	        echo "unit_$$bench $$build seed $$seed: FAIL (see $$log)"; \
+	        echo "FAIL $${bench}_$${build}_seed$$seed (see $$log)"; \
 	        grep -m10 "ERROR\|Error\|Assertion" $$log; \
 	        status=1; \
 	      fi; \
