@@ -15,6 +15,7 @@ dv/mutants/waivers.txt does not list.
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -69,18 +70,24 @@ def run_one(row, timeout):
     if lint.returncode != 0:
         return row["id"], "no build", lint.stdout[-2000:] + lint.stderr[-2000:]
 
-    env = dict(os.environ, MAKEFLAGS="")
-    try:
-        test = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=dest, env=env,
-                              capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row["id"], "time-out", ""
-    log = test.stdout + test.stderr
-    if test.returncode == 0:
-        return row["id"], "survived", log[-2000:]
-    if "_build" in log and "FAIL" in log and "%Error" in log:
-        return row["id"], "no build", log[-2000:]
-    return row["id"], "killed", log[-2000:]
+    # A first pass runs one build and one seed of the test. Only a mutant that
+    # survives it runs the whole test, so a survivor has met every case.
+    log = ""
+    for quick in (True, False):
+        env = dict(os.environ, MAKEFLAGS="")
+        command = ["make", "--no-print-directory", row["test"]] + (["UNIT_QUICK=1"] if quick else [])
+        try:
+            test = subprocess.run(command, cwd=dest, env=env, capture_output=True, text=True,
+                                  timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return row["id"], "time-out", log[-2000:]
+        log = test.stdout + test.stderr
+        # a compile error names a line and a column, a failing simulation does not
+        if re.search(r"%Error(-\w+)?: \S+:\d+:\d+:", log):
+            return row["id"], "no build", log[-2000:]
+        if test.returncode != 0:
+            return row["id"], "killed", log[-2000:]
+    return row["id"], "survived", log[-2000:]
 
 
 def main():

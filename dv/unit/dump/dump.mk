@@ -3,6 +3,13 @@
 # =============================================================================
 DUMP_BUILD  := $(BUILD_DIR)/unit_dump
 DUMP_SEEDS  := 1 2
+DUMP_BUILDS := large small
+
+# one build and one seed for a first pass over a mutant
+ifdef UNIT_QUICK
+DUMP_SEEDS  := 1
+DUMP_BUILDS := large
+endif
 DUMP_COMMON := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_dump_if.sv rtl/if/wb_reg_if.sv rtl/if/wb_csr_if.sv \
                rtl/common/wb_ram_sp.sv \
@@ -29,8 +36,8 @@ $(DUMP_BUILD)/small/Vtb_dump: $(DUMP_COMMON) dv/unit/dump/dump.mk
 	  $(DUMP_COMMON) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_dump_build_small"; exit 1; }
 
-unit_dump: $(DUMP_BUILD)/large/Vtb_dump $(DUMP_BUILD)/small/Vtb_dump
-	@status=0; for build in large small; do for seed in $(DUMP_SEEDS); do \
+unit_dump: $(foreach b,$(DUMP_BUILDS),$(DUMP_BUILD)/$(b)/Vtb_dump)
+	@status=0; for build in $(DUMP_BUILDS); do for seed in $(DUMP_SEEDS); do \
 	  echo "== tb_dump $$build seed $$seed"; \
 	  $(DUMP_BUILD)/$$build/Vtb_dump +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \

@@ -6,6 +6,13 @@ UNIT_ENGINE   := $(ROOT)/build/unit_engine
 ENGINE_TB_DIR := $(ROOT)/dv/unit/engine
 VERILATOR     ?= verilator
 ENGINE_SEEDS  ?= 1 2
+ENGINE_BUILDS := large small
+
+# one build and one seed for a first pass over a mutant
+ifdef UNIT_QUICK
+ENGINE_SEEDS  := 1
+ENGINE_BUILDS := large
+endif
 ENGINE_JOBS   ?= $(shell nproc)
 
 ENGINE_RTL := \
@@ -58,10 +65,9 @@ ENGINE_VFLAGS := --binary --timing --assert -j $(ENGINE_JOBS) --top-module tb_en
 	-CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: unit_engine
-unit_engine: $(UNIT_ENGINE)/large/Vtb_engine $(UNIT_ENGINE)/small/Vtb_engine \
-             $(UNIT_ENGINE)/large/Vtb_code_ram $(UNIT_ENGINE)/small/Vtb_code_ram
+unit_engine: $(foreach b,$(ENGINE_BUILDS),$(UNIT_ENGINE)/$(b)/Vtb_engine $(UNIT_ENGINE)/$(b)/Vtb_code_ram)
 	@status=0; \
-	for build in large small; do \
+	for build in $(ENGINE_BUILDS); do \
 	  for bench in engine code_ram; do \
 	    for seed in $(ENGINE_SEEDS); do \
 	      log=$(UNIT_ENGINE)/$$build/$${bench}_$$seed.log; \

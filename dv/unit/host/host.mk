@@ -3,6 +3,13 @@
 # =============================================================================
 HOST_BUILD  := $(BUILD_DIR)/unit_host
 HOST_SEEDS  := 1 2
+HOST_BUILDS := large small
+
+# one build and one seed for a first pass over a mutant
+ifdef UNIT_QUICK
+HOST_SEEDS  := 1
+HOST_BUILDS := large
+endif
 HOST_SRCS   := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_reg_if.sv rtl/if/wb_csr_if.sv \
                rtl/host/wb_ahb_slave.sv rtl/host/wb_host_regs.sv rtl/host/wb_host.sv \
@@ -25,8 +32,8 @@ $(HOST_BUILD)/small/Vtb_host: $(HOST_SRCS) dv/unit/host/host.mk
 	  -Mdir $(@D) -o Vtb_host $(HOST_SRCS) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_host_build_small"; exit 1; }
 
-unit_host: $(HOST_BUILD)/large/Vtb_host $(HOST_BUILD)/small/Vtb_host
-	@status=0; for build in large small; do for seed in $(HOST_SEEDS); do \
+unit_host: $(foreach b,$(HOST_BUILDS),$(HOST_BUILD)/$(b)/Vtb_host)
+	@status=0; for build in $(HOST_BUILDS); do for seed in $(HOST_SEEDS); do \
 	  echo "== tb_host $$build seed $$seed"; \
 	  $(HOST_BUILD)/$$build/Vtb_host +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \

@@ -3,6 +3,11 @@
 # =============================================================================
 INGEST_BUILD := $(BUILD_DIR)/unit_ingest
 INGEST_SEEDS := 1 2
+
+# one seed for a first pass over a mutant
+ifdef UNIT_QUICK
+INGEST_SEEDS := 1
+endif
 INGEST_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv \
                 rtl/if/wb_csr_if.sv rtl/if/wb_ring_rd_if.sv rtl/if/wb_snap_if.sv \
                 rtl/common/wb_sync_2ff.sv rtl/common/wb_rst_sync.sv \

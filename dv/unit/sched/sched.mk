@@ -5,6 +5,12 @@ SCHED_BUILD := $(BUILD_DIR)/unit_sched
 SCHED_SEEDS := 1 2 3
 # channel counts of the large build, then the small build at 16 channels
 SCHED_RUNS  := 4 64 16small
+
+# one size and one seed for a first pass over a mutant
+ifdef UNIT_QUICK
+SCHED_SEEDS := 1
+SCHED_RUNS  := 4
+endif
 SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_reg_if.sv \
                rtl/if/wb_bank_if.sv rtl/if/wb_bank_word_if.sv \

@@ -1,0 +1,332 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : cells, flip-flops, macros and timing of synthesized builds
+# =============================================================================
+import gzip
+import os
+import re
+import sys
+from collections import Counter
+from pathlib import Path
+
+FLOPS_PER_CHANNEL_MAX = 32
+CLOCK_PERIOD_PS = 1667
+BANK_DEPTH = 64
+
+# Per-channel banks by the hierarchy of their RAM wrapper. The data-prompt
+# results stream exists only in builds with six arms.
+PER_CHANNEL_BANKS = [
+    ("config",                    "u_sched.u_banks.u_cfg.u_ram"),
+    ("rate",                      "u_sched.u_banks.u_rate.u_ram"),
+    ("dynamic",                   "u_sched.u_banks.u_dyn.u_ram"),
+    ("shadow",                    "u_sched.u_banks.u_shadow.u_ram"),
+    ("loop",                      "u_sched.u_banks.u_loop.u_ram"),
+    ("secondary",                 "u_sched.u_banks.u_sec.u_ram"),
+    ("results, tracking, half 0", "u_dump.u_track.g_half[0].u_ram"),
+    ("results, tracking, half 1", "u_dump.u_track.g_half[1].u_ram"),
+    ("results, data, half 0",     "u_dump.g_data.u_data.g_half[0].u_ram"),
+    ("results, data, half 1",     "u_dump.g_data.u_data.g_half[1].u_ram"),
+]
+
+MACRO_RE = re.compile(r"^fake(ram7|regfile)_(\d+)x(\d+)$")
+INSTANCE_RE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(")
+MACRO_TAIL_RE = re.compile(r"\.g_row\[\d+\]\.g_col\[\d+\]\.g_\w+\.u_macro$")
+
+
+class ReportError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Liberty cell classes
+# -----------------------------------------------------------------------------
+def liberty_classes(lib_files):
+    classes = {}
+    cell_re = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
+    for lib in lib_files:
+        opener = gzip.open if lib.endswith(".gz") else open
+        with opener(lib, "rt") as handle:
+            cell = None
+            for line in handle:
+                match = cell_re.match(line)
+                if match:
+                    cell = match.group(1)
+                    classes[cell] = "logic"
+                elif cell and re.match(r"^\s*ff\s*\(", line):
+                    classes[cell] = "flop"
+                elif cell and re.match(r"^\s*latch\s*\(", line) and not cell.startswith("ICG"):
+                    classes[cell] = "latch"
+                elif cell and re.match(r"^\s*memory\s*\(", line):
+                    classes[cell] = "macro"
+    if not classes:
+        raise ReportError("no Liberty cells read")
+    return classes
+
+
+# -----------------------------------------------------------------------------
+# Flow results
+# -----------------------------------------------------------------------------
+def build_paths(work):
+    build = work.name.removeprefix("syn_")
+    base = f"asap7/wb_gnss_{build}/base"
+    paths = {
+        "stat": work / "reports" / base / "synth_stat.txt",
+        "netlist": work / "results" / base / "1_2_yosys.v",
+        "summary": work / "sta" / "summary.txt",
+        "paths": work / "sta" / "paths.tsv",
+    }
+    for name, path in paths.items():
+        if not path.is_file() or path.stat().st_size == 0:
+            raise ReportError(f"{build}: {name} file {path} missing")
+    return build, paths
+
+
+def read_stat(path, classes):
+    total = None
+    counts = Counter()
+    for line in path.read_text().splitlines():
+        match = re.match(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells$", line)
+        if match:
+            if total is not None:
+                raise ReportError(f"{path}: more than one module in the statistics")
+            total = int(match.group(1))
+            continue
+        match = re.match(r"^\s*(\d+)\s+[\d.Ee+-]+\s+(\S+)$", line)
+        if match and total is not None:
+            cell = match.group(2)
+            if cell not in classes:
+                raise ReportError(f"{path}: cell {cell} is in no Liberty file")
+            counts[cell] += int(match.group(1))
+    if total is None:
+        raise ReportError(f"{path}: no cell count")
+    if sum(counts.values()) != total:
+        raise ReportError(f"{path}: cell types add up to {sum(counts.values())}, not {total}")
+    return total, counts
+
+
+def read_instances(path, classes):
+    instances = []
+    for line in path.read_text().splitlines():
+        match = INSTANCE_RE.match(line)
+        if match and match.group(1) in classes:
+            name = match.group(2).removeprefix("\\")
+            instances.append((match.group(1), name))
+    return instances
+
+
+def read_summary(path):
+    summary = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        summary[fields[0]] = fields[1]
+    for key in ("clock_period_ps", "worst_setup_slack_ps", "failing_endpoints", "flip_flops",
+                "latches"):
+        if key not in summary:
+            raise ReportError(f"{path}: no {key}")
+    if float(summary["clock_period_ps"]) != CLOCK_PERIOD_PS:
+        raise ReportError(f"{path}: clk period {summary['clock_period_ps']} ps, "
+                          f"not {CLOCK_PERIOD_PS} ps")
+    return summary
+
+
+def read_paths(path):
+    rows = []
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("slack_ps"):
+        raise ReportError(f"{path}: no header")
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) != 4:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        rows.append((float(fields[0]), int(fields[1]), fields[2], fields[3]))
+    return rows
+
+
+# -----------------------------------------------------------------------------
+# Figures of one build
+# -----------------------------------------------------------------------------
+def unit_of(name, levels):
+    if name.startswith("_"):
+        return "(unnamed)"
+    parts = re.sub(r"\[\d+\]", "", name).split(".")
+    return ".".join(parts[:min(levels, len(parts) - 1)]) or "(top)"
+
+
+def register_group(pin):
+    name = pin.rsplit("/", 1)[0]
+    name = re.sub(r"\$\w+$", "", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
+
+
+def analyse(work, classes):
+    build, paths = build_paths(work)
+    total, counts = read_stat(paths["stat"], classes)
+    instances = read_instances(paths["netlist"], classes)
+    summary = read_summary(paths["summary"])
+    timing_paths = read_paths(paths["paths"])
+
+    flops = sum(n for cell, n in counts.items() if classes[cell] == "flop")
+    latches = sum(n for cell, n in counts.items() if classes[cell] == "latch")
+    if flops != int(summary["flip_flops"]) or latches != int(summary["latches"]):
+        raise ReportError(f"{build}: statistics give {flops} flops and {latches} latches, "
+                          f"timing {summary['flip_flops']} and {summary['latches']}")
+    if len(instances) != total:
+        raise ReportError(f"{build}: netlist has {len(instances)} cells, statistics {total}")
+
+    macros = [(cell, name) for cell, name in instances if MACRO_RE.match(cell)]
+    if len(macros) != sum(n for cell, n in counts.items() if MACRO_RE.match(cell)):
+        raise ReportError(f"{build}: macro instances disagree with the statistics")
+
+    banks = {}
+    for cell, name in macros:
+        wrapper = MACRO_TAIL_RE.sub("", name)
+        banks.setdefault(wrapper, []).append(cell)
+
+    flop_units = Counter(unit_of(name, 2) for cell, name in instances if classes[cell] == "flop")
+
+    return {
+        "build": build,
+        "total": total,
+        "flops": flops,
+        "latches": latches,
+        "macros": Counter(cell for cell, _ in macros),
+        "banks": banks,
+        "flop_units": flop_units,
+        "summary": summary,
+        "paths": timing_paths,
+    }
+
+
+# -----------------------------------------------------------------------------
+# Printing
+# -----------------------------------------------------------------------------
+def table(title, header, rows):
+    print(f"\n{title}")
+    widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
+    for row in [header, ["-" * w for w in widths]] + rows:
+        print("  " + "  ".join(str(cell).ljust(w) for cell, w in zip(row, widths)))
+
+
+def check_banks(figures):
+    failures = []
+    rows = []
+    for label, wrapper in PER_CHANNEL_BANKS:
+        cells = figures["banks"].get(wrapper)
+        optional = "data" in label and figures["build"] == "small"
+        if not cells:
+            verdict = "absent" if optional else "FAIL, no macro"
+            if not optional:
+                failures.append(f"{figures['build']}: {label} bank has no macro")
+            rows.append([label, wrapper, "-", verdict])
+            continue
+        depths = {int(MACRO_RE.match(cell).group(2)) for cell in cells}
+        verdict = "ok" if depths == {BANK_DEPTH} else f"FAIL, depth {sorted(depths)}"
+        if verdict != "ok":
+            failures.append(f"{figures['build']}: {label} bank is not {BANK_DEPTH} deep")
+        rows.append([label, wrapper, f"{len(cells)} x {cells[0]}", verdict])
+    return rows, failures
+
+
+def main(argv):
+    if len(argv) < 2:
+        raise ReportError("usage: report.py BUILD_DIR...")
+    lib_files = os.environ.get("WB_LIBS", "").split()
+    if not lib_files:
+        raise ReportError("WB_LIBS names no Liberty files")
+    classes = liberty_classes(lib_files)
+    results = [analyse(Path(arg), classes) for arg in argv[1:]]
+    misses = []
+
+    # cells and timing
+    rows = []
+    for figures in results:
+        summary = figures["summary"]
+        rows.append([figures["build"], figures["total"], figures["flops"], figures["latches"],
+                     sum(figures["macros"].values()), summary["worst_setup_slack_ps"],
+                     summary.get("worst_slack_from_registers_ps", "-"),
+                     summary["failing_endpoints"], summary.get("total_negative_slack_ps", "-")])
+        if figures["latches"]:
+            misses.append(f"{figures['build']}: {figures['latches']} latches")
+        if float(summary["worst_setup_slack_ps"]) < 0:
+            misses.append(f"{figures['build']}: setup slack {summary['worst_setup_slack_ps']} ps "
+                          f"at WC against {CLOCK_PERIOD_PS} ps")
+    table("Synthesis and timing at WC",
+          ["build", "cells", "flops", "latches", "macros", "WNS ps", "WNS reg ps",
+           "failing", "TNS ps"], rows)
+
+    # flops per added channel
+    by_build = {figures["build"]: figures for figures in results}
+    if "large" in by_build and "large32" in by_build:
+        added = (by_build["large"]["flops"] - by_build["large32"]["flops"]) / 32
+        verdict = "ok" if added <= FLOPS_PER_CHANNEL_MAX else "FAIL"
+        print(f"\nFlip-flops per added channel: ({by_build['large']['flops']} - "
+              f"{by_build['large32']['flops']}) / 32 = {added:.2f} "
+              f"(at most {FLOPS_PER_CHANNEL_MAX}) {verdict}")
+        if verdict != "ok":
+            misses.append(f"flip-flops per added channel {added:.2f}")
+        units = sorted(set(by_build["large"]["flop_units"]) | set(by_build["large32"]["flop_units"]))
+        rows = []
+        for unit in units:
+            at_64 = by_build["large"]["flop_units"][unit]
+            at_32 = by_build["large32"]["flop_units"][unit]
+            rows.append([unit, at_64, at_32, f"{(at_64 - at_32) / 32:.2f}"])
+        table("Flip-flops by unit", ["unit", "large", "large32", "per channel"], rows)
+    else:
+        print("\nFlip-flops per added channel: not measured (needs large and large32)")
+
+    # macros
+    for figures in results:
+        rows = [[cell, n] for cell, n in sorted(figures["macros"].items())]
+        table(f"Macros, {figures['build']}", ["macro", "instances"], rows)
+        rows = [[wrapper, len(cells), cells[0]] for wrapper, cells in sorted(figures["banks"].items())]
+        table(f"Macro banks, {figures['build']}", ["hierarchy", "instances", "macro"], rows)
+        rows, failures = check_banks(figures)
+        table(f"Per-channel banks, {figures['build']}", ["bank", "hierarchy", "macros", "check"], rows)
+        misses += failures
+
+    # worst paths
+    for figures in results:
+        seen = set()
+        rows = []
+        for slack, depth, start, end in figures["paths"]:
+            group = register_group(end)
+            if group in seen:
+                continue
+            seen.add(group)
+            rows.append([f"{slack:.1f}", depth, start, end])
+            if len(rows) == 5:
+                break
+        table(f"Five worst endpoint groups on clk, {figures['build']}",
+              ["slack ps", "depth", "startpoint", "endpoint"], rows)
+
+        by_unit = {}
+        for slack, depth, start, end in figures["paths"]:
+            if slack >= 0:
+                break
+            unit = unit_of(end.rsplit("/", 1)[0], 2)
+            count, worst, deepest = by_unit.get(unit, (0, slack, depth))
+            by_unit[unit] = (count + 1, min(worst, slack), max(deepest, depth))
+        if by_unit:
+            rows = [[unit, n, f"{worst:.1f}", deepest]
+                    for unit, (n, worst, deepest) in sorted(by_unit.items(), key=lambda item: item[1][1])]
+            table(f"Failing endpoints by unit, {figures['build']} "
+                  f"(of the worst {len(figures['paths'])})",
+                  ["unit", "endpoints", "worst ps", "max depth"], rows)
+
+    print()
+    if misses:
+        for miss in misses:
+            print(f"MISSED: {miss}")
+        return 1
+    print("All synthesis targets met")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main(sys.argv))
+    except (ReportError, OSError, ValueError) as error:
+        print(f"report: {error}", file=sys.stderr)
+        sys.exit(2)

@@ -1,0 +1,114 @@
+# =============================================================================
+# sta.tcl : slow-corner timing of the synthesized netlist
+# =============================================================================
+set out $::env(WB_OUT)
+file mkdir $out
+
+foreach lib $::env(WB_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(WB_NETLIST)
+link_design wb_gnss_top
+read_sdc $::env(WB_SDC)
+
+# -----------------------------------------------------------------------------
+# Path helpers
+# -----------------------------------------------------------------------------
+# Logic depth counts the cells between launch and capture, so the launching
+# register or macro output is not counted.
+proc logic_depth {path_end} {
+  set points [get_property $path_end points]
+  set depth 0
+  foreach point $points {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" && ![get_property $pin is_port]} {
+      incr depth
+    }
+  }
+  if {![get_property [get_property [lindex $points 0] pin] is_port]} {
+    incr depth -1
+  }
+  return $depth
+}
+
+proc write_paths {file_name path_ends} {
+  set channel [open $file_name w]
+  puts $channel "slack_ps\tdepth\tstartpoint\tendpoint"
+  foreach path_end $path_ends {
+    puts $channel [format "%.1f\t%d\t%s\t%s" \
+      [get_property $path_end slack] [logic_depth $path_end] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+  close $channel
+}
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+# A path search frees the path ends of the one before, so every list is used
+# up before the next search.
+proc core_paths {path_ends} {
+  set core {}
+  foreach path_end $path_ends {
+    set clock [get_property $path_end endpoint_clock]
+    if {$clock ne "" && [get_name $clock] eq "clk"} {
+      lappend core $path_end
+    }
+  }
+  return $core
+}
+
+proc first_slack {path_ends} {
+  if {[llength $path_ends] == 0} {
+    return "none"
+  }
+  return [format "%.1f" [get_property [lindex $path_ends 0] slack]]
+}
+
+set flops 0
+foreach cell [all_registers -edge_triggered] {
+  if {![get_property $cell is_memory]} {
+    incr flops
+  }
+}
+
+set path_ends [core_paths [find_timing_paths -path_delay max \
+  -group_path_count 2000 -endpoint_path_count 1]]
+if {[llength $path_ends] == 0} {
+  puts "sta: no constrained paths on clk"
+  exit 1
+}
+set worst [first_slack $path_ends]
+write_paths $out/paths.tsv $path_ends
+
+set from_registers [first_slack [core_paths [find_timing_paths -path_delay max \
+  -from [all_registers -clock_pins] -group_path_count 1 -endpoint_path_count 1]]]
+set from_inputs [first_slack [core_paths [find_timing_paths -path_delay max \
+  -from [all_inputs] -group_path_count 1 -endpoint_path_count 1]]]
+set to_outputs [first_slack [core_paths [find_timing_paths -path_delay max \
+  -to [all_outputs] -group_path_count 1 -endpoint_path_count 1]]]
+
+set failing_count [llength [find_timing_paths -path_delay max -slack_max 0 \
+  -group_path_count 200000 -endpoint_path_count 1]]
+
+set channel [open $out/summary.txt w]
+puts $channel "clock_period_ps [get_property [get_clocks clk] period]"
+puts $channel "worst_setup_slack_ps $worst"
+puts $channel "worst_setup_slack_all_clocks_ps [format %.1f [worst_slack -max]]"
+puts $channel "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
+puts $channel "failing_endpoints $failing_count"
+puts $channel "worst_slack_from_registers_ps $from_registers"
+puts $channel "worst_slack_from_inputs_ps $from_inputs"
+puts $channel "worst_slack_to_outputs_ps $to_outputs"
+puts $channel "worst_hold_slack_ps [format %.1f [worst_slack -min]]"
+puts $channel "flip_flops $flops"
+puts $channel "latches [llength [all_registers -level_sensitive]]"
+close $channel
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+report_checks -path_delay max -to [get_clocks clk] -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $out/worst_paths.rpt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
