@@ -95,11 +95,13 @@ def main():
     parser.add_argument("--ci", action="store_true")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--ids", default="", help="comma-separated row ids to run")
     args = parser.parse_args()
 
     units = read_list(ROOT / "dv" / "mutants" / "ci_units.txt") if args.ci else None
     waivers = read_list(ROOT / "dv" / "mutants" / "waivers.txt")
-    todo = [r for r in rows() if units is None or r["unit"] in units]
+    ids = set(filter(None, args.ids.split(",")))
+    todo = [r for r in rows() if (units is None or r["unit"] in units) and (not ids or r["id"] in ids)]
     WORK.mkdir(parents=True, exist_ok=True)
 
     results = {}

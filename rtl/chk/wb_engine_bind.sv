@@ -36,6 +36,7 @@ bind wb_engine wb_engine_chk #(
     .data_skip      (u_code_gen.u_data_window.skip),
     .data_v1        (u_code_gen.u_data_window.v1),
     .data_v2        (u_code_gen.u_data_window.v2),
+    .b1_valid       (u_code_gen.b1_valid),
     .tree_valid     (u_correlator.b3_valid),
     .tree_term      (u_correlator.term),
     .psum_valid     (psum_bus.tok_valid),

@@ -45,6 +45,9 @@ module wb_engine_chk
     input logic data_v1,
     input logic data_v2,
 
+    // code generator B1 stage
+    input logic b1_valid,
+
     // split adder trees: inputs at B3, sums at B4
     input logic                                                    tree_valid,
     input logic [NUM_ARMS-1:0][1:0][BLOCK_SAMPLES-1:0][PROD_W-1:0] tree_term,
@@ -165,6 +168,10 @@ module wb_engine_chk
   a_end_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid |-> (open_count != '0) && (end_ch == open_ch[end_id[SLOT_SEL_W-1:0]]));
+
+  // every B1 token comes from an issue token, also in the first cycle after reset
+  a_b1_from_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) b1_valid |-> $past(tok_valid));
 
   a_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n) open_count <= ID_W'(MAX_OPEN));

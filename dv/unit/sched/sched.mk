@@ -3,8 +3,9 @@
 # =============================================================================
 SCHED_BUILD := $(BUILD_DIR)/unit_sched
 SCHED_SEEDS := 1 2 3
-# channel counts of the large build, then the small build at 16 channels
-SCHED_RUNS  := 4 64 16small
+# channel counts of the large build, then the small build at 16 channels; 12
+# channels pads the selection tree
+SCHED_RUNS  := 4 12 64 16small
 
 # one size and one seed for a first pass over a mutant
 ifdef UNIT_QUICK
