@@ -190,11 +190,11 @@ def write_sv(path):
     lines.append("// verilator lint_off UNUSEDPARAM")
     lines.append("package wb_regs_pkg;")
     for name, value in GLOBAL_REGS:
-        lines.append(f"  localparam logic [11:0] REG_{name:<16} = 12'h{value:03X};")
+        lines.append(f"  localparam logic [11:0] REG_{name} = 12'h{value:03X};")
     for name, value in PAGE_REGS:
-        lines.append(f"  localparam logic [9:0]  PAGE_{name:<15} = 10'h{value:03X};")
+        lines.append(f"  localparam logic [9:0] PAGE_{name} = 10'h{value:03X};")
     for name, value in VALUES:
-        lines.append(f"  localparam logic [31:0] {name:<20} = 32'h{value:08X};")
+        lines.append(f"  localparam logic [31:0] {name} = 32'h{value:08X};")
     lines.append("endpackage")
     lines.append("// verilator lint_on UNUSEDPARAM")
     path.write_text("\n".join(lines) + "\n")

@@ -6,8 +6,8 @@
 // verilator lint_off DECLFILENAME
 package wb_cfg_pkg;
   localparam int NUM_CHANNELS = 64;
-  localparam int NUM_ARMS     = 6;
-  localparam int NUM_BANDS    = 2;
-  localparam int CODE_SLOTS   = 36;
+  localparam int NUM_ARMS = 6;
+  localparam int NUM_BANDS = 2;
+  localparam int CODE_SLOTS = 36;
 endpackage
 // verilator lint_on DECLFILENAME

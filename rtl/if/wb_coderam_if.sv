@@ -8,16 +8,37 @@ interface wb_coderam_if #(
 
   logic                   req;
   logic                   we;
-  logic [ADDR_W-1:0]      addr;
+  logic [     ADDR_W-1:0] addr;
   logic [CODE_WORD_W-1:0] wdata;
   logic                   gnt;
   logic                   rvalid;
   logic [CODE_WORD_W-1:0] rdata;
 
-  modport client(output req, output we, output addr, output wdata, input gnt, input rvalid,
-                 input rdata);
-  modport ram(input req, input we, input addr, input wdata, output gnt, output rvalid,
-              output rdata);
-  modport monitor(input req, input we, input addr, input wdata, input gnt, input rvalid,
-                  input rdata);
+  modport client(
+      output req,
+      output we,
+      output addr,
+      output wdata,
+      input gnt,
+      input rvalid,
+      input rdata
+  );
+  modport ram(
+      input req,
+      input we,
+      input addr,
+      input wdata,
+      output gnt,
+      output rvalid,
+      output rdata
+  );
+  modport monitor(
+      input req,
+      input we,
+      input addr,
+      input wdata,
+      input gnt,
+      input rvalid,
+      input rdata
+  );
 endinterface

@@ -7,15 +7,15 @@ interface wb_ring_rd_if #(
   import wb_pkg::*;
 
   // read data follows rd_en by one cycle
-  logic                                      rd_en;
-  band_e                                     rd_band;
-  logic            [RING_ADDR_W-1:0]         rd_addr;
-  sample_t         [BLOCK_SAMPLES-1:0]       rd_data;
+  logic                                       rd_en;
+  band_e                                      rd_band;
+  logic    [  RING_ADDR_W-1:0]                rd_addr;
+  sample_t [BLOCK_SAMPLES-1:0]                rd_data;
 
   // index of the next block to enter each band's ring, read by the engine's
   // checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [NUM_BANDS-1:0][BLK_IDX_W-1:0] head;
+  logic    [    NUM_BANDS-1:0][BLK_IDX_W-1:0] head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport ingest(input rd_en, input rd_band, input rd_addr, output rd_data, output head);

@@ -8,70 +8,70 @@ package wb_pkg;
   // ---------------------------------------------------------------------------
   // Limits common to every build
   // ---------------------------------------------------------------------------
-  localparam int MAX_CHANNELS  = 64;
-  localparam int CH_W          = 6;
-  localparam int MAX_ARMS      = 6;
-  localparam int MAX_BANDS     = 2;
-  localparam int BAND_W        = 1;
+  localparam int MAX_CHANNELS = 64;
+  localparam int CH_W = 6;
+  localparam int MAX_ARMS = 6;
+  localparam int MAX_BANDS = 2;
+  localparam int BAND_W = 1;
 
   // ---------------------------------------------------------------------------
   // Samples, blocks and the ring
   // ---------------------------------------------------------------------------
-  localparam int SAMPLE_W      = 2;
+  localparam int SAMPLE_W = 2;
   localparam int BLOCK_SAMPLES = 8;
-  localparam int BLOCK_W       = SAMPLE_W * BLOCK_SAMPLES;
-  localparam int RING_BLOCKS   = 512;
-  localparam int RING_ADDR_W   = 9;
-  localparam int BLK_IDX_W     = 32;
-  localparam int SAMPLE_OFS_W  = 3;
+  localparam int BLOCK_W = SAMPLE_W * BLOCK_SAMPLES;
+  localparam int RING_BLOCKS = 512;
+  localparam int RING_ADDR_W = 9;
+  localparam int BLK_IDX_W = 32;
+  localparam int SAMPLE_OFS_W = 3;
 
   // scheduler block position, modulo 2^POS_W
-  localparam int POS_W         = 13;
-  localparam int RING_MARGIN   = 16;
-  localparam int OVERRUN_LAG   = RING_BLOCKS - RING_MARGIN;
-  localparam int FUTURE_LIMIT  = 2048;
+  localparam int POS_W = 13;
+  localparam int RING_MARGIN = 16;
+  localparam int OVERRUN_LAG = RING_BLOCKS - RING_MARGIN;
+  localparam int FUTURE_LIMIT = 2048;
 
   // visits
-  localparam int VISIT_MAX     = 64;
-  localparam int VISIT_CNT_W   = 7;
-  localparam int THRESH_W      = 7;
-  localparam int THRESH_RESET  = 32;
+  localparam int VISIT_MAX = 64;
+  localparam int VISIT_CNT_W = 7;
+  localparam int THRESH_W = 7;
+  localparam int THRESH_RESET = 32;
 
   // ---------------------------------------------------------------------------
   // Signal path
   // ---------------------------------------------------------------------------
-  localparam int PHASE_W       = 32;
-  localparam int FREQ_W        = 32;
-  localparam int CYCLE_W       = 32;
-  localparam int FRAC_W        = 32;
-  localparam int CHIP_W        = 14;
-  localparam int LFSR_W        = 14;
-  localparam int SPACING_W     = 5;
-  localparam int INTEG_W       = 8;
-  localparam int PRIM_CNT_W    = 16;
-  localparam int SEC_MAX       = 128;
-  localparam int SEC_IDX_W     = 7;
-  localparam int SEC_LEN_W     = 8;
-  localparam int SEQ_W         = 16;
-  localparam int DLINE_LEN     = 32;
-  localparam int PSUM_W        = 7;
-  localparam int ACC_W         = 24;
-  localparam int MIX_W         = 3;
-  localparam int PROD_W        = 4;
+  localparam int PHASE_W = 32;
+  localparam int FREQ_W = 32;
+  localparam int CYCLE_W = 32;
+  localparam int FRAC_W = 32;
+  localparam int CHIP_W = 14;
+  localparam int LFSR_W = 14;
+  localparam int SPACING_W = 5;
+  localparam int INTEG_W = 8;
+  localparam int PRIM_CNT_W = 16;
+  localparam int SEC_MAX = 128;
+  localparam int SEC_IDX_W = 7;
+  localparam int SEC_LEN_W = 8;
+  localparam int SEQ_W = 16;
+  localparam int DLINE_LEN = 32;
+  localparam int PSUM_W = 7;
+  localparam int ACC_W = 24;
+  localparam int MIX_W = 3;
+  localparam int PROD_W = 4;
 
   // largest code rate word, a quarter of the sample rate
   localparam logic [FRAC_W-1:0] CODE_RATE_MAX = 32'h4000_0000;
-  localparam int CODE_LEN_MIN  = 64;
-  localparam int CODE_LEN_MAX  = 16383;
+  localparam int CODE_LEN_MIN = 64;
+  localparam int CODE_LEN_MAX = 16383;
 
   // ---------------------------------------------------------------------------
   // Code RAM
   // ---------------------------------------------------------------------------
-  localparam int CODE_WORD_W   = 32;
+  localparam int CODE_WORD_W = 32;
   // slot pitch; a slot holds the 4,092 chips of an E1 code and four spare
-  localparam int SLOT_CHIPS    = 4096;
-  localparam int SLOT_WORDS    = 128;
-  localparam int SLOT_W        = 6;
+  localparam int SLOT_CHIPS = 4096;
+  localparam int SLOT_WORDS = 128;
+  localparam int SLOT_W = 6;
 
   // ---------------------------------------------------------------------------
   // Enumerations
@@ -120,19 +120,19 @@ package wb_pkg;
 
   // arm indices, large build
   localparam int ARM_VE = 0;
-  localparam int ARM_E  = 1;
-  localparam int ARM_P  = 2;
-  localparam int ARM_L  = 3;
+  localparam int ARM_E = 1;
+  localparam int ARM_P = 2;
+  localparam int ARM_L = 3;
   localparam int ARM_VL = 4;
   localparam int ARM_DP = 5;
 
   // shadow commit field groups
-  localparam int COMMIT_MASK_W  = 5;
-  localparam int GRP_CARR_FREQ  = 0;
-  localparam int GRP_CODE_RATE  = 1;
-  localparam int GRP_BAND       = 2;
-  localparam int GRP_EPOCH_ADJ  = 3;
-  localparam int GRP_LOOP       = 4;
+  localparam int COMMIT_MASK_W = 5;
+  localparam int GRP_CARR_FREQ = 0;
+  localparam int GRP_CODE_RATE = 1;
+  localparam int GRP_BAND = 2;
+  localparam int GRP_EPOCH_ADJ = 3;
+  localparam int GRP_LOOP = 4;
 
   // ---------------------------------------------------------------------------
   // Sample encoding after format conversion
@@ -271,12 +271,12 @@ package wb_pkg;
   // ---------------------------------------------------------------------------
   // Row widths
   // ---------------------------------------------------------------------------
-  localparam int CFG_ROW_W    = $bits(cfg_row_t);
-  localparam int RATE_ROW_W   = $bits(rate_row_t);
-  localparam int DYN_ROW_W    = $bits(dyn_row_t);
+  localparam int CFG_ROW_W = $bits(cfg_row_t);
+  localparam int RATE_ROW_W = $bits(rate_row_t);
+  localparam int DYN_ROW_W = $bits(dyn_row_t);
   localparam int SHADOW_ROW_W = $bits(shadow_row_t);
-  localparam int LOOP_ROW_W   = $bits(loop_row_t);
-  localparam int SEC_ROW_W    = $bits(sec_row_t);
+  localparam int LOOP_ROW_W = $bits(loop_row_t);
+  localparam int SEC_ROW_W = $bits(sec_row_t);
 
   // working accumulators follow the dynamic fields in the same bank row
   function automatic int acc_row_w(int num_arms);
@@ -309,25 +309,14 @@ package wb_pkg;
   // ---------------------------------------------------------------------------
   // Register map, byte addresses within the slave
   // ---------------------------------------------------------------------------
-  localparam int HADDR_W          = 18;
+  localparam int HADDR_W = 18;
 
-  localparam logic [HADDR_W-1:0] GLOBAL_BASE   = 18'h0_0000;
-  localparam logic [HADDR_W-1:0] CHAN_BASE     = 18'h1_0000;
-  localparam int                 CHAN_PAGE_W   = 10;
-  localparam logic [HADDR_W-1:0] CODE_BASE     = 18'h2_0000;
-  localparam logic [HADDR_W-1:0] MEAS_BASE     = 18'h3_0000;
-  localparam logic [HADDR_W-1:0] ACQ_BASE      = 18'h3_4000;
-
-  // offsets within a channel page
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_CFG     = 10'h000;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_RATE    = 10'h040;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_DYN     = 10'h080;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_SHADOW  = 10'h100;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_LOOP    = 10'h140;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_SEC     = 10'h180;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_CTRL    = 10'h1C0;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_TRACK   = 10'h200;
-  localparam logic [CHAN_PAGE_W-1:0] PAGE_DATA    = 10'h280;
+  localparam logic [HADDR_W-1:0] GLOBAL_BASE = 18'h0_0000;
+  localparam logic [HADDR_W-1:0] CHAN_BASE = 18'h1_0000;
+  localparam int CHAN_PAGE_W = 10;
+  localparam logic [HADDR_W-1:0] CODE_BASE = 18'h2_0000;
+  localparam logic [HADDR_W-1:0] MEAS_BASE = 18'h3_0000;
+  localparam logic [HADDR_W-1:0] ACQ_BASE = 18'h3_4000;
 
 endpackage
 // verilator lint_on UNUSEDPARAM
