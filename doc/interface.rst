@@ -291,7 +291,12 @@ the channel's position and ends at the first of these:
 * the block that holds a tracking dump, which is included,
 * a disable request, checked before every block.
 
-Results never depend on the order or length of visits. A channel is visited
+Results never depend on the order or length of visits. The selection tree
+has L pipeline stages (1 at 4 channels, 2 at 16 and 3 at 32 or 64), and the
+oldest eligible channel is selected within L + 1 cycles in which the visit
+pipeline can take a context. A channel is therefore visited once every
+eligible channel with an older position has had its visit, and each visit
+takes at most 64 blocks and four bubble cycles. A channel is visited
 again only after its previous visit has ended. ``WORST_LAG`` holds the
 largest lag, in blocks, of a channel waiting for a visit, or 496 after an
 overrun, since the host last cleared it.
@@ -637,6 +642,9 @@ beyond a row's width get ERROR.
    0x200  TRACK     RO   tracking record of the visible half
    0x280  DATA      RO   data record of the visible half (large build)
    ====== ========= ==== ======================================================
+
+Reads of ``CMD`` and ``COMMIT`` return zero. A DISABLE of an inactive or
+stopping channel completes with OKAY and has no effect.
 
 A record reads as follows: word 0 holds ``seq`` in [15:0] and ``offset`` in
 [18:16] with bits [31:19] zero, word 1 holds ``blk``, and words 2 on hold the dump values sign

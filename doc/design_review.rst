@@ -1,0 +1,92 @@
+.. ============================================================================
+.. design_review.rst : review findings and the tests that cover them
+.. ============================================================================
+
+============================
+Whitebeam-GNSS Design Review
+============================
+
+1. Findings on the architecture
+===============================
+
+The architecture was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through the plan and recomputed its
+budgets. The budget review confirmed the engine load of 60 % (67.5 % with
+32-block visits and four bubble cycles), a worst lag of about 145 blocks with
+synchronized dumps and a full loop queue, the 24-bit accumulator, the 7-bit
+block sum, the RAM sizes against the macro shapes and every one-cycle
+recurrence. The faults they could show are listed below with the fix now in
+the design and the test or run that covers each. A name that starts with
+``unit_`` is a unit testbench target, and any other name is a top-level test
+of ``make test_top``.
+
+.. table:: Review findings
+
+   ===== ======================================== ========= ======================================== ========================================
+   Id    Failing case                             Severity  Fix                                      Covered by
+   ===== ======================================== ========= ======================================== ========================================
+   DR-1  A disabled channel is re-enabled for     serious   Disable is a request. It cancels a       ``disable``, ``unit_sched`` (disable
+         another satellite while its stale loop             pending commit, and the channel becomes  during a visit, stopping status) and the
+         request is still queued, and the loop              inactive only when it is idle with       Murphi message model. The loop part
+         later writes the old satellite's rates             nothing outstanding (interface           needs the loop assist of a later
+         over the new rows.                                 specification, section 5.4).             release.
+   DR-2  An epoch-adjust commit under the         serious   The commit carries a field-group mask    ``shadow_commit`` (epoch adjust under a
+         hardware loop also wrote the stale                 and only the selected groups apply       mask). The hardware-loop part needs the
+         shadow carrier word.                               (section 5.5).                           loop assist.
+   DR-3  One sample file and one commit gave      serious   A commit carries a target block that     ``multi8`` against ``multi8_only0`` and
+         different records at 4 and at 64                   must be ahead of the head and applies at ``multi8_only7`` (identical records) and
+         channels, because the dump that applied            the first tracking dump at or after it   ``shadow_commit`` (target on the dump
+         the commit depended on the lag.                    (section 5.5).                           block). The run with acquisition needs
+                                                                                                     that unit.
+   DR-4  A measurement just after a rate change   moderate  The code part is latched when the        Not built. The measurement unit is in a
+         gave a prompt code phase computed with             leading NCO crosses the index less the   later release.
+         the new rate.                                      prompt offset.
+   DR-5  An armed channel disabled or halted      serious   A disable or halt of an armed, unlatched Not built. The measurement unit is in a
+         before the index never completes, so               channel writes its record as missed.     later release.
+         ``irq_meas`` never rises.
+   DR-6  Coinciding L5 tracking and data dumps    serious   Each stream has its own double buffer,   ``l5`` (tracking and data dumps on one
+         shared one buffer, so a data dump                  sequence number and ready flag (section  block) and ``unit_dump`` (coinciding
+         flipped a tracking record away before it           7).                                      dumps).
+         was visible.
+   DR-7  An ADC reset moved the FIFO write        serious   Each reset is synchronized into the      ``reset_adc``, ``reset_core`` and
+         pointer by more than one Gray step, and            other domain, both FIFO sides stay in    ``unit_ingest`` (each reset alone in
+         a short core reset replayed old words,             reset until both domains are out, and an mid-traffic, block contiguity and band
+         so blocks were duplicated.                         ADC reset is a flagged gap (section 3).  alignment assertions).
+   DR-8  At 32 channels the small banks became    serious   Every per-channel bank is a 64-deep      ``make synth`` (macros per bank and
+         flip-flops, so the figure of flip-flops            macro in every build (section 9).        flip-flops per added channel).
+         per added channel was void.
+   DR-9  Narrowing the loop bandwidth needed a    moderate  Loop coefficients and mode are a shadow  ``shadow_commit`` (loop group applied at
+         disable.                                           field group (section 5.5).               the target dump). Loop outputs need the
+                                                                                                     loop assist.
+   DR-10 A code-phase slew in the shadow would    moderate  No code-phase change on an active        ``illegal`` (a dynamic row write of an
+         make an LFSR jump hundreds of chips in             channel. The host re-initializes an      active channel gets ERROR and changes
+         one write-back.                                    inactive channel instead.                nothing) and ``disable`` (re-enable
+                                                                                                     after re-initialization).
+   ===== ======================================== ========= ======================================== ========================================
+
+2. Findings of the second review
+================================
+
+A second reading of the plan against the requirements gave four more cases.
+Each held for the plan as written, so each has a fix in the specification.
+
+.. table:: Second review findings
+
+   ===== ======================================== ========= ======================================== ========================================
+   Id    Failing case                             Severity  Fix                                      Covered by
+   ===== ======================================== ========= ======================================== ========================================
+   R2-1  The loop assist reads the rate and loop  serious   A loop request is posted only when the   The rule is in section 12 and in the
+         rows before the dump visit's shadow                dump visit's write-back, with any shadow Murphi models. The test is planned with
+         apply lands, and then writes the old               apply, has landed (section 12).          the loop assist.
+         band and coefficients back.
+   R2-2  A buffer flip during a host read gives a serious   A read of a record's first word selects  ``first_word`` and ``unit_dump`` (first-
+         record mixed from two dumps.                       the visible half for the rest of the     word rule).
+                                                            record (section 7).
+   R2-3  A start block in the future or far in    serious   At enable the full-width start block is  ``enable_checks`` (cause START_BLK),
+         the past aliases in a narrow position              checked against the head, and a future   ``future_start`` and ``unit_sched``.
+         counter, and the channel tracks with the           start waits (section 5.2).
+         wrong phase.
+   R2-4  The second acquisition peak is normally  moderate  The second peak is the largest cell      The rule is in section 12. The test is
+         a neighbour of the first.                          outside a host-set window around the     planned with the acquisition unit.
+                                                            peak (section 12).
+   ===== ======================================== ========= ======================================== ========================================
