@@ -546,10 +546,13 @@ then makes that half visible, then sets the stream's ready bit in
 The host reads a record through the channel page. A read of the record's
 first word (offset 0) selects the half that is visible at that moment, and
 every later read of the same channel's record returns that half until the
-first word of a record of the same stream is read again, for any channel. Records stay readable after the channel is
-disabled. The next dump writes the other half, so a record
-whose reading begins within one dump period of its flip is consistent. The
-sequence number tells a late reader that it was too slow.
+first word of a record of the same stream is read again, for any channel.
+Records stay readable after the channel is disabled. The next dump writes
+the other half, so a record whose reading begins within one dump period of
+its flip is consistent. The sequence number tells a late reader that it was
+too slow. The result RAMs are not cleared by a core reset, so a record read
+before the first dump of its stream after the reset returns undefined
+values, and its ready bit is clear.
 
 8. Register map
 ===============

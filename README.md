@@ -137,15 +137,13 @@ These are the open items of this release, a line and a reason each.
    arm.
 8. Each band FIFO holds its eight words in flip-flops inside
    `wb_async_fifo` rather than behind a RAM wrapper.
-9. A record read after a core reset and before the first new dump returns
-   the old RAM contents of the visible half. The ready bits are clear.
-10. Coverage is not measured yet. It joins CI once every unit runs at the
-    top level.
-11. `make test` takes about 6 minutes on 8 cores and about 15 minutes on 2,
+9. Coverage is not measured yet. It joins CI once every unit runs at the
+   top level.
+10. `make test` takes about 6 minutes on 8 cores and about 15 minutes on 2,
     above the ten minutes that CI aims at. Most of it is Verilator builds of
     the unit testbenches in both builds.
-12. The mutant M09 survives and is waived: the default value it changes is
+11. The mutant M09 survives and is waived: the default value it changes is
     never read (`dv/mutants/waivers.txt`).
-13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
+12. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
