@@ -8,8 +8,8 @@ Each mutant is applied to a copy of the repository under build/mutants and
 the row's test target runs there. A failing test kills the mutant. A mutant
 whose copy does not lint is reported as not building, and a wall-clock
 time-out is not a kill. With --ci only the units listed in
-dv/mutants/ci_units.txt run, and the run fails on a survivor that
-dv/mutants/waivers.txt does not list.
+dv/mutants/ci_units.txt run, a row that dv/mutants/waivers.txt lists is not
+run again, and the run fails on any other survivor or time-out.
 """
 
 import argparse
@@ -94,7 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ci", action="store_true")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--ids", default="", help="comma-separated row ids to run")
     args = parser.parse_args()
 
@@ -104,9 +104,11 @@ def main():
     todo = [r for r in rows() if (units is None or r["unit"] in units) and (not ids or r["id"] in ids)]
     WORK.mkdir(parents=True, exist_ok=True)
 
-    results = {}
+    # In CI a waived row is decided already and is not run again.
+    results = {r["id"]: "waived" for r in todo if args.ci and r["id"] in waivers}
+    run = [r for r in todo if r["id"] not in results]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, log in pool.map(lambda r: run_one(r, args.timeout), todo):
+        for ident, verdict, log in pool.map(lambda r: run_one(r, args.timeout), run):
             results[ident] = verdict
             (WORK / f"{ident}.log").write_text(log)
 
@@ -114,7 +116,9 @@ def main():
     for row in todo:
         verdict = results[row["id"]]
         note = ""
-        if verdict in ("survived", "time-out"):
+        if verdict == "waived":
+            note = f" ({waivers[row['id']]})"
+        elif verdict in ("survived", "time-out"):
             if row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             else:

@@ -7,10 +7,11 @@ SCHED_SEEDS := 1 2 3
 # channels pads the selection tree
 SCHED_RUNS  := 4 12 64 16small
 
-# one size and one seed for a first pass over a mutant
+# one size and one seed for a first pass over a mutant; 12 channels also
+# exercises the padded selection tree
 ifdef UNIT_QUICK
 SCHED_SEEDS := 1
-SCHED_RUNS  := 4
+SCHED_RUNS  := 12
 endif
 SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_reg_if.sv \

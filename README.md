@@ -139,11 +139,13 @@ These are the open items of this release, a line and a reason each.
    `wb_async_fifo` rather than behind a RAM wrapper.
 9. Coverage is not measured yet. It joins CI once every unit runs at the
    top level.
-10. `make test` takes about 6 minutes on 8 cores and about 15 minutes on 2,
-    above the ten minutes that CI aims at. Most of it is Verilator builds of
-    the unit testbenches in both builds.
-11. The mutant M09 survives and is waived: the default value it changes is
-    never read (`dv/mutants/waivers.txt`).
+10. On 2 cores `make lint`, `make elab` and `make test` take about 16
+    minutes together and the CI mutants about 20 more, above the ten minutes
+    that CI aims at. Most of it is Verilator builds of the unit testbenches
+    in both builds.
+11. The mutant M09 survives and is waived, because the default value it
+    changes is never read (`dv/mutants/waivers.txt`). CI does not run it
+    again.
 12. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
