@@ -36,11 +36,8 @@ the large build. The arms of the large build are very early (VE), early (E),
 prompt (P), late (L), very late (VL) and data prompt (DP). The small build has
 E, P and L.
 
-The loop assist, the measurement unit and the acquisition unit are not
-part of this release. Their register regions are reserved (an access gets an
-ERROR response), ``irq_meas`` and ``irq_acq`` are driven low, and the rules
-that they will follow are given in section 12 so that the rest of the block
-does not change when they are added.
+The loop assist, the measurement unit and the acquisition unit are
+specified in sections 12 to 14.
 
 2. Ports
 ========
@@ -72,9 +69,10 @@ The port list is the same in every build. The small build ignores
    HRESP        out   1     clk      slave response, 1 = ERROR
    HRDATA       out   32    clk      read data
    irq_result   out   1     clk      level, a dump record became visible
-   irq_meas     out   1     clk      level, driven low in this release
-   irq_acq      out   1     clk      level, driven low in this release
-   irq_error    out   1     clk      level, band error or channel overrun
+   irq_meas     out   1     clk      level, a measurement is complete
+   irq_acq      out   1     clk      level, an acquisition search is done
+   irq_error    out   1     clk      level, band error, channel overrun or
+                                     acquisition error
    ============ ===== ===== ======== =============================================
 
 Every input is sampled on the rising edge of its clock. The ring margin of
@@ -571,8 +569,8 @@ word-aligned addresses are supported.
    0x0_0000          0x0_00FF          global registers
    0x1_0000          0x1_FFFF          channel pages, 0x400 bytes each
    0x2_0000          0x2_7FFF          code RAM window, word i at 0x2_0000 + 4 i
-   0x3_0000          0x3_3FFF          measurement, reserved
-   0x3_4000          0x3_7FFF          acquisition, reserved
+   0x3_0000          0x3_3FFF          measurement (section 13)
+   0x3_4000          0x3_7FFF          acquisition (section 14)
    ================= ================= ===============================================
 
 An access to an address that no register or row word occupies, to a
@@ -615,6 +613,9 @@ write.
    0x044  TRACK_READY_HI W1C  tracking ready, channels 63 to 32
    0x048  DATA_READY_LO  W1C  data ready, channels 31 to 0
    0x04C  DATA_READY_HI  W1C  data ready, channels 63 to 32
+   0x050  IF_L1          RW   intermediate frequency word of band L1, reset 0
+   0x054  IF_L5          RW   intermediate frequency word of band L5, reset 0
+                              (reads 0 in the small build)
    ====== ============== ==== ===================================================
 
 Each interrupt output is the AND of its ``IRQ_STATUS`` and ``IRQ_MASK`` bits.
@@ -724,20 +725,431 @@ row, and ENABLE reads the config, rate, dynamic and secondary rows. A record rea
 being read, because dump writes go first. A channel cannot dump twice in one
 unbroken run of such writes, which gives the bound.
 
-12. Units of a later release
-============================
+12. Loop assist
+===============
 
-*Loop assist.* A loop request is posted only when the dump visit's
-write-back, including any shadow apply, has landed in the banks. The loop
-then reads the rate and loop rows, so a dump that applies a commit is the
-first dump to use the new coefficients and band. The channel stays in APPLY
-until the loop's rate write has landed and is not visited meanwhile.
+12.1 Operation
+--------------
 
-*Measurement.* Arming writes the record of a channel whose start block is
-after the measurement index as missed at once, because that channel never
-crosses the index.
+The loop assist closes the carrier and code loops of every channel whose
+loop mode has the ``HW`` bit set. It owns one iterative CORDIC, one divider
+on the same datapath and one 16 x 16 multiplier, and serves one channel at
+a time from a queue of requests.
 
-*Acquisition.* The second peak is the largest cell outside a host-set window
-of code phase (circular distance) and Doppler around the peak. A new peak
-that falls inside the window of the old one does not demote the old one to
-second peak.
+A loop request of a channel is posted when the write-back of a visit that
+holds a tracking dump has landed in the banks, including any shadow apply of
+that dump, and the channel is not stopping. The channel stays in APPLY from
+the end of that visit until its loop work is over, and it is not visited
+meanwhile. Requests are served in the order in which they were posted. Each
+channel has at most one request, so the queue holds NUM_CHANNELS entries and
+never refuses one.
+
+For each request the loop assist reads the channel's rate row, loop row and
+the visible half of its tracking record. Because the record is read after the
+dump's write-back has landed and the channel is not visited meanwhile, the
+visible half holds the dump that posted the request. A channel whose loop
+mode has ``HW`` clear is finished at once without a write (software-loop
+mode). Otherwise the updates of section 12.3 are computed, the rate row is
+written with the new carrier and code rate words (the band is kept), the loop
+row is written with the new state and loop output, and the channel's loop
+work is over when both writes have landed. The new words are used from the
+block after the dump block.
+
+A request of a channel that is stopping when the request reaches the head of
+the queue is dropped without a write. A request already in service completes
+its writes. A channel becomes INACTIVE only when its loop work is over, so a
+request can never write the rows of a channel that was disabled and enabled
+again.
+
+The state banks serve the engine first, then the host, then the loop assist,
+so the wait-state bounds of section 11 hold while the loop assist is busy.
+
+12.2 Loop parameters and mode
+-----------------------------
+
+The loop parameters are one shadow field group (``LOOP``), stored as the
+``coef`` fields of the shadow and loop rows. A commit that selects the group
+copies them into the loop row in the write-back of its dump, before that
+dump's loop request is posted, so the first dump that uses new parameters is
+the commit's dump. Each gain has a signed 16-bit mantissa k and a 6-bit right
+shift s.
+
+.. table:: Loop mode bits (``coef_mode``)
+
+   === ======= ================================================================
+   Bit Name    Set
+   === ======= ================================================================
+   0   HW      hardware loop; clear for the software-loop mode
+   1   CARR3   third-order carrier loop; clear for second order
+   2   DLL2    second-order DLL; clear for first order
+   3   PLL4Q   four-quadrant PLL for pilot channels; clear for the Costas
+               two-quadrant PLL of data channels
+   4   FLL2Q   two-quadrant, data-insensitive FLL; clear for four-quadrant
+   5   DLLPOW  early-minus-late power DLL; clear for the normalized envelope
+   6   AID     carrier aiding of the code rate
+   === ======= ================================================================
+
+The aiding reference is the intermediate frequency word of the channel's
+band, in the global registers ``IF_L1`` and ``IF_L5``.
+
+12.3 Fixed-point definition
+---------------------------
+
+The loop assist computes, bit for bit, the values below. Shifts written
+``>>`` are arithmetic shifts, which round toward minus infinity.
+
+*CORDIC, vectoring mode.* The input is a pair (x, y) of 24-bit signed values,
+carried in 26-bit signed registers. A zero input (x = y = 0) gives the angle
+z = 0 and the magnitude 0. Otherwise a pre-rotation is applied first. In the
+four-quadrant form, when x < 0 the pair becomes (-x, -y) and z starts at
+0x8000, otherwise z starts at 0. In the two-quadrant form, when x < 0 the
+pair becomes (-x, -y) and z starts at 0 in both cases. Then 16 iterations run,
+i = 0 to 15. When y >= 0 the new values are x + (y >> i), y - (x >> i) and
+z + A[i], otherwise x - (y >> i), y + (x >> i) and z - A[i], with z modulo
+2^16. The angle is z as a signed 16-bit value in units of 2^-16 cycle. The
+magnitude m is the final x. It carries the CORDIC gain of about 1.6468,
+which is not compensated, because magnitudes enter the loop only as ratios.
+
+.. table:: CORDIC angle table, A[i] = round(atan(2^-i) / 2 pi x 2^16)
+
+   ===== ==== ==== ==== ==== === === === == == == == == == == == ==
+   i     0    1    2    3    4   5   6   7  8  9  10 11 12 13 14 15
+   A[i]  8192 4836 2555 1297 651 326 163 81 41 20 10 5  3  1  1  0
+   ===== ==== ==== ==== ==== === === === == == == == == == == == ==
+
+*Divider.* For d >= 0 and |n| <= d, div(n, d) is 0 when d = 0 and otherwise
+sign(n) x min(floor(|n| x 2^15 / d), 32767), a signed 16-bit value in units
+of 2^-15. It runs as 16 restoring steps on the CORDIC's adders.
+
+*Discriminators.* They are computed from the tracking record of the dump
+(prompt P, early E, late L; VE and VL in the large build).
+
+* PLL: e_p is the angle of (IP, QP), two-quadrant when ``PLL4Q`` is clear and
+  four-quadrant when it is set.
+* DLL envelope (``DLLPOW`` clear): with mE and mL the CORDIC magnitudes of
+  (IE, QE) and (IL, QL), e_d = div(mE - mL, mE + mL).
+* DLL power (``DLLPOW`` set): with s the number of leading zeros of
+  mE | mL as a 26-bit value, a = ((mE << s) mod 2^26) >> 10 and b likewise
+  for mL, e_d = div(a^2 - b^2, a^2 + b^2).
+* FLL: with the previous prompt (``prev_ip``, ``prev_qp``) from the loop row,
+  u is the bitwise OR of the four absolute values as 24-bit unsigned
+  numbers and s = max(0, lz(u) - 1), where lz counts the leading zeros of a
+  24-bit value. Each of the four values v becomes v' = (v x 2^s) >> 8, a
+  signed 16-bit value. Then cross = prev_ip' QP' - prev_qp' IP',
+  dot = prev_ip' IP' + prev_qp' QP', and e_f is the angle of
+  (dot >> 9, cross >> 9), two-quadrant when ``FLL2Q`` is set and
+  four-quadrant otherwise. When ``prev_valid`` is clear, e_f = 0.
+* Side peak (large build): with est(I, Q) = max(|I|, |Q|) + (min(|I|, |Q|)
+  >> 1), ``side_peak`` is set when est(VE) > est(P) or est(VL) > est(P). It is
+  0 in the small build. The DLL of both builds uses E and L, so for BOC(1,1)
+  the host sets an E/L spacing that keeps the discriminator on the main peak,
+  and the side-peak flag tells it when VE or VL has found a larger peak, for
+  example to re-initialize the channel half a chip away.
+
+*Gains.* A gain (k, s) applied to an integer x gives
+T(k, s, x) = floor(k x x x 2^16 / 2^s), with k signed.
+
+*Carrier filter.* The integrators ``int_freq`` (48 bits) and ``int_accel``
+(32 bits) are in units of 2^-16 of a frequency word LSB. sat48 and sat32
+clamp to the signed range of 48 and 32 bits.
+
+* Third order (``CARR3`` set):
+  ``int_accel`` := sat32(``int_accel`` + T(pll_k3, pll_s3, e_p) + T(fll_k2, fll_s2, e_f)),
+  then ``int_freq`` := sat48(``int_freq`` + ``int_accel`` + T(pll_k2, pll_s2, e_p) + T(fll_k1, fll_s1, e_f)).
+* Second order: ``int_accel`` is kept and
+  ``int_freq`` := sat48(``int_freq`` + T(pll_k2, pll_s2, e_p) + T(fll_k1, fll_s1, e_f)).
+* Output: carr_out = sat48(``int_freq`` + T(pll_k1, pll_s1, e_p)), and the
+  carrier frequency word is floor(carr_out / 2^16).
+
+Each sum is formed exactly and clamped once.
+
+*Code filter.* ``int_code`` (48 bits) is in units of 2^-16 of a code rate word
+LSB.
+
+* Aiding: with ``AID`` set, aid = T(aid_k, aid_s, D) where D is the new
+  carrier frequency word minus the band's IF word, modulo 2^32 and signed;
+  otherwise aid = 0. The host sets aid_k x 2^-aid_s to the chip rate over the
+  carrier frequency of the band (1 / 1540 for L1 C/A and E1, 1 / 115 for L5
+  and E5a).
+* Second order (``DLL2`` set): ``int_code`` := sat48(``int_code`` + T(dll_k2, dll_s2, e_d)).
+  First order: ``int_code`` is kept, so it holds the base code rate.
+* Output: code_out = sat48(``int_code`` + T(dll_k1, dll_s1, e_d) + aid), and
+  the code rate word is floor(code_out / 2^16) clamped to 0 to 0x4000_0000.
+
+A clamp of ``int_freq`` or carr_out sets ``sat`` bit 0, of ``int_accel`` bit
+1, and of ``int_code`` or code_out bit 2. These bits are sticky and clear
+only on a host write of the loop row. The clamp of the code rate word sets no
+bit.
+
+*Shadow words.* When the dump's commit applied the carrier word, the carrier
+word written is the rate row's (the shadow's), and ``int_freq`` becomes that
+word times 2^16, sign extended. When the commit applied the code rate word,
+the code rate word written is the rate row's, and ``int_code`` becomes
+sat48(word x 2^16 - aid). The discriminators, the other integrators and the
+loop output are updated as usual.
+
+*Loop row.* After an update, ``prev_ip`` and ``prev_qp`` hold IP and QP of
+the dump, ``prev_valid`` is set, and the loop output holds ``out_seq`` (the
+record's sequence number), ``out_disc_pll`` (e_p), ``out_disc_fll`` (e_f),
+``out_disc_dll`` (e_d), ``out_side_peak``, ``out_carr_freq`` and
+``out_code_rate`` (the words written), with ``out_valid`` set.
+
+12.4 Timing
+-----------
+
+One update takes at most 120 core cycles from the cycle its request leaves
+the queue to the cycle in which its last row write is granted. When every
+active channel dumps in the same block, the last update lands within
+NUM_CHANNELS x 120 cycles (7,680 at 64 channels, 576 samples at 45 Msps), so
+no channel's lag grows beyond the worst lag of section 5.3 by more than 72
+blocks.
+
+13. Measurement
+===============
+
+13.1 Operation
+--------------
+
+The host writes a measurement index, the block ``MEAS_BLK`` and the sample
+``MEAS_SAMPLE`` within it, so that m = 8 ``MEAS_BLK`` + ``MEAS_SAMPLE``, and
+writes ARM to ``MEAS_CMD``. An ARM is refused with an ERROR response and
+changes nothing when a measurement is armed and not done, or when
+(``MEAS_BLK`` - head) mod 2^32 is not in [8, 2^31) for the head of any band
+of the build. A margin of 8 blocks covers the prompt offset of up to 32
+samples and the pipeline.
+
+An accepted ARM clears the VALID bit of every record, increments
+``MEAS_STATUS.GEN``, and arms every channel that is not INACTIVE at that
+moment. A channel enabled later is not armed and gets no record. An armed
+channel whose start block is after (m - 32) / 8, because it has not yet been
+reached, gets a missed record with reason START at once.
+
+Each other armed channel latches at sample m of its band:
+
+* the prompt code phase, chip index and 32-bit fraction: the leading
+  replica's code phase (c_i, f_i) of section 6.2 at sample m - d_P, where d_P
+  is the prompt delay of section 6.4,
+* the secondary index of the leading replica at sample m - d_P,
+* the primary count: ``prim_cnt`` counting the prompt epochs at samples up to
+  and including m,
+* the carrier phase theta + i w (mod 2^32) of sample m, and the cycle count
+  ``carr_cycles`` + floor((theta + i w) / 2^32), where theta, w and
+  ``carr_cycles`` are those of the block that holds m and i is
+  ``MEAS_SAMPLE``.
+
+The code part is latched when the engine processes sample m - d_P and is kept
+in the dynamic row (``meas_code_valid``, ``meas_chip``, ``meas_frac``,
+``meas_sec_idx``) when the visit ends before sample m. The record is written
+when the engine processes sample m, and ``meas_code_valid`` clears then. A
+host that starts a channel writes ``meas_code_valid`` as zero.
+
+An armed channel that is disabled or halted by overrun before its record is
+written gets a missed record with reason DISABLE or OVERRUN, written when the
+channel becomes INACTIVE. When every armed channel has its record,
+``MEAS_STATUS.DONE`` is set and ``IRQ_STATUS.MEAS`` is set. With no armed
+channel this happens at the ARM. A core reset clears ``MEAS_STATUS``; the
+record RAM is not cleared.
+
+The latch costs no engine cycle: the comparison and the latch run in the
+pipeline stages of the block.
+
+13.2 Registers
+--------------
+
+The registers are at ``MEAS_BASE`` (0x3_0000) plus the offsets below. Other
+addresses of the region get an ERROR response.
+
+.. table:: Measurement registers
+
+   ====== ============ ==== ========================================================
+   Offset Name         Type Fields
+   ====== ============ ==== ========================================================
+   0x000  MEAS_BLK     RW   block index of m
+   0x004  MEAS_SAMPLE  RW   [2:0] sample of m within the block
+   0x008  MEAS_CMD     WO   1 = ARM; another value gets ERROR; reads 0
+   0x00C  MEAS_STATUS  RO   [0] ARMED, [1] DONE, [14:8] armed channels,
+                            [22:16] records written, [31:24] GEN
+   0x1000 MEAS_REC     RO   record of channel c at 0x1000 + 0x20 c, words 0 to 7
+   ====== ============ ==== ========================================================
+
+``MEAS_BLK`` and ``MEAS_SAMPLE`` writes while a measurement is armed and not
+done get an ERROR response.
+
+.. table:: Measurement record words
+
+   ==== ===============================================================
+   Word Contents
+   ==== ===============================================================
+   0    [0] VALID, [1] MISSED, [3:2] reason (1 DISABLE, 2 OVERRUN,
+        3 START), [15:8] GEN of the ARM that wrote it
+   1    [13:0] prompt chip index
+   2    prompt code fraction
+   3    [15:0] primary count, [22:16] secondary index
+   4    carrier cycle count
+   5    carrier phase
+   6    ``MEAS_BLK`` of the measurement
+   7    [2:0] ``MEAS_SAMPLE`` of the measurement
+   ==== ===============================================================
+
+Words 1 to 5 of a missed record are zero.
+
+14. Acquisition
+===============
+
+14.1 Operation
+--------------
+
+The acquisition unit searches one band's 1 ms snapshot for a satellite over a
+grid of code-phase hypotheses and Doppler bins. It has its own datapath and
+takes no engine cycle. It shares the converted sample stream of the ingest
+and the lowest-priority port of the code RAM.
+
+A START in ``ACQ_CMD`` runs three steps.
+
+1. Capture, when ``ACQ_CTRL.CAPTURE`` selects a band: from block
+   ``ACQ_START_BLK`` on, 5,625 consecutive blocks (45,000 samples) of each
+   selected band are written into that band's snapshot RAM. Both bands are
+   captured from the same block when both are selected. With no band
+   selected, the search runs on the snapshot already held.
+2. Code fill: the local code buffer is filled with chips 0 to L - 1 of the
+   code programmed in the ``ACQ_CODE`` words, which have the layout of the
+   config row. The fields ``code_len``, ``code_src``, ``boc_en``, the LFSR
+   fields, ``track_slot`` and ``data_slot`` are used. ``ACQ_CTRL.DATA``
+   selects the data component (A xor B2, or ``data_slot``) instead of the
+   tracking component (A xor B, or ``track_slot``). Memory codes are read
+   through the lowest-priority code RAM port.
+3. Search: for every Doppler bin and every group of 16 hypotheses, the
+   snapshot is replayed at eight samples per cycle through 16 correlators.
+   Each pass takes K N blocks, which is 5,625 cycles for a full snapshot,
+   plus a setup of at most 16 cycles.
+
+At the end ``ACQ_STATUS`` shows DONE, the results are readable and
+``IRQ_STATUS.ACQ`` is set. ``ACQ_CYCLES`` holds the core cycles from the START
+to DONE.
+
+14.2 Correlation
+----------------
+
+With sample n (0 to 44,999) of the snapshot, its level s(n) and the code
+rate word r (``ACQ_CODE_RATE``):
+
+* Hypothesis h (0 to H - 1) has the code delay p_h = ``ACQ_HYP_START`` + h
+  ``ACQ_HYP_STEP`` in samples.
+* Its replica at sample n has the code phase
+  Phi = ((n - p_h) r) mod (L 2^32), chip c = floor(Phi / 2^32), fraction
+  bit f31 = bit 31 of Phi. The replica bit is b(c) xor (``boc_en`` and f31),
+  where b(c) is chip c of the selected component, and bit 0 is +1.
+* Bin j (0 to B - 1) has the frequency word w_j = ``ACQ_DOPP_START`` + j
+  ``ACQ_DOPP_STEP`` (mod 2^32). Its carrier phase at sample n is n w_j mod
+  2^32, and the mixer output (I, Q) is that of section 6.1 for this phase.
+* Coherent segment k (0 to K - 1) covers samples 8 N k to 8 N (k + 1) - 1,
+  with N = ``ACQ_COH_LEN`` blocks and K = ``ACQ_NONCOH``. I_(h,j,k) and
+  Q_(h,j,k) are the sums of I and Q times the replica over the segment.
+* The power of the cell (h, j) is P = sum over k of I^2 + Q^2.
+
+The code rate does not follow the Doppler bin. Over 1 ms the code Doppler of
+a GNSS signal moves the code by under 0.01 chip.
+
+A coherent sum is at most 48 N in magnitude, under 2^19, and is held in 20
+bits. The cell power is at most 2 x 48^2 x N^2 x K <= 2 x 48^2 x 5,625^2,
+under 2^38, and is held in 38 bits unsigned. The power sum over every cell is
+held in 56 bits. Nothing wraps.
+
+14.3 Peak and second peak
+-------------------------
+
+The cells are visited bin by bin (j ascending) and within a bin by
+hypothesis (h ascending). The code distance of two cells is circular:
+with D = |p_h1 - p_h2|, it is min(D, T - D), where T is ``ACQ_PERIOD``. The
+window of a cell holds every cell whose code distance is at most
+``ACQ_WINDOW.CODE`` samples and whose bin distance |j1 - j2| is at most
+``ACQ_WINDOW.BINS``.
+
+The peak and the second peak start empty (power 0). For each cell with power
+P, in order:
+
+* when P > peak power: if the cell lies outside the peak's window, the peak
+  becomes the second peak; the cell becomes the peak,
+* otherwise, when the cell lies outside the peak's window and P > second
+  power, the cell becomes the second peak.
+
+A new peak inside the old peak's window therefore leaves the second peak as
+it was. The sum of all cell powers is kept for a noise estimate.
+
+14.4 Configuration checks and errors
+------------------------------------
+
+A START gets an ERROR response and starts nothing when the unit is capturing
+or searching, or when any check below fails.
+
+.. table:: START checks
+
+   ========================================================================
+   Refused when
+   ========================================================================
+   H = 0, B = 0, K = 0, N < 32, or K N > 5,625
+   ``ACQ_HYP_STEP`` outside 1 to 64, or (H - 1) ``ACQ_HYP_STEP`` >= T, or
+   ``ACQ_HYP_START`` >= T, or T = 0
+   code length outside 64 to 10,240, or a memory code past the last slot
+   code rate word above 0x4000_0000
+   ``CAPTURE`` selects band L5 in the small build, or the search band is
+   L5 in the small build
+   a capture is selected and (``ACQ_START_BLK`` - head) mod 2^32 is not in
+   [1, 2048]
+   no capture is selected and the search band holds no complete snapshot
+   since the last core reset
+   ========================================================================
+
+ABORT ends a capture or a search at once. The state becomes IDLE, no
+interrupt is raised and the results are undefined. A sample gap or FIFO
+overflow of a captured band during the capture ends the search with state
+ERROR and the cause in ``ACQ_STATUS``, and raises ``IRQ_STATUS.ERROR``. A
+core reset returns the unit to IDLE.
+
+14.5 Registers
+--------------
+
+The registers are at ``ACQ_BASE`` (0x3_4000) plus the offsets below. Other
+addresses of the region get an ERROR response, and so does a write of a
+configuration register while the unit is capturing or searching.
+
+.. table:: Acquisition registers
+
+   ====== =================== ==== ====================================================
+   Offset Name                Type Fields
+   ====== =================== ==== ====================================================
+   0x000  ACQ_CMD             WO   1 = START, 2 = ABORT; another value gets ERROR
+   0x004  ACQ_STATUS          RO   [2:0] state (0 IDLE, 1 CAPTURING, 2 SEARCHING,
+                                   3 DONE, 4 ERROR), [7:4] cause (1 gap, 2 overflow)
+   0x008  ACQ_CTRL            RW   [1:0] CAPTURE (bit 0 L1, bit 1 L5), [2] search band,
+                                   [3] DATA
+   0x00C  ACQ_START_BLK       RW   first block of the capture
+   0x010  ACQ_CODE_RATE       RW   code rate word r
+   0x014  ACQ_HYP_START       RW   [15:0] delay of hypothesis 0 in samples
+   0x018  ACQ_HYP_STEP        RW   [6:0] hypothesis step in samples
+   0x01C  ACQ_HYP_COUNT       RW   [15:0] H
+   0x020  ACQ_DOPP_START      RW   frequency word of bin 0
+   0x024  ACQ_DOPP_STEP       RW   frequency word step, signed
+   0x028  ACQ_DOPP_COUNT      RW   [7:0] B
+   0x02C  ACQ_COH_LEN         RW   [12:0] N in blocks
+   0x030  ACQ_NONCOH          RW   [7:0] K
+   0x034  ACQ_WINDOW          RW   [15:0] CODE in samples, [23:16] BINS
+   0x038  ACQ_PERIOD          RW   [15:0] T, code period in samples
+   0x040  ACQ_CODE            RW   code configuration, six words, config row layout
+   0x080  ACQ_PEAK_POWER_LO   RO   peak power [31:0]
+   0x084  ACQ_PEAK_POWER_HI   RO   peak power [37:32]
+   0x088  ACQ_PEAK_BIN        RO   [7:0] bin j of the peak
+   0x08C  ACQ_PEAK_HYP        RO   [15:0] hypothesis h of the peak
+   0x090  ACQ_SECOND_POWER_LO RO   second peak power [31:0]
+   0x094  ACQ_SECOND_POWER_HI RO   second peak power [37:32]
+   0x098  ACQ_SECOND_BIN      RO   [7:0] bin j of the second peak
+   0x09C  ACQ_SECOND_HYP      RO   [15:0] hypothesis h of the second peak
+   0x0A0  ACQ_SUM_LO          RO   power sum [31:0]
+   0x0A4  ACQ_SUM_HI          RO   power sum [55:32]
+   0x0A8  ACQ_CYCLES          RO   core cycles from START to DONE
+   ====== =================== ==== ====================================================
+
+A full L1 C/A search (H = 2,046 at a step of 22 samples, B = 21, N = 5,625,
+K = 1) makes 128 x 21 = 2,688 passes of at most 5,641 cycles, about 15.2
+million cycles or 25.3 ms at 600 MHz, after a code fill of at most 10,240
+cycles.

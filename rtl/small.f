@@ -12,11 +12,13 @@ rtl/if/wb_csr_if.sv
 rtl/if/wb_dump_if.sv
 rtl/if/wb_final_if.sv
 rtl/if/wb_issue_if.sv
+rtl/if/wb_loop_req_if.sv
 rtl/if/wb_marker_if.sv
 rtl/if/wb_mix_if.sv
 rtl/if/wb_phase_if.sv
 rtl/if/wb_psum_if.sv
 rtl/if/wb_reg_if.sv
+rtl/if/wb_rec_rd_if.sv
 rtl/if/wb_replica_if.sv
 rtl/if/wb_ring_rd_if.sv
 rtl/if/wb_setup_if.sv

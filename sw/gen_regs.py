@@ -35,6 +35,47 @@ GLOBAL_REGS = [
     ("TRACK_READY_HI", 0x044),
     ("DATA_READY_LO", 0x048),
     ("DATA_READY_HI", 0x04C),
+    ("IF_L1", 0x050),
+    ("IF_L5", 0x054),
+]
+
+MEAS_REGS = [
+    ("MEAS_BLK", 0x000),
+    ("MEAS_SAMPLE", 0x004),
+    ("MEAS_CMD", 0x008),
+    ("MEAS_STATUS", 0x00C),
+    ("MEAS_REC", 0x1000),
+    ("MEAS_REC_STRIDE", 0x020),
+]
+
+ACQ_REGS = [
+    ("ACQ_CMD", 0x000),
+    ("ACQ_STATUS", 0x004),
+    ("ACQ_CTRL", 0x008),
+    ("ACQ_START_BLK", 0x00C),
+    ("ACQ_CODE_RATE", 0x010),
+    ("ACQ_HYP_START", 0x014),
+    ("ACQ_HYP_STEP", 0x018),
+    ("ACQ_HYP_COUNT", 0x01C),
+    ("ACQ_DOPP_START", 0x020),
+    ("ACQ_DOPP_STEP", 0x024),
+    ("ACQ_DOPP_COUNT", 0x028),
+    ("ACQ_COH_LEN", 0x02C),
+    ("ACQ_NONCOH", 0x030),
+    ("ACQ_WINDOW", 0x034),
+    ("ACQ_PERIOD", 0x038),
+    ("ACQ_CODE", 0x040),
+    ("ACQ_PEAK_POWER_LO", 0x080),
+    ("ACQ_PEAK_POWER_HI", 0x084),
+    ("ACQ_PEAK_BIN", 0x088),
+    ("ACQ_PEAK_HYP", 0x08C),
+    ("ACQ_SECOND_POWER_LO", 0x090),
+    ("ACQ_SECOND_POWER_HI", 0x094),
+    ("ACQ_SECOND_BIN", 0x098),
+    ("ACQ_SECOND_HYP", 0x09C),
+    ("ACQ_SUM_LO", 0x0A0),
+    ("ACQ_SUM_HI", 0x0A4),
+    ("ACQ_CYCLES", 0x0A8),
 ]
 
 PAGE_REGS = [
@@ -69,6 +110,9 @@ VALUES = [
     ("IRQ_MEAS", 1 << 1),
     ("IRQ_ACQ", 1 << 2),
     ("IRQ_ERROR", 1 << 3),
+    ("MEAS_ARM", 1),
+    ("ACQ_START", 1),
+    ("ACQ_ABORT", 2),
 ]
 
 ROWS = [
@@ -120,6 +164,9 @@ def read_structs(text, params):
                 width = ENUM_WIDTHS[kind]
             elif kind == "logic":
                 width = 1
+            elif kind in structs:
+                fields += [(f"{field}_{sub}", w) for sub, w in structs[kind]]
+                continue
             else:
                 raise ValueError(f"{name}: unknown type '{kind}'")
             fields.append((field, width))
@@ -165,6 +212,14 @@ def write_header(rows, path):
         lines.append(f"#define WB_PAGE_{name:<23} 0x{value:03X}u")
     lines.append("#define WB_CHAN(c)                      (WB_CHAN_BASE + (c) * WB_CHAN_STRIDE)")
     lines.append("")
+    lines.append("/* Measurement region, offsets from WB_MEAS_BASE */")
+    for name, value in MEAS_REGS:
+        lines.append(f"#define WB_{name:<28} 0x{value:04X}u")
+    lines.append("")
+    lines.append("/* Acquisition region, offsets from WB_ACQ_BASE */")
+    for name, value in ACQ_REGS:
+        lines.append(f"#define WB_{name:<28} 0x{value:04X}u")
+    lines.append("")
     lines.append("/* Values */")
     for name, value in VALUES:
         lines.append(f"#define WB_{name:<28} 0x{value:08X}u")
@@ -193,6 +248,8 @@ def write_sv(path):
         lines.append(f"  localparam logic [11:0] REG_{name} = 12'h{value:03X};")
     for name, value in PAGE_REGS:
         lines.append(f"  localparam logic [9:0] PAGE_{name} = 10'h{value:03X};")
+    for name, value in MEAS_REGS + ACQ_REGS:
+        lines.append(f"  localparam logic [13:0] {name} = 14'h{value:04X};")
     for name, value in VALUES:
         lines.append(f"  localparam logic [31:0] {name} = 32'h{value:08X};")
     lines.append("endpackage")

@@ -33,6 +33,8 @@
 #define WB_TRACK_READY_HI               0x044u
 #define WB_DATA_READY_LO                0x048u
 #define WB_DATA_READY_HI                0x04Cu
+#define WB_IF_L1                        0x050u
+#define WB_IF_L5                        0x054u
 
 /* Channel page */
 #define WB_PAGE_CFG                     0x000u
@@ -48,6 +50,43 @@
 #define WB_PAGE_DATA                    0x280u
 #define WB_CHAN(c)                      (WB_CHAN_BASE + (c) * WB_CHAN_STRIDE)
 
+/* Measurement region, offsets from WB_MEAS_BASE */
+#define WB_MEAS_BLK                     0x0000u
+#define WB_MEAS_SAMPLE                  0x0004u
+#define WB_MEAS_CMD                     0x0008u
+#define WB_MEAS_STATUS                  0x000Cu
+#define WB_MEAS_REC                     0x1000u
+#define WB_MEAS_REC_STRIDE              0x0020u
+
+/* Acquisition region, offsets from WB_ACQ_BASE */
+#define WB_ACQ_CMD                      0x0000u
+#define WB_ACQ_STATUS                   0x0004u
+#define WB_ACQ_CTRL                     0x0008u
+#define WB_ACQ_START_BLK                0x000Cu
+#define WB_ACQ_CODE_RATE                0x0010u
+#define WB_ACQ_HYP_START                0x0014u
+#define WB_ACQ_HYP_STEP                 0x0018u
+#define WB_ACQ_HYP_COUNT                0x001Cu
+#define WB_ACQ_DOPP_START               0x0020u
+#define WB_ACQ_DOPP_STEP                0x0024u
+#define WB_ACQ_DOPP_COUNT               0x0028u
+#define WB_ACQ_COH_LEN                  0x002Cu
+#define WB_ACQ_NONCOH                   0x0030u
+#define WB_ACQ_WINDOW                   0x0034u
+#define WB_ACQ_PERIOD                   0x0038u
+#define WB_ACQ_CODE                     0x0040u
+#define WB_ACQ_PEAK_POWER_LO            0x0080u
+#define WB_ACQ_PEAK_POWER_HI            0x0084u
+#define WB_ACQ_PEAK_BIN                 0x0088u
+#define WB_ACQ_PEAK_HYP                 0x008Cu
+#define WB_ACQ_SECOND_POWER_LO          0x0090u
+#define WB_ACQ_SECOND_POWER_HI          0x0094u
+#define WB_ACQ_SECOND_BIN               0x0098u
+#define WB_ACQ_SECOND_HYP               0x009Cu
+#define WB_ACQ_SUM_LO                   0x00A0u
+#define WB_ACQ_SUM_HI                   0x00A4u
+#define WB_ACQ_CYCLES                   0x00A8u
+
 /* Values */
 #define WB_ID_VALUE                     0x57420001u
 #define WB_CMD_ENABLE                   0x00000001u
@@ -57,6 +96,9 @@
 #define WB_IRQ_MEAS                     0x00000002u
 #define WB_IRQ_ACQ                      0x00000004u
 #define WB_IRQ_ERROR                    0x00000008u
+#define WB_MEAS_ARM                     0x00000001u
+#define WB_ACQ_START                    0x00000001u
+#define WB_ACQ_ABORT                    0x00000002u
 
 /* CFG row, 182 bits */
 #define WB_CFG_ROW_BITS                182u
@@ -110,8 +152,8 @@
 #define WB_RATE_BAND_LSB                64u
 #define WB_RATE_BAND_WIDTH              1u
 
-/* DYN row, 509 bits */
-#define WB_DYN_ROW_BITS                509u
+/* DYN row, 563 bits */
+#define WB_DYN_ROW_BITS                563u
 #define WB_DYN_BLK_POS_LSB              0u
 #define WB_DYN_BLK_POS_WIDTH            32u
 #define WB_DYN_CARR_PHASE_LSB           32u
@@ -158,9 +200,17 @@
 #define WB_DYN_BUF_TRACK_WIDTH          64u
 #define WB_DYN_BUF_DATA_LSB             445u
 #define WB_DYN_BUF_DATA_WIDTH           64u
+#define WB_DYN_MEAS_CODE_VALID_LSB      509u
+#define WB_DYN_MEAS_CODE_VALID_WIDTH    1u
+#define WB_DYN_MEAS_CHIP_LSB            510u
+#define WB_DYN_MEAS_CHIP_WIDTH          14u
+#define WB_DYN_MEAS_FRAC_LSB            524u
+#define WB_DYN_MEAS_FRAC_WIDTH          32u
+#define WB_DYN_MEAS_SEC_IDX_LSB         556u
+#define WB_DYN_MEAS_SEC_IDX_WIDTH       7u
 
-/* SHADOW row, 216 bits */
-#define WB_SHADOW_ROW_BITS             216u
+/* SHADOW row, 301 bits */
+#define WB_SHADOW_ROW_BITS             301u
 #define WB_SHADOW_CARR_FREQ_LSB         0u
 #define WB_SHADOW_CARR_FREQ_WIDTH       32u
 #define WB_SHADOW_CODE_RATE_LSB         32u
@@ -169,62 +219,110 @@
 #define WB_SHADOW_BAND_WIDTH            1u
 #define WB_SHADOW_EPOCH_ADJ_LSB         65u
 #define WB_SHADOW_EPOCH_ADJ_WIDTH       16u
-#define WB_SHADOW_PLL_K1_LSB            81u
-#define WB_SHADOW_PLL_K1_WIDTH          16u
-#define WB_SHADOW_PLL_K2_LSB            97u
-#define WB_SHADOW_PLL_K2_WIDTH          16u
-#define WB_SHADOW_PLL_K3_LSB            113u
-#define WB_SHADOW_PLL_K3_WIDTH          16u
-#define WB_SHADOW_DLL_K1_LSB            129u
-#define WB_SHADOW_DLL_K1_WIDTH          16u
-#define WB_SHADOW_DLL_K2_LSB            145u
-#define WB_SHADOW_DLL_K2_WIDTH          16u
-#define WB_SHADOW_FLL_K1_LSB            161u
-#define WB_SHADOW_FLL_K1_WIDTH          16u
-#define WB_SHADOW_LOOP_MODE_LSB         177u
-#define WB_SHADOW_LOOP_MODE_WIDTH       2u
-#define WB_SHADOW_COMMIT_TARGET_LSB     179u
+#define WB_SHADOW_COEF_PLL_K1_LSB       81u
+#define WB_SHADOW_COEF_PLL_K1_WIDTH     16u
+#define WB_SHADOW_COEF_PLL_S1_LSB       97u
+#define WB_SHADOW_COEF_PLL_S1_WIDTH     6u
+#define WB_SHADOW_COEF_PLL_K2_LSB       103u
+#define WB_SHADOW_COEF_PLL_K2_WIDTH     16u
+#define WB_SHADOW_COEF_PLL_S2_LSB       119u
+#define WB_SHADOW_COEF_PLL_S2_WIDTH     6u
+#define WB_SHADOW_COEF_PLL_K3_LSB       125u
+#define WB_SHADOW_COEF_PLL_K3_WIDTH     16u
+#define WB_SHADOW_COEF_PLL_S3_LSB       141u
+#define WB_SHADOW_COEF_PLL_S3_WIDTH     6u
+#define WB_SHADOW_COEF_FLL_K1_LSB       147u
+#define WB_SHADOW_COEF_FLL_K1_WIDTH     16u
+#define WB_SHADOW_COEF_FLL_S1_LSB       163u
+#define WB_SHADOW_COEF_FLL_S1_WIDTH     6u
+#define WB_SHADOW_COEF_FLL_K2_LSB       169u
+#define WB_SHADOW_COEF_FLL_K2_WIDTH     16u
+#define WB_SHADOW_COEF_FLL_S2_LSB       185u
+#define WB_SHADOW_COEF_FLL_S2_WIDTH     6u
+#define WB_SHADOW_COEF_DLL_K1_LSB       191u
+#define WB_SHADOW_COEF_DLL_K1_WIDTH     16u
+#define WB_SHADOW_COEF_DLL_S1_LSB       207u
+#define WB_SHADOW_COEF_DLL_S1_WIDTH     6u
+#define WB_SHADOW_COEF_DLL_K2_LSB       213u
+#define WB_SHADOW_COEF_DLL_K2_WIDTH     16u
+#define WB_SHADOW_COEF_DLL_S2_LSB       229u
+#define WB_SHADOW_COEF_DLL_S2_WIDTH     6u
+#define WB_SHADOW_COEF_AID_K_LSB        235u
+#define WB_SHADOW_COEF_AID_K_WIDTH      16u
+#define WB_SHADOW_COEF_AID_S_LSB        251u
+#define WB_SHADOW_COEF_AID_S_WIDTH      6u
+#define WB_SHADOW_COEF_MODE_LSB         257u
+#define WB_SHADOW_COEF_MODE_WIDTH       7u
+#define WB_SHADOW_COMMIT_TARGET_LSB     264u
 #define WB_SHADOW_COMMIT_TARGET_WIDTH   32u
-#define WB_SHADOW_COMMIT_MASK_LSB       211u
+#define WB_SHADOW_COMMIT_MASK_LSB       296u
 #define WB_SHADOW_COMMIT_MASK_WIDTH     5u
 
-/* LOOP row, 370 bits */
-#define WB_LOOP_ROW_BITS               370u
-#define WB_LOOP_PLL_K1_LSB              0u
-#define WB_LOOP_PLL_K1_WIDTH            16u
-#define WB_LOOP_PLL_K2_LSB              16u
-#define WB_LOOP_PLL_K2_WIDTH            16u
-#define WB_LOOP_PLL_K3_LSB              32u
-#define WB_LOOP_PLL_K3_WIDTH            16u
-#define WB_LOOP_DLL_K1_LSB              48u
-#define WB_LOOP_DLL_K1_WIDTH            16u
-#define WB_LOOP_DLL_K2_LSB              64u
-#define WB_LOOP_DLL_K2_WIDTH            16u
-#define WB_LOOP_FLL_K1_LSB              80u
-#define WB_LOOP_FLL_K1_WIDTH            16u
-#define WB_LOOP_LOOP_MODE_LSB           96u
-#define WB_LOOP_LOOP_MODE_WIDTH         2u
-#define WB_LOOP_INT_FREQ_LSB            98u
-#define WB_LOOP_INT_FREQ_WIDTH          32u
-#define WB_LOOP_INT_ACCEL_LSB           130u
+/* LOOP row, 493 bits */
+#define WB_LOOP_ROW_BITS               493u
+#define WB_LOOP_COEF_PLL_K1_LSB         0u
+#define WB_LOOP_COEF_PLL_K1_WIDTH       16u
+#define WB_LOOP_COEF_PLL_S1_LSB         16u
+#define WB_LOOP_COEF_PLL_S1_WIDTH       6u
+#define WB_LOOP_COEF_PLL_K2_LSB         22u
+#define WB_LOOP_COEF_PLL_K2_WIDTH       16u
+#define WB_LOOP_COEF_PLL_S2_LSB         38u
+#define WB_LOOP_COEF_PLL_S2_WIDTH       6u
+#define WB_LOOP_COEF_PLL_K3_LSB         44u
+#define WB_LOOP_COEF_PLL_K3_WIDTH       16u
+#define WB_LOOP_COEF_PLL_S3_LSB         60u
+#define WB_LOOP_COEF_PLL_S3_WIDTH       6u
+#define WB_LOOP_COEF_FLL_K1_LSB         66u
+#define WB_LOOP_COEF_FLL_K1_WIDTH       16u
+#define WB_LOOP_COEF_FLL_S1_LSB         82u
+#define WB_LOOP_COEF_FLL_S1_WIDTH       6u
+#define WB_LOOP_COEF_FLL_K2_LSB         88u
+#define WB_LOOP_COEF_FLL_K2_WIDTH       16u
+#define WB_LOOP_COEF_FLL_S2_LSB         104u
+#define WB_LOOP_COEF_FLL_S2_WIDTH       6u
+#define WB_LOOP_COEF_DLL_K1_LSB         110u
+#define WB_LOOP_COEF_DLL_K1_WIDTH       16u
+#define WB_LOOP_COEF_DLL_S1_LSB         126u
+#define WB_LOOP_COEF_DLL_S1_WIDTH       6u
+#define WB_LOOP_COEF_DLL_K2_LSB         132u
+#define WB_LOOP_COEF_DLL_K2_WIDTH       16u
+#define WB_LOOP_COEF_DLL_S2_LSB         148u
+#define WB_LOOP_COEF_DLL_S2_WIDTH       6u
+#define WB_LOOP_COEF_AID_K_LSB          154u
+#define WB_LOOP_COEF_AID_K_WIDTH        16u
+#define WB_LOOP_COEF_AID_S_LSB          170u
+#define WB_LOOP_COEF_AID_S_WIDTH        6u
+#define WB_LOOP_COEF_MODE_LSB           176u
+#define WB_LOOP_COEF_MODE_WIDTH         7u
+#define WB_LOOP_INT_FREQ_LSB            183u
+#define WB_LOOP_INT_FREQ_WIDTH          48u
+#define WB_LOOP_INT_ACCEL_LSB           231u
 #define WB_LOOP_INT_ACCEL_WIDTH         32u
-#define WB_LOOP_INT_CODE_LSB            162u
-#define WB_LOOP_INT_CODE_WIDTH          32u
-#define WB_LOOP_PREV_IP_LSB             194u
+#define WB_LOOP_INT_CODE_LSB            263u
+#define WB_LOOP_INT_CODE_WIDTH          48u
+#define WB_LOOP_PREV_IP_LSB             311u
 #define WB_LOOP_PREV_IP_WIDTH           24u
-#define WB_LOOP_PREV_QP_LSB             218u
+#define WB_LOOP_PREV_QP_LSB             335u
 #define WB_LOOP_PREV_QP_WIDTH           24u
-#define WB_LOOP_OUT_SEQ_LSB             242u
+#define WB_LOOP_PREV_VALID_LSB          359u
+#define WB_LOOP_PREV_VALID_WIDTH        1u
+#define WB_LOOP_SAT_LSB                 360u
+#define WB_LOOP_SAT_WIDTH               3u
+#define WB_LOOP_OUT_SEQ_LSB             363u
 #define WB_LOOP_OUT_SEQ_WIDTH           16u
-#define WB_LOOP_OUT_DISC_PLL_LSB        258u
+#define WB_LOOP_OUT_VALID_LSB           379u
+#define WB_LOOP_OUT_VALID_WIDTH         1u
+#define WB_LOOP_OUT_SIDE_PEAK_LSB       380u
+#define WB_LOOP_OUT_SIDE_PEAK_WIDTH     1u
+#define WB_LOOP_OUT_DISC_PLL_LSB        381u
 #define WB_LOOP_OUT_DISC_PLL_WIDTH      16u
-#define WB_LOOP_OUT_DISC_DLL_LSB        274u
-#define WB_LOOP_OUT_DISC_DLL_WIDTH      16u
-#define WB_LOOP_OUT_DISC_FLL_LSB        290u
+#define WB_LOOP_OUT_DISC_FLL_LSB        397u
 #define WB_LOOP_OUT_DISC_FLL_WIDTH      16u
-#define WB_LOOP_OUT_CARR_FREQ_LSB       306u
+#define WB_LOOP_OUT_DISC_DLL_LSB        413u
+#define WB_LOOP_OUT_DISC_DLL_WIDTH      16u
+#define WB_LOOP_OUT_CARR_FREQ_LSB       429u
 #define WB_LOOP_OUT_CARR_FREQ_WIDTH     32u
-#define WB_LOOP_OUT_CODE_RATE_LSB       338u
+#define WB_LOOP_OUT_CODE_RATE_LSB       461u
 #define WB_LOOP_OUT_CODE_RATE_WIDTH     32u
 
 /* SEC row, 136 bits */

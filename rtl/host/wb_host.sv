@@ -31,6 +31,8 @@ module wb_host
     wb_reg_if.master chan,
     wb_reg_if.master results,
     wb_reg_if.master code,
+    wb_reg_if.master meas,
+    wb_reg_if.master acq,
 
     // interrupts
     output logic irq_result,
@@ -102,6 +104,8 @@ module wb_host
       .chan      (chan),
       .results   (results),
       .code      (code),
+      .meas      (meas),
+      .acq       (acq),
       .csr       (csr),
       .irq_result(irq_result),
       .irq_meas  (irq_meas),

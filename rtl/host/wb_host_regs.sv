@@ -23,16 +23,15 @@ module wb_host_regs
     // zero-wait writes
     input logic               fast_we,
     input logic [HADDR_W-1:0] fast_addr,
-    // The zero-wait registers are at most four bits wide.
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic [       31:0] fast_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // accesses with wait states
     wb_reg_if.slave  bus,
     wb_reg_if.master chan,
     wb_reg_if.master results,
     wb_reg_if.master code,
+    wb_reg_if.master meas,
+    wb_reg_if.master acq,
 
     // control and status
     wb_csr_if.host csr,
@@ -58,6 +57,7 @@ module wb_host_regs
   localparam logic [1:0] REGION_GLOBAL = 2'b00;
   localparam logic [1:0] REGION_CHAN = 2'b01;
   localparam logic [1:0] REGION_CODE = 2'b10;
+  localparam logic [1:0] REGION_UNIT = 2'b11;
 
   localparam logic [2:0] PAGE_SEL_TRACK = 3'b100;
   localparam logic [2:0] PAGE_SEL_DATA = 3'b101;
@@ -72,7 +72,9 @@ module wb_host_regs
     TGT_CHECKED = 3'd2,
     TGT_CHAN    = 3'd3,
     TGT_RESULTS = 3'd4,
-    TGT_CODE    = 3'd5
+    TGT_CODE    = 3'd5,
+    TGT_MEAS    = 3'd6,
+    TGT_ACQ     = 3'd7
   } target_e;
 
   // ---------------------------------------------------------------------------
@@ -96,7 +98,7 @@ module wb_host_regs
         if (addr[15:12] == 4'd0) begin
           case (addr[11:0])
             REG_ID, REG_BUILD, REG_BAND_STATUS, REG_HEAD_L1, REG_HEAD_L5, REG_WORST_LAG,
-            REG_IRQ_STATUS, REG_IRQ_MASK, REG_ACTIVE_LO, REG_ACTIVE_HI:
+            REG_IRQ_STATUS, REG_IRQ_MASK, REG_ACTIVE_LO, REG_ACTIVE_HI, REG_IF_L1, REG_IF_L5:
             target = TGT_GLOBAL;
             REG_CTRL, REG_THRESHOLD: target = write ? TGT_CHECKED : TGT_GLOBAL;
             REG_TRACK_READY_LO, REG_TRACK_READY_HI, REG_DATA_READY_LO, REG_DATA_READY_HI:
@@ -118,6 +120,11 @@ module wb_host_regs
         if (!addr[15] && 32'(code_word) < CODE_WORDS) target = TGT_CODE;
       end
 
+      // each unit decodes its own region and answers ERROR where it has nothing
+      REGION_UNIT: begin
+        if (!addr[15]) target = addr[14] ? TGT_ACQ : TGT_MEAS;
+      end
+
       default: target = TGT_NONE;
     endcase
 
@@ -132,6 +139,7 @@ module wb_host_regs
   logic    [ BAND_STAT_W-1:0]            band_status_q;
   logic    [ BAND_STAT_W-1:0]            band_status_d;
   logic    [    THRESH_W-1:0]            threshold_q;
+  logic    [   MAX_BANDS-1:0][FREQ_W-1:0] if_word_q;
   logic    [       IRQ_W-1:0]            irq_status_q;
   logic    [       IRQ_W-1:0]            irq_status_d;
   logic    [       IRQ_W-1:0]            irq_mask_q;
@@ -147,6 +155,7 @@ module wb_host_regs
   logic                                  write_worst_lag;
   logic                                  write_irq_status;
   logic                                  write_irq_mask;
+  logic    [   MAX_BANDS-1:0]            write_if;
 
   target_e                               look_target;
   target_e                               bus_target;
@@ -164,6 +173,7 @@ module wb_host_regs
       assign band_events[2*band+1] = csr.ev_gap[band];
       assign head[band]            = csr.head[band];
       assign csr.fmt[band]         = adc_fmt_e'(fmt_q[band]);
+      assign csr.if_word[band]     = if_word_q[band];
     end else begin : g_absent
       assign band_events[2*band]   = 1'b0;
       assign band_events[2*band+1] = 1'b0;
@@ -174,9 +184,9 @@ module wb_host_regs
   assign active = MAX_CHANNELS'(csr.active);
 
   assign irq_events[IRQ_BIT_RESULT] = csr.ev_result;
-  assign irq_events[IRQ_BIT_MEAS] = 1'b0;
-  assign irq_events[IRQ_BIT_ACQ] = 1'b0;
-  assign irq_events[IRQ_BIT_ERROR] = (|band_events) || csr.ev_overrun;
+  assign irq_events[IRQ_BIT_MEAS] = csr.ev_meas;
+  assign irq_events[IRQ_BIT_ACQ] = csr.ev_acq;
+  assign irq_events[IRQ_BIT_ERROR] = (|band_events) || csr.ev_overrun || csr.ev_acq_error;
 
   // ---------------------------------------------------------------------------
   // Zero-wait writes
@@ -185,6 +195,8 @@ module wb_host_regs
   assign write_worst_lag = fast_we && (fast_addr == HADDR_W'(REG_WORST_LAG));
   assign write_irq_status = fast_we && (fast_addr == HADDR_W'(REG_IRQ_STATUS));
   assign write_irq_mask = fast_we && (fast_addr == HADDR_W'(REG_IRQ_MASK));
+  assign write_if[0] = fast_we && (fast_addr == HADDR_W'(REG_IF_L1));
+  assign write_if[1] = fast_we && (fast_addr == HADDR_W'(REG_IF_L5)) && (NUM_BANDS > 1);
 
   // A new event wins over a clear in the same cycle.
   assign band_status_d     = (band_status_q
@@ -217,11 +229,15 @@ module wb_host_regs
       irq_status_q  <= '0;
       irq_mask_q    <= '0;
       irq_q         <= '0;
+      if_word_q     <= '0;
     end else begin
       band_status_q <= band_status_d;
       irq_status_q  <= irq_status_d;
       irq_mask_q    <= irq_mask_d;
       irq_q         <= irq_status_q & irq_mask_q;
+      for (int band = 0; band < MAX_BANDS; band++) begin
+        if (write_if[band]) if_word_q[band] <= fast_wdata;
+      end
 
       if (local_write && local_ok) begin
         if (bus.addr[11:0] == REG_CTRL) begin
@@ -259,6 +275,8 @@ module wb_host_regs
       REG_IRQ_MASK:    look_rdata = 32'(irq_mask_d);
       REG_ACTIVE_LO:   look_rdata = active[31:0];
       REG_ACTIVE_HI:   look_rdata = active[63:32];
+      REG_IF_L1:       look_rdata = if_word_q[0];
+      REG_IF_L5:       look_rdata = if_word_q[1];
       default:         look_rdata = '0;
     endcase
   end
@@ -281,6 +299,16 @@ module wb_host_regs
   assign code.addr     = bus.addr;
   assign code.wdata    = bus.wdata;
 
+  assign meas.req      = bus.req && (bus_target == TGT_MEAS);
+  assign meas.we       = bus.we;
+  assign meas.addr     = bus.addr;
+  assign meas.wdata    = bus.wdata;
+
+  assign acq.req       = bus.req && (bus_target == TGT_ACQ);
+  assign acq.we        = bus.we;
+  assign acq.addr      = bus.addr;
+  assign acq.wdata     = bus.wdata;
+
   // The front end sends only checked writes and routed accesses here, so any
   // other target is answered with an error at once.
   always_comb begin
@@ -299,6 +327,16 @@ module wb_host_regs
         bus.done  = code.done;
         bus.err   = code.err;
         bus.rdata = code.rdata;
+      end
+      TGT_MEAS: begin
+        bus.done  = meas.done;
+        bus.err   = meas.err;
+        bus.rdata = meas.rdata;
+      end
+      TGT_ACQ: begin
+        bus.done  = acq.done;
+        bus.err   = acq.err;
+        bus.rdata = acq.rdata;
       end
       TGT_CHECKED: begin
         bus.done  = bus.req;

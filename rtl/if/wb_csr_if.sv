@@ -24,6 +24,14 @@ interface wb_csr_if #(
   // dump and results
   logic                                       ev_result;
 
+  // loop assist: intermediate frequency word of each band
+  logic     [   NUM_BANDS-1:0][   FREQ_W-1:0] if_word;
+
+  // measurement and acquisition
+  logic                                       ev_meas;
+  logic                                       ev_acq;
+  logic                                       ev_acq_error;
+
   modport host(
       output run,
       output fmt,
@@ -35,7 +43,11 @@ interface wb_csr_if #(
       input worst_lag,
       input ev_overrun,
       input active,
-      input ev_result
+      input ev_result,
+      output if_word,
+      input ev_meas,
+      input ev_acq,
+      input ev_acq_error
   );
   modport ingest(input run, input fmt, output ev_overflow, output ev_gap, output head);
   modport sched(
@@ -47,4 +59,7 @@ interface wb_csr_if #(
       output active
   );
   modport dump(output ev_result);
+  modport loop(input if_word);
+  modport meas(input head, output ev_meas);
+  modport acq(input head, input ev_overflow, input ev_gap, output ev_acq, output ev_acq_error);
 endinterface

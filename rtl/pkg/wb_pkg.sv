@@ -189,6 +189,10 @@ package wb_pkg;
   // engine write-back
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic [SEC_IDX_W-1:0]     meas_sec_idx;
+    logic [FRAC_W-1:0]        meas_frac;
+    logic [CHIP_W-1:0]        meas_chip;
+    logic                     meas_code_valid;
     logic [2*CODE_WORD_W-1:0] buf_data;
     logic [2*CODE_WORD_W-1:0] buf_track;
     logic                     buf_valid;
@@ -215,21 +219,58 @@ package wb_pkg;
   } dyn_row_t;
 
   // ---------------------------------------------------------------------------
-  // Shadow row: host, refused while a commit is pending
+  // Loop parameters: one shadow field group, copied into the loop row
   // ---------------------------------------------------------------------------
   localparam int LOOP_COEF_W = 16;
-  localparam int LOOP_MODE_W = 2;
+  localparam int LOOP_SHIFT_W = 6;
+  localparam int LOOP_MODE_W = 7;
+  localparam int DISC_W = 16;
+  localparam int LOOP_INT_W = 48;
+  localparam int LOOP_ACCEL_W = 32;
+  localparam int LOOP_SAT_W = 3;
 
+  // loop mode bits
+  localparam int MODE_HW = 0;
+  localparam int MODE_CARR3 = 1;
+  localparam int MODE_DLL2 = 2;
+  localparam int MODE_PLL4Q = 3;
+  localparam int MODE_FLL2Q = 4;
+  localparam int MODE_DLLPOW = 5;
+  localparam int MODE_AID = 6;
+
+  // sticky saturation bits
+  localparam int SAT_FREQ = 0;
+  localparam int SAT_ACCEL = 1;
+  localparam int SAT_CODE = 2;
+
+  // each gain is a signed mantissa k and a right shift s
+  typedef struct packed {
+    logic [LOOP_MODE_W-1:0]  mode;
+    logic [LOOP_SHIFT_W-1:0] aid_s;
+    logic [LOOP_COEF_W-1:0]  aid_k;
+    logic [LOOP_SHIFT_W-1:0] dll_s2;
+    logic [LOOP_COEF_W-1:0]  dll_k2;
+    logic [LOOP_SHIFT_W-1:0] dll_s1;
+    logic [LOOP_COEF_W-1:0]  dll_k1;
+    logic [LOOP_SHIFT_W-1:0] fll_s2;
+    logic [LOOP_COEF_W-1:0]  fll_k2;
+    logic [LOOP_SHIFT_W-1:0] fll_s1;
+    logic [LOOP_COEF_W-1:0]  fll_k1;
+    logic [LOOP_SHIFT_W-1:0] pll_s3;
+    logic [LOOP_COEF_W-1:0]  pll_k3;
+    logic [LOOP_SHIFT_W-1:0] pll_s2;
+    logic [LOOP_COEF_W-1:0]  pll_k2;
+    logic [LOOP_SHIFT_W-1:0] pll_s1;
+    logic [LOOP_COEF_W-1:0]  pll_k1;
+  } loop_param_t;
+
+  // ---------------------------------------------------------------------------
+  // Shadow row: host, refused while a commit is pending
+  // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [COMMIT_MASK_W-1:0] commit_mask;
     logic [BLK_IDX_W-1:0]     commit_target;
-    logic [LOOP_MODE_W-1:0]   loop_mode;
-    logic [LOOP_COEF_W-1:0]   fll_k1;
-    logic [LOOP_COEF_W-1:0]   dll_k2;
-    logic [LOOP_COEF_W-1:0]   dll_k1;
-    logic [LOOP_COEF_W-1:0]   pll_k3;
-    logic [LOOP_COEF_W-1:0]   pll_k2;
-    logic [LOOP_COEF_W-1:0]   pll_k1;
+    loop_param_t              coef;
     logic [PRIM_CNT_W-1:0]    epoch_adj;
     band_e                    band;
     logic [FRAC_W-1:0]        code_rate;
@@ -240,24 +281,22 @@ package wb_pkg;
   // Loop row: loop assist, shadow apply, host while inactive
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [FRAC_W-1:0]      out_code_rate;
-    logic [FREQ_W-1:0]      out_carr_freq;
-    logic [15:0]            out_disc_fll;
-    logic [15:0]            out_disc_dll;
-    logic [15:0]            out_disc_pll;
-    logic [SEQ_W-1:0]       out_seq;
-    logic [ACC_W-1:0]       prev_qp;
-    logic [ACC_W-1:0]       prev_ip;
-    logic [31:0]            int_code;
-    logic [31:0]            int_accel;
-    logic [31:0]            int_freq;
-    logic [LOOP_MODE_W-1:0] loop_mode;
-    logic [LOOP_COEF_W-1:0] fll_k1;
-    logic [LOOP_COEF_W-1:0] dll_k2;
-    logic [LOOP_COEF_W-1:0] dll_k1;
-    logic [LOOP_COEF_W-1:0] pll_k3;
-    logic [LOOP_COEF_W-1:0] pll_k2;
-    logic [LOOP_COEF_W-1:0] pll_k1;
+    logic [FRAC_W-1:0]       out_code_rate;
+    logic [FREQ_W-1:0]       out_carr_freq;
+    logic [DISC_W-1:0]       out_disc_dll;
+    logic [DISC_W-1:0]       out_disc_fll;
+    logic [DISC_W-1:0]       out_disc_pll;
+    logic                    out_side_peak;
+    logic                    out_valid;
+    logic [SEQ_W-1:0]        out_seq;
+    logic [LOOP_SAT_W-1:0]   sat;
+    logic                    prev_valid;
+    logic [ACC_W-1:0]        prev_qp;
+    logic [ACC_W-1:0]        prev_ip;
+    logic [LOOP_INT_W-1:0]   int_code;
+    logic [LOOP_ACCEL_W-1:0] int_accel;
+    logic [LOOP_INT_W-1:0]   int_freq;
+    loop_param_t             coef;
   } loop_row_t;
 
   // ---------------------------------------------------------------------------
@@ -305,6 +344,44 @@ package wb_pkg;
     logic [BLK_IDX_W-1:0]    blk;
     logic [SEQ_W-1:0]        seq;
   } dump_hdr_t;
+
+  // ---------------------------------------------------------------------------
+  // Measurement
+  // ---------------------------------------------------------------------------
+  localparam int MEAS_MARGIN = 8;
+  localparam int MEAS_PROMPT_MAX = 32;
+
+  typedef enum logic [1:0] {
+    MISS_NONE     = 2'd0,
+    MISS_DISABLE  = 2'd1,
+    MISS_OVERRUN  = 2'd2,
+    MISS_START    = 2'd3
+  } meas_miss_e;
+
+  // ---------------------------------------------------------------------------
+  // Acquisition
+  // ---------------------------------------------------------------------------
+  localparam int ACQ_CORRELATORS = 16;
+  localparam int SNAP_BLOCKS = 5625;
+  localparam int ACQ_CODE_CHIPS = 10240;
+  localparam int ACQ_COH_MIN = 32;
+  localparam int ACQ_STEP_MAX = 64;
+  localparam int ACQ_PERIOD_MAX = 65535;
+  localparam int ACQ_BINS_MAX = 255;
+
+  typedef enum logic [2:0] {
+    ACQ_IDLE      = 3'd0,
+    ACQ_CAPTURING = 3'd1,
+    ACQ_SEARCHING = 3'd2,
+    ACQ_DONE      = 3'd3,
+    ACQ_ERROR     = 3'd4
+  } acq_state_e;
+
+  typedef enum logic [3:0] {
+    ACQ_CAUSE_NONE     = 4'd0,
+    ACQ_CAUSE_GAP      = 4'd1,
+    ACQ_CAUSE_OVERFLOW = 4'd2
+  } acq_cause_e;
 
   // ---------------------------------------------------------------------------
   // Register map, byte addresses within the slave

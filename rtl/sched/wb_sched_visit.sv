@@ -324,13 +324,7 @@ module wb_sched_visit
 
       loop_new_q <= loop_old;
       if (shadow.commit_mask[GRP_LOOP]) begin
-        loop_new_q.pll_k1    <= shadow.pll_k1;
-        loop_new_q.pll_k2    <= shadow.pll_k2;
-        loop_new_q.pll_k3    <= shadow.pll_k3;
-        loop_new_q.dll_k1    <= shadow.dll_k1;
-        loop_new_q.dll_k2    <= shadow.dll_k2;
-        loop_new_q.fll_k1    <= shadow.fll_k1;
-        loop_new_q.loop_mode <= shadow.loop_mode;
+        loop_new_q.coef <= shadow.coef;
       end
     end
   end

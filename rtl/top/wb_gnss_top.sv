@@ -58,6 +58,8 @@ module wb_gnss_top
   wb_reg_if chan_regs ();
   wb_reg_if result_regs ();
   wb_reg_if code_regs ();
+  wb_reg_if meas_regs ();
+  wb_reg_if acq_regs ();
 
   wb_coderam_if #(.ADDR_W(CODE_ADDR_W)) code_engine ();
   wb_coderam_if #(.ADDR_W(CODE_ADDR_W)) code_acq ();
@@ -168,6 +170,8 @@ module wb_gnss_top
       .chan      (chan_regs.master),
       .results   (result_regs.master),
       .code      (code_regs.master),
+      .meas      (meas_regs.master),
+      .acq       (acq_regs.master),
       .irq_result(irq_result),
       .irq_meas  (irq_meas),
       .irq_acq   (irq_acq),
@@ -175,15 +179,8 @@ module wb_gnss_top
   );
 
   // ---------------------------------------------------------------------------
-  // Ports of units not in this release
+  // Loop assist, not in this release
   // ---------------------------------------------------------------------------
-  // The acquisition unit will own the snapshot stream and the lowest-priority
-  // code RAM port, and the loop assist the loop-side bank ports.
-  assign code_acq.req    = 1'b0;
-  assign code_acq.we     = 1'b0;
-  assign code_acq.addr   = '0;
-  assign code_acq.wdata  = '0;
-
   assign loop_rate.req   = 1'b0;
   assign loop_rate.we    = 1'b0;
   assign loop_rate.ch    = '0;
@@ -193,5 +190,33 @@ module wb_gnss_top
   assign loop_row.we     = 1'b0;
   assign loop_row.ch     = '0;
   assign loop_row.wdata  = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_loop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_loop = ^csr.if_word;
+
+  // ---------------------------------------------------------------------------
+  // Measurement, not in this release
+  // ---------------------------------------------------------------------------
+  assign meas_regs.done  = meas_regs.req;
+  assign meas_regs.err   = 1'b1;
+  assign meas_regs.rdata = '0;
+  assign csr.ev_meas     = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Acquisition, not in this release
+  // ---------------------------------------------------------------------------
+  assign code_acq.req    = 1'b0;
+  assign code_acq.we     = 1'b0;
+  assign code_acq.addr   = '0;
+  assign code_acq.wdata  = '0;
+
+  assign acq_regs.done   = acq_regs.req;
+  assign acq_regs.err    = 1'b1;
+  assign acq_regs.rdata  = '0;
+  assign csr.ev_acq      = 1'b0;
+  assign csr.ev_acq_error = 1'b0;
 
 endmodule

@@ -198,7 +198,7 @@ def random_channel(rng, build):
             mask &= ~tlm.GRP_BAND
         shadow = {"carr_freq": rng.randrange(1 << 32), "code_rate": rng.randrange(1 << 30),
                   "band": rng.randrange(build.bands), "epoch_adj": rng.randrange(1 << 16),
-                  "pll_k1": rng.randrange(1 << 16), "loop_mode": rng.randrange(4)}
+                  "coef_pll_k1": rng.randrange(1 << 16), "coef_mode": rng.randrange(1 << 7)}
         channel.commits = [tlm.Commit(rng.randrange(0, 120), mask, shadow)]
     return channel
 

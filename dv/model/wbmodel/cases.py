@@ -272,7 +272,7 @@ def shadow_commit():
     # epoch adjust between dumps, with a rate word that the mask leaves alone
     setups[1].commits = [tlm.Commit(dumps[1][4] + 3, tlm.GRP_EPOCH_ADJ | tlm.GRP_LOOP,
                                     {"epoch_adj": 0xFFF0, "carr_freq": 0x1234_5678,
-                                     "pll_k1": 0x0102, "loop_mode": 1})]
+                                     "coef_pll_k1": 0x0102, "coef_mode": 0x0A})]
 
     # move to band L5, where the same code runs with another carrier
     carr_l5, _ = program.rate_words(setups[2], scenario.intermediate_hz[BAND_L5])

@@ -22,7 +22,9 @@ GRP_BAND = 1 << 2
 GRP_EPOCH_ADJ = 1 << 3
 GRP_LOOP = 1 << 4
 
-LOOP_FIELDS = ("pll_k1", "pll_k2", "pll_k3", "dll_k1", "dll_k2", "fll_k1", "loop_mode")
+LOOP_FIELDS = tuple("coef_" + name for name in (
+    "pll_k1", "pll_s1", "pll_k2", "pll_s2", "pll_k3", "pll_s3", "fll_k1", "fll_s1", "fll_k2",
+    "fll_s2", "dll_k1", "dll_s1", "dll_k2", "dll_s2", "aid_k", "aid_s", "mode"))
 
 
 # -----------------------------------------------------------------------------

@@ -664,13 +664,7 @@ module tb_sched;
               m_dyn[c][DYN_ROW_W-1:0] = dyn;
             end
             if (m_mask[c][GRP_LOOP]) begin
-              m_loop[c].pll_k1    = m_shadow[c].pll_k1;
-              m_loop[c].pll_k2    = m_shadow[c].pll_k2;
-              m_loop[c].pll_k3    = m_shadow[c].pll_k3;
-              m_loop[c].dll_k1    = m_shadow[c].dll_k1;
-              m_loop[c].dll_k2    = m_shadow[c].dll_k2;
-              m_loop[c].fll_k1    = m_shadow[c].fll_k1;
-              m_loop[c].loop_mode = m_shadow[c].loop_mode;
+              m_loop[c].coef = m_shadow[c].coef;
             end
             m_commit[c]      = 1'b0;
             m_rate_due[c]    = 1'b1;
