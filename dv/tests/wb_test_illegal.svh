@@ -50,8 +50,6 @@ class wb_test_illegal extends wb_test_base;
         10'h0FC,
         10'(PAGE_SHADOW + 4 * ((SHADOW_ROW_W + 31) / 32)),
         10'h13C,
-        10'(PAGE_LOOP + 4 * ((LOOP_ROW_W + 31) / 32)),
-        10'h17C,
         10'(PAGE_SEC + 4 * ((SEC_ROW_W + 31) / 32)),
         10'h1BC,
         10'h1CC,
@@ -68,20 +66,25 @@ class wb_test_illegal extends wb_test_base;
         32'h0_002C,
         32'h0_0038,
         32'h0_003C,
-        32'h0_0050,
+        32'h0_0058,
         32'h0_00FC,
         32'h0_0100,
         32'h0_8000,
         32'h0_FFFC,
         32'h2_0000 + 4 * CODE_SLOTS * SLOT_WORDS,
         32'h2_7FFC,
-        32'h3_0000,
+        32'h3_0010,
         32'h3_3FFC,
-        32'h3_4000,
+        32'h3_40AC,
         32'h3_7FFC,
         32'h3_8000,
         32'h3_FFFC
     };
+    // the loop row fills its page
+    if ((LOOP_ROW_W + 31) / 32 < 16) begin
+      holes.push_back(10'(PAGE_LOOP + 4 * ((LOOP_ROW_W + 31) / 32)));
+      holes.push_back(10'h17C);
+    end
     foreach (holes[i]) begin
       list.push_back(chan_addr(0, holes[i]));
       list.push_back(chan_addr(last, holes[i]));

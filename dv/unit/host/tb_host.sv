@@ -30,6 +30,8 @@ module tb_host
   localparam int A_ACTIVE_HI = 'h034;
   localparam int A_READY_FIRST = 'h040;
   localparam int A_READY_LAST = 'h04c;
+  localparam int A_IF_L1 = 'h050;
+  localparam int A_IF_L5 = 'h054;
 
   localparam logic [1:0] HTRANS_IDLE = 2'b00;
   localparam logic [1:0] HTRANS_BUSY = 2'b01;
@@ -44,6 +46,10 @@ module tb_host
   localparam int T_RESULTS = 4;
   localparam int T_CODE = 5;
   localparam int T_IDLE = 6;
+  localparam int T_MEAS = 7;
+  localparam int T_ACQ = 8;
+  localparam int TARGETS = 9;
+  localparam int SLAVES = 5;
 
   // ---------------------------------------------------------------------------
   // Clock, DUT and slaves
@@ -73,6 +79,8 @@ module tb_host
   wb_reg_if chan ();
   wb_reg_if results ();
   wb_reg_if code ();
+  wb_reg_if meas ();
+  wb_reg_if acq ();
 
   wb_host #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -98,6 +106,8 @@ module tb_host
       .chan      (chan.master),
       .results   (results.master),
       .code      (code.master),
+      .meas      (meas.master),
+      .acq       (acq.master),
       .irq_result(irq_result),
       .irq_meas  (irq_meas),
       .irq_acq   (irq_acq),
@@ -105,7 +115,7 @@ module tb_host
   );
 
   int max_latency;
-  int latency[3];
+  int latency[SLAVES];
 
   tb_reg_slave #(
       .SALT(1)
@@ -137,6 +147,26 @@ module tb_host
       .regs       (code.slave)
   );
 
+  tb_reg_slave #(
+      .SALT(4)
+  ) u_meas (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .max_latency(max_latency),
+      .latency    (latency[3]),
+      .regs       (meas.slave)
+  );
+
+  tb_reg_slave #(
+      .SALT(5)
+  ) u_acq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .max_latency(max_latency),
+      .latency    (latency[4]),
+      .regs       (acq.slave)
+  );
+
   always #(HALF_PERIOD) clk = !clk;
 
   // ---------------------------------------------------------------------------
@@ -150,6 +180,8 @@ module tb_host
     logic [6:0] threshold;
     logic [3:0] irq_status;
     logic [3:0] irq_mask;
+    logic [31:0] if_l1;
+    logic [31:0] if_l5;
   } model_t;
 
   model_t m;
@@ -164,6 +196,8 @@ module tb_host
     r.threshold   = 7'd32;
     r.irq_status  = '0;
     r.irq_mask    = '0;
+    r.if_l1       = '0;
+    r.if_l5       = '0;
     return r;
   endfunction
 
@@ -176,7 +210,7 @@ module tb_host
     if (offset < 'h1_0000) begin
       case (offset)
         A_ID, A_BUILD, A_BAND_STATUS, A_HEAD_L1, A_HEAD_L5, A_WORST_LAG, A_IRQ_STATUS, A_IRQ_MASK,
-            A_ACTIVE_LO, A_ACTIVE_HI:
+            A_ACTIVE_LO, A_ACTIVE_HI, A_IF_L1, A_IF_L5:
         return T_GLOBAL;
         A_CTRL, A_THRESHOLD: return write ? T_CHECKED : T_GLOBAL;
         'h040, 'h044, 'h048, 'h04c: return T_RESULTS;
@@ -193,6 +227,9 @@ module tb_host
       return T_NONE;
     end
     if (offset < 'h2_0000 + 4 * 128 * CODE_SLOTS) return T_CODE;
+    if (offset < 'h3_0000) return T_NONE;
+    if (offset < 'h3_4000) return T_MEAS;
+    if (offset < 'h3_8000) return T_ACQ;
     return T_NONE;
   endfunction
 
@@ -210,6 +247,8 @@ module tb_host
       A_IRQ_MASK:    return {28'd0, m.irq_mask};
       A_ACTIVE_LO:   return active_word(0);
       A_ACTIVE_HI:   return active_word(1);
+      A_IF_L1:       return m.if_l1;
+      A_IF_L5:       return m.if_l5;
       default:       return 32'hdead_beef;
     endcase
   endfunction
@@ -247,6 +286,8 @@ module tb_host
       A_IRQ_STATUS:  m.irq_status &= ~data[3:0];
       A_IRQ_MASK:    m.irq_mask = data[3:0];
       A_WORST_LAG:   worst_lag_writes[cycle] = 1;
+      A_IF_L1:       m.if_l1 = data;
+      A_IF_L5:       if (NUM_BANDS > 1) m.if_l5 = data;
       default:       ;
     endcase
   endfunction
@@ -284,7 +325,7 @@ module tb_host
 
   xfer_t    pending       [$];
   outcome_t outcome       [longint];
-  served_t  served        [3]       [$];
+  served_t  served        [SLAVES]  [$];
   longint   next_id;
   longint   cycle;
 
@@ -301,7 +342,7 @@ module tb_host
   int       reset_left;
   bit       reset_junk;
   bit       events_on;
-  int       max_waits     [7];
+  int       max_waits     [TARGETS];
 
   function automatic void fail(string text);
     errors++;
@@ -329,8 +370,15 @@ module tb_host
     kind = x.target;
     outcome[x.id] = '{error, rdata, waits};
     if (waits > max_waits[kind]) max_waits[kind] = waits;
-    slave = (kind == T_CHAN) ? 0 : (kind == T_RESULTS) ? 1 : (kind == T_CODE) ? 2 : -1;
-    for (int k = 0; k < 3; k++) begin
+    case (kind)
+      T_CHAN:    slave = 0;
+      T_RESULTS: slave = 1;
+      T_CODE:    slave = 2;
+      T_MEAS:    slave = 3;
+      T_ACQ:     slave = 4;
+      default:   slave = -1;
+    endcase
+    for (int k = 0; k < SLAVES; k++) begin
       if (k != slave && served[k].size() != 0) begin
         fail($sformatf("slave %0d accessed by transfer to %h", k, x.addr));
         served[k].delete();
@@ -414,6 +462,9 @@ module tb_host
   logic [NUM_BANDS-1:0] ev_gap;
   logic                 ev_overrun;
   logic                 ev_result;
+  logic                 ev_meas;
+  logic                 ev_acq;
+  logic                 ev_acq_error;
 
   always @(negedge clk) begin
     cycle++;
@@ -442,11 +493,14 @@ module tb_host
       address_valid = 1'b0;
       data_valid    = 1'b0;
       hready_prev   = 1'b1;
-      for (int k = 0; k < 3; k++) served[k].delete();
+      for (int k = 0; k < SLAVES; k++) served[k].delete();
       ev_overflow      = '0;
       ev_gap           = '0;
       ev_overrun       = 1'b0;
       ev_result        = 1'b0;
+      ev_meas          = 1'b0;
+      ev_acq           = 1'b0;
+      ev_acq_error     = 1'b0;
       // transfers in reset must be ignored
       HSEL             = reset_junk;
       HTRANS           = reset_junk ? HTRANS_NONSEQ : HTRANS_IDLE;
@@ -459,6 +513,9 @@ module tb_host
       csr.ev_gap       = ev_gap;
       csr.ev_overrun   = ev_overrun;
       csr.ev_result    = ev_result;
+      csr.ev_meas      = ev_meas;
+      csr.ev_acq       = ev_acq;
+      csr.ev_acq_error = ev_acq_error;
     end else begin
       rst_n       = 1'b1;
 
@@ -467,6 +524,9 @@ module tb_host
       ev_gap      = '0;
       ev_overrun  = 1'b0;
       ev_result   = 1'b0;
+      ev_meas     = 1'b0;
+      ev_acq      = 1'b0;
+      ev_acq_error = 1'b0;
       if (events_on) begin
         for (int b = 0; b < NUM_BANDS; b++) begin
           ev_overflow[b] = ($urandom_range(40) == 0);
@@ -474,6 +534,9 @@ module tb_host
         end
         ev_overrun = ($urandom_range(60) == 0);
         ev_result  = ($urandom_range(10) == 0);
+        ev_meas    = ($urandom_range(30) == 0);
+        ev_acq     = ($urandom_range(30) == 0);
+        ev_acq_error = ($urandom_range(80) == 0);
         if ($urandom_range(20) == 0) csr.head = {$urandom(), $urandom()};
         if ($urandom_range(20) == 0) csr.active = {$urandom(), $urandom()};
         if ($urandom_range(20) == 0) csr.worst_lag = $urandom();
@@ -482,6 +545,9 @@ module tb_host
       csr.ev_gap      = ev_gap;
       csr.ev_overrun  = ev_overrun;
       csr.ev_result   = ev_result;
+      csr.ev_meas     = ev_meas;
+      csr.ev_acq      = ev_acq;
+      csr.ev_acq_error = ev_acq_error;
       // slave log
       if (chan.done)
         served[0].push_back('{chan.we, 32'(chan.addr), chan.wdata, chan.rdata, chan.err, latency[0]
@@ -492,6 +558,11 @@ module tb_host
       if (code.done)
         served[2].push_back('{code.we, 32'(code.addr), code.wdata, code.rdata, code.err, latency[2]
                             });
+      if (meas.done)
+        served[3].push_back('{meas.we, 32'(meas.addr), meas.wdata, meas.rdata, meas.err, latency[3]
+                            });
+      if (acq.done)
+        served[4].push_back('{acq.we, 32'(acq.addr), acq.wdata, acq.rdata, acq.err, latency[4]});
 
       // data phase
       if (address_valid && hready_prev) begin
@@ -520,7 +591,9 @@ module tb_host
         if (ev_gap[b]) m.band_status[2*b+1] = 1'b1;
       end
       if (ev_result) m.irq_status[0] = 1'b1;
-      if ((|ev_overflow) || (|ev_gap) || ev_overrun) m.irq_status[3] = 1'b1;
+      if (ev_meas) m.irq_status[1] = 1'b1;
+      if (ev_acq) m.irq_status[2] = 1'b1;
+      if ((|ev_overflow) || (|ev_gap) || ev_overrun || ev_acq_error) m.irq_status[3] = 1'b1;
 
       // address phase
       if (!(address_valid && !hready_prev)) begin
@@ -643,6 +716,8 @@ module tb_host
     for (int a = 0; a <= 'h24; a += 4) void'(push(a, 1'b0, '0));
     void'(push(A_ACTIVE_LO, 1'b0, '0));
     void'(push(A_ACTIVE_HI, 1'b0, '0));
+    void'(push(A_IF_L1, 1'b0, '0));
+    void'(push(A_IF_L5, 1'b0, '0));
     drain();
   endtask
 
@@ -661,6 +736,10 @@ module tb_host
     void'(push(A_THRESHOLD, 1'b0, '0));
     void'(push(A_WORST_LAG, 1'b1, '0));
     void'(push(A_ID, 1'b1, 32'h1234_5678));
+    void'(push(A_IF_L1, 1'b1, 32'h0a1b_2c3d));
+    void'(push(A_IF_L5, 1'b1, 32'hf0e1_d2c3));
+    void'(push(A_IF_L1, 1'b0, '0));
+    void'(push(A_IF_L5, 1'b0, '0));
     drain();
     events_on = 1'b1;
     repeat (200) begin
@@ -728,9 +807,10 @@ module tb_host
     if (result.error) fail("CTRL with unlisted bits refused");
 
     // unmapped and reserved
-    access ('h3_0000, 1'b1, '1, result);
-    access ('h3_4000, 1'b0, '0, result);
-    access ('h3_7ffc, 1'b1, '1, result);
+    access ('h3_8000, 1'b1, '1, result);
+    access ('h3_c000, 1'b0, '0, result);
+    access ('h3_fffc, 1'b1, '1, result);
+    access ('h0_0058, 1'b0, '0, result);
     access ('h0_0028, 1'b1, '1, result);
     access ('h0_0100, 1'b0, '0, result);
     access ('h0_1000, 1'b1, '1, result);
@@ -839,6 +919,8 @@ module tb_host
         void'(push(A_IRQ_STATUS, 1'b0, '0));
         void'(push(A_IRQ_MASK, 1'b1, $urandom()));
         void'(push(A_THRESHOLD, 1'b1, 1 + $urandom_range(63)));
+        void'(push('h3_0000 + 4 * $urandom_range('hfff), $urandom_range(1), $urandom()));
+        void'(push('h3_4000 + 4 * $urandom_range('hfff), $urandom_range(1), $urandom()));
       end
       drain();
     end
@@ -881,9 +963,10 @@ module tb_host
     test_random(3000);
     test_reset();
 
-    $display("longest wait: global %0d, checked write %0d, channel %0d, results %0d, code %0d",
-             max_waits[T_GLOBAL], max_waits[T_CHECKED], max_waits[T_CHAN], max_waits[T_RESULTS],
-             max_waits[T_CODE]);
+    $display(
+        "longest wait: global %0d, checked write %0d, channel %0d, results %0d, code %0d, meas %0d, acq %0d",
+        max_waits[T_GLOBAL], max_waits[T_CHECKED], max_waits[T_CHAN], max_waits[T_RESULTS],
+        max_waits[T_CODE], max_waits[T_MEAS], max_waits[T_ACQ]);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_host failed");
     $finish;
