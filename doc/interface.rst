@@ -552,6 +552,30 @@ too slow. The result RAMs are not cleared by a core reset, so a record read
 before the first dump of its stream after the reset returns undefined
 values, and its ready bit is clear.
 
+Each half of a stream is a RAM with one write port and one read port. Dump
+records use the write port and are never delayed. The host and the loop
+assist share the read port of each half.
+
+The loop assist reads whole tracking records through its own port, which is
+described in the table below. The record is the one in the half that is
+visible in the grant cycle, as stored, with the header (``dump_hdr_t``) in
+the low 51 bits and the values above it in record order. A loop read neither
+uses nor changes the first-word latch of the host. The signals of the port
+are listed below, with directions seen from the result unit.
+
+.. table:: Loop assist record read port (``wb_rec_rd_if``)
+
+   ====== ========= ============== ==========================================
+   Signal Direction Width          Meaning
+   ====== ========= ============== ==========================================
+   req    in        1              read request, held until ``gnt``
+   ch     in        6              channel, held with ``req``
+   gnt    out       1              request taken in this cycle
+   rvalid out       1              ``rdata`` valid, one cycle after ``gnt``
+   rdata  out       291 (large),   {values, header} of the tracking record
+                    195 (small)
+   ====== ========= ============== ==========================================
+
 8. Register map
 ===============
 
@@ -684,7 +708,13 @@ the package by ``sw/gen_regs.py``.
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
                                   delivered
-   host record read and dump      the first-word rule of section 7
+   host record read and dump      the dump is written at once and the first-word
+                                  rule of section 7 applies. A later word whose
+                                  row is written in the same cycle is read one
+                                  cycle later
+   loop record read and host      the host goes first when both read the same
+   record read                    half, and the loop read is granted in the next
+                                  cycle. Dumps do not delay either read
    ENABLE and a running visit     cannot meet, because ENABLE is refused unless
                                   the channel is INACTIVE
    two dumps of one stream within the record of the first is overwritten in
@@ -709,7 +739,7 @@ wait states.
    global register write      2
    ready register read        1
    ready register write       2
-   record word read           2 + NUM_CHANNELS
+   record word read           3
    row word read              8
    row word write             14
    code RAM word              5
@@ -721,9 +751,11 @@ wait states.
 
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
 that the engine leaves free. A row word write is a read and a write of the
-row, and ENABLE reads the config, rate, dynamic and secondary rows. A record read waits while dumps of the same stream are written into the half
-being read, because dump writes go first. A channel cannot dump twice in one
-unbroken run of such writes, which gives the bound.
+row, and ENABLE reads the config, rate, dynamic and secondary rows. A record
+word read waits one cycle at most in the result unit, when the dump in that
+cycle writes the row of a latched record. The next dump of the same channel
+writes the other half, so the wait is not repeated. A loop record read is
+granted within one cycle of its request.
 
 12. Loop assist
 ===============

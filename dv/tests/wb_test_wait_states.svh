@@ -35,6 +35,9 @@ class wb_test_wait_states extends wb_test_base;
       env.master.rd(chan_addr(channels[0], PAGE_DYN), value);
       env.master.wr(chan_addr(spare, PAGE_RATE), 32'h0123_4567);
       env.master.rd(chan_addr(spare, PAGE_TRACK), value);
+      env.master.rd(chan_addr(channels[0], PAGE_TRACK), value);
+      env.master.rd(chan_addr(channels[0], PAGE_TRACK) + 32'(4 * $urandom_range(1, TRACK_WORDS - 1)),
+                    value);
       env.master.rd(code_word, value);
       env.master.wr(code_word, value);
       env.master.wr(chan_addr(spare, PAGE_CMD), CMD_ENABLE);

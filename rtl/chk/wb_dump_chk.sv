@@ -16,6 +16,12 @@ module wb_dump_chk
     input logic            track_valid,
     input logic            data_valid,
 
+    // loop assist record read
+    input logic            loop_req,
+    input logic [CH_W-1:0] loop_ch,
+    input logic            loop_gnt,
+    input logic            loop_rvalid,
+
     // register bus
     input logic               req,
     input logic               we,
@@ -28,6 +34,8 @@ module wb_dump_chk
 );
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
+  // cycles an access may spend without done, a record read included
+  localparam int ACCESS_CYCLES = 3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -54,8 +62,38 @@ module wb_dump_chk
   else $error("result event does not follow the record");
 
   // ---------------------------------------------------------------------------
+  // Loop assist record read
+  // ---------------------------------------------------------------------------
+  a_loop_channel :
+  assert property (disable iff (!rst_n) loop_req |-> 32'(loop_ch) < NUM_CHANNELS)
+  else $error("loop record read for a channel the build lacks");
+
+  a_loop_gnt_with_req :
+  assert property (disable iff (!rst_n) loop_gnt |-> loop_req)
+  else $error("loop grant without a request");
+
+  a_loop_rvalid :
+  assert property (disable iff (!rst_n) loop_rvalid == $past(loop_gnt))
+  else $error("loop record data not one cycle after the grant");
+
+  a_loop_gnt_bound :
+  assert property (disable iff (!rst_n) loop_req && !loop_gnt |=> loop_gnt)
+  else $error("loop record read waited more than one cycle");
+
+  // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
+  logic [1:0] access_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !req || done) access_age_q <= '0;
+    else if (access_age_q != 2'd3) access_age_q <= access_age_q + 2'd1;
+  end
+
+  a_access_bound :
+  assert property (disable iff (!rst_n) req |-> done || (32'(access_age_q) < ACCESS_CYCLES - 1))
+  else $error("register access not done within %0d cycles", ACCESS_CYCLES);
+
   a_request_hold :
   assert property (disable iff (!rst_n) req && !done |=> req && $stable(
       we

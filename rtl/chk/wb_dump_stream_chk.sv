@@ -15,6 +15,7 @@ module wb_dump_stream_chk
     input logic            wr_half,
 
     // host read
+    input logic            rd_req,
     input logic            rd_grant,
     input logic            rd_first,
     input logic [CH_W-1:0] rd_ch,
@@ -23,10 +24,15 @@ module wb_dump_stream_chk
     input logic [CH_W-1:0] latch_ch_q,
     input logic            latch_half_q,
 
+    // loop assist read
+    input logic            loop_req,
+    input logic [CH_W-1:0] loop_ch,
+    input logic            loop_grant,
+
     // buffers
     input logic [             1:0]           ram_we,
-    input logic [             1:0]           ram_en,
-    input logic [             1:0][CH_W-1:0] ram_addr,
+    input logic [             1:0]           ram_re,
+    input logic [             1:0][CH_W-1:0] ram_rd_addr,
     input logic [NUM_CHANNELS-1:0]           visible_q,
     input logic [NUM_CHANNELS-1:0]           ready_q
 );
@@ -38,13 +44,13 @@ module wb_dump_stream_chk
 
   logic [MAX_CHANNELS-1:0]           visible_all;
   logic [      HALVES-1:0]           we_prev;
-  logic [      HALVES-1:0][CH_W-1:0] addr_prev;
+  logic [      HALVES-1:0][CH_W-1:0] wr_ch_prev;
 
   assign visible_all = MAX_CHANNELS'(visible_q);
 
   always_ff @(posedge clk) begin
-    we_prev   <= ram_we;
-    addr_prev <= ram_addr;
+    we_prev    <= ram_we;
+    wr_ch_prev <= {HALVES{wr_ch}};
   end
 
   // ---------------------------------------------------------------------------
@@ -54,25 +60,54 @@ module wb_dump_stream_chk
   assert property (disable iff (!rst_n) wr_valid |-> 32'(wr_ch) < NUM_CHANNELS)
   else $error("record for a channel the build lacks");
 
+  a_loop_range :
+  assert property (disable iff (!rst_n) loop_req |-> 32'(loop_ch) < NUM_CHANNELS)
+  else $error("loop record read for a channel the build lacks");
+
   a_one_write :
   assert property (disable iff (!rst_n) $onehot0(ram_we) && (wr_valid == |ram_we))
   else $error("record not written to exactly one half");
-
-  a_read_after_write :
-  assert property (disable iff (!rst_n) !(rd_grant && wr_valid && (wr_half == rd_half)))
-  else $error("host read granted on the half being written");
 
   a_latched_half :
   assert property (disable iff (!rst_n) rd_grant && !rd_first && latch_valid_q
       && (latch_ch_q == rd_ch) |-> rd_half == latch_half_q)
   else $error("later record word read from another half");
 
+  a_loop_visible :
+  assert property (disable iff (!rst_n) loop_grant |-> ram_re[visible_all[loop_ch]]
+      && (ram_rd_addr[visible_all[loop_ch]] == loop_ch))
+  else $error("loop record read from the hidden half");
+
+  a_write_hidden :
+  assert property (disable iff (!rst_n) wr_valid |-> ram_we[wr_half]
+      && (visible_all[wr_ch] != wr_half))
+  else $error("record written into the visible half");
+
   for (genvar half = 0; half < HALVES; half++) begin : g_half
-    a_write_hidden :
-    assert property (disable iff (!rst_n) ram_we[half] |->
-        ram_en[half] && (visible_all[ram_addr[half]] != 1'(half)))
-    else $error("record written into the visible half");
+    a_no_row_collision :
+    assert property (disable iff (!rst_n) ram_we[half] && ram_re[half] |->
+        ram_rd_addr[half] != wr_ch)
+    else $error("record row read in the cycle it is written");
   end
+
+  // ---------------------------------------------------------------------------
+  // Read slots
+  // ---------------------------------------------------------------------------
+  a_host_one_cycle :
+  assert property (disable iff (!rst_n) rd_req && !rd_grant |=> rd_grant)
+  else $error("host record read waited more than one cycle");
+
+  a_host_spaced :
+  assert property (disable iff (!rst_n) rd_grant |=> !rd_req)
+  else $error("host record reads granted in two cycles running");
+
+  a_loop_one_cycle :
+  assert property (disable iff (!rst_n) loop_req && !loop_grant |=> loop_grant)
+  else $error("loop record read waited more than one cycle");
+
+  a_loop_hold :
+  assert property (disable iff (!rst_n) loop_req && !loop_grant |=> loop_req && $stable(loop_ch))
+  else $error("loop record request dropped or changed before the grant");
 
   // ---------------------------------------------------------------------------
   // Write, then flip, then ready
@@ -83,7 +118,7 @@ module wb_dump_stream_chk
         visible_q[ch]
     ) |-> $past(
         rst_n
-    ) && we_prev[visible_q[ch]] && (addr_prev[visible_q[ch]] == CH_W'(ch)))
+    ) && we_prev[visible_q[ch]] && (wr_ch_prev[visible_q[ch]] == CH_W'(ch)))
     else $error("half made visible without a record written into it");
 
     a_ready_after_flip :

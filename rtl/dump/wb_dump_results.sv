@@ -8,11 +8,12 @@ module wb_dump_results
     parameter int NUM_CHANNELS = 64,
     parameter int NUM_ARMS     = 6
 ) (
-    input logic           clk,
-    input logic           rst_n,
-          wb_dump_if.dump dump,
-          wb_reg_if.slave regs,
-          wb_csr_if.dump  csr
+    input logic               clk,
+    input logic               rst_n,
+          wb_dump_if.dump     dump,
+          wb_rec_rd_if.server loop,
+          wb_reg_if.slave     regs,
+          wb_csr_if.dump      csr
 );
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
@@ -133,7 +134,9 @@ module wb_dump_results
   // Tracking stream
   // ---------------------------------------------------------------------------
   logic [TRACK_REC_W-1:0] track_record;
+  logic [TRACK_REC_W-1:0] loop_record;
   logic                   track_write;
+  logic                   loop_grant;
 
   assign track_write = dump.ch_valid && dump.track_valid;
 
@@ -141,18 +144,22 @@ module wb_dump_results
       .NUM_CHANNELS(NUM_CHANNELS),
       .RECORD_W    (TRACK_REC_W)
   ) u_track (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .wr_valid (track_write),
-      .wr_ch    (dump.ch),
-      .wr_record({dump.track_vals, dump.track_hdr}),
-      .rd_req   (read_record && req_track),
-      .rd_ch    (req_ch),
-      .rd_first (req_word == '0),
-      .rd_grant (track_grant),
-      .rd_record(track_record),
-      .ready_clr(track_clr),
-      .ready    (track_ready)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wr_valid   (track_write),
+      .wr_ch      (dump.ch),
+      .wr_record  ({dump.track_vals, dump.track_hdr}),
+      .rd_req     (read_record && req_track),
+      .rd_ch      (req_ch),
+      .rd_first   (req_word == '0),
+      .rd_grant   (track_grant),
+      .rd_record  (track_record),
+      .loop_req   (loop.req),
+      .loop_ch    (loop.ch),
+      .loop_grant (loop_grant),
+      .loop_record(loop_record),
+      .ready_clr  (track_clr),
+      .ready      (track_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -162,24 +169,34 @@ module wb_dump_results
   logic                  data_write;
 
   if (HAS_DATA) begin : g_data
+    // The loop assist reads tracking records only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                  unused_grant;
+    logic [DATA_REC_W-1:0] unused_record;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     assign data_write = dump.ch_valid && dump.data_valid;
 
     wb_dump_stream #(
         .NUM_CHANNELS(NUM_CHANNELS),
         .RECORD_W    (DATA_REC_W)
     ) u_data (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .wr_valid (data_write),
-        .wr_ch    (dump.ch),
-        .wr_record({dump.data_vals, dump.data_hdr}),
-        .rd_req   (read_record && req_data),
-        .rd_ch    (req_ch),
-        .rd_first (req_word == '0),
-        .rd_grant (data_grant),
-        .rd_record(data_record),
-        .ready_clr(data_clr),
-        .ready    (data_ready)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .wr_valid   (data_write),
+        .wr_ch      (dump.ch),
+        .wr_record  ({dump.data_vals, dump.data_hdr}),
+        .rd_req     (read_record && req_data),
+        .rd_ch      (req_ch),
+        .rd_first   (req_word == '0),
+        .rd_grant   (data_grant),
+        .rd_record  (data_record),
+        .loop_req   (1'b0),
+        .loop_ch    ('0),
+        .loop_grant (unused_grant),
+        .loop_record(unused_record),
+        .ready_clr  (data_clr),
+        .ready      (data_ready)
     );
   end else begin : g_no_data
     // The engine of a build without the data arm leaves these inputs idle.
@@ -193,6 +210,20 @@ module wb_dump_results
     assign data_record = '0;
     assign data_ready  = '0;
   end
+
+  // ---------------------------------------------------------------------------
+  // Loop assist read
+  // ---------------------------------------------------------------------------
+  logic loop_rvalid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) loop_rvalid_q <= 1'b0;
+    else loop_rvalid_q <= loop_grant;
+  end
+
+  assign loop.gnt    = loop_grant;
+  assign loop.rvalid = loop_rvalid_q;
+  assign loop.rdata  = loop_record;
 
   // ---------------------------------------------------------------------------
   // Record words

@@ -22,6 +22,12 @@ module wb_dump_stream
     output logic                rd_grant,
     output logic [RECORD_W-1:0] rd_record,
 
+    // loop assist read
+    input  logic                loop_req,
+    input  logic [    CH_W-1:0] loop_ch,
+    output logic                loop_grant,
+    output logic [RECORD_W-1:0] loop_record,
+
     // ready flags
     input  logic [NUM_CHANNELS-1:0] ready_clr,
     output logic [NUM_CHANNELS-1:0] ready
@@ -38,13 +44,18 @@ module wb_dump_stream
   logic [        CH_W-1:0]               latch_ch_q;
   logic                                  latch_half_q;
   logic                                  rd_half_q;
+  logic                                  loop_half_q;
 
   logic                                  wr_half;
   logic                                  rd_half;
+  logic                                  loop_half;
+  logic                                  rd_collide;
 
-  logic [      HALVES-1:0]               ram_en;
   logic [      HALVES-1:0]               ram_we;
-  logic [      HALVES-1:0][    CH_W-1:0] ram_addr;
+  logic [      HALVES-1:0]               ram_rd_host;
+  logic [      HALVES-1:0]               ram_rd_loop;
+  logic [      HALVES-1:0]               ram_re;
+  logic [      HALVES-1:0][    CH_W-1:0] ram_rd_addr;
   logic [      HALVES-1:0][RECORD_W-1:0] ram_rdata;
 
   assign visible_all = MAX_CHANNELS'(visible_q);
@@ -55,37 +66,54 @@ module wb_dump_stream
   // A record always goes to the hidden half. A read of word 0 takes the half
   // visible now and latches it, and later words of the same channel reuse it.
   assign wr_half = !visible_all[wr_ch];
+  assign loop_half = visible_all[loop_ch];
 
   always_comb begin
     if (!rd_first && latch_valid_q && (latch_ch_q == rd_ch)) rd_half = latch_half_q;
     else rd_half = visible_all[rd_ch];
   end
 
-  // Dump writes have priority, and the host read retries on the next cycle.
-  assign rd_grant = rd_req && !(wr_valid && (wr_half == rd_half));
+  // ---------------------------------------------------------------------------
+  // Read slots
+  // ---------------------------------------------------------------------------
+  // Writes have their own port and never wait. A later word of a latched
+  // record can fall on the row being written, and the macro leaves such a
+  // read undefined, so it moves to the next cycle. The next record of that
+  // channel goes to the other half, so it moves once at most.
+  assign rd_collide = wr_valid && (wr_ch == rd_ch) && (wr_half == rd_half);
+  assign rd_grant   = rd_req && !rd_collide;
+
+  // The host goes first. It is never granted in two cycles running, so the
+  // loop assist waits one cycle at most.
+  assign loop_grant = loop_req && !(rd_grant && (rd_half == loop_half));
 
   // ---------------------------------------------------------------------------
   // One RAM per half
   // ---------------------------------------------------------------------------
   for (genvar half = 0; half < HALVES; half++) begin : g_half
-    assign ram_we[half]   = wr_valid && (wr_half == 1'(half));
-    assign ram_en[half]   = ram_we[half] || (rd_grant && (rd_half == 1'(half)));
-    assign ram_addr[half] = ram_we[half] ? wr_ch : rd_ch;
+    assign ram_we[half]      = wr_valid && (wr_half == 1'(half));
+    assign ram_rd_host[half] = rd_grant && (rd_half == 1'(half));
+    assign ram_rd_loop[half] = loop_grant && (loop_half == 1'(half));
+    assign ram_re[half]      = ram_rd_host[half] || ram_rd_loop[half];
+    assign ram_rd_addr[half] = ram_rd_host[half] ? rd_ch : loop_ch;
 
-    wb_ram_sp #(
+    wb_ram_1r1w #(
         .DEPTH(RAM_DEPTH),
-        .WIDTH(RECORD_W)
+        .WIDTH(RECORD_W),
+        .MACRO("fakeregfile_64x64")
     ) u_ram (
-        .clk  (clk),
-        .en   (ram_en[half]),
-        .we   (ram_we[half]),
-        .addr (ram_addr[half]),
-        .wdata(wr_record),
-        .rdata(ram_rdata[half])
+        .clk    (clk),
+        .wr_en  (ram_we[half]),
+        .wr_addr(wr_ch),
+        .wr_data(wr_record),
+        .rd_en  (ram_re[half]),
+        .rd_addr(ram_rd_addr[half]),
+        .rd_data(ram_rdata[half])
     );
   end
 
-  assign rd_record = ram_rdata[rd_half_q];
+  assign rd_record   = ram_rdata[rd_half_q];
+  assign loop_record = ram_rdata[loop_half_q];
 
   // ---------------------------------------------------------------------------
   // Visible half and ready flags
@@ -112,7 +140,7 @@ module wb_dump_stream
   end
 
   // ---------------------------------------------------------------------------
-  // First-word latch
+  // First-word latch and read halves
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -128,6 +156,11 @@ module wb_dump_stream
         latch_half_q  <= rd_half;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) loop_half_q <= 1'b0;
+    else if (loop_grant) loop_half_q <= loop_half;
   end
 
   assign ready = ready_q;

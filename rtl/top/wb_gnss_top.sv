@@ -35,6 +35,8 @@ module wb_gnss_top
 
   // the code RAM ports carry the large build's word address in every build
   localparam int CODE_ADDR_W = wb_engine_pkg::CODE_ADDR_W;
+  localparam int TRACK_ARMS = (NUM_ARMS == MAX_ARMS) ? NUM_ARMS - 1 : NUM_ARMS;
+  localparam int TRACK_REC_W = $bits(dump_hdr_t) + 2 * TRACK_ARMS * ACC_W;
 
   // ---------------------------------------------------------------------------
   // Unit boundaries
@@ -66,6 +68,7 @@ module wb_gnss_top
 
   wb_bank_if #(.WIDTH(RATE_ROW_W)) loop_rate ();
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_row ();
+  wb_rec_rd_if #(.RECORD_W(TRACK_REC_W)) loop_record ();
 
   // ---------------------------------------------------------------------------
   // Sample ingest
@@ -139,6 +142,7 @@ module wb_gnss_top
       .clk  (clk),
       .rst_n(rst_n),
       .dump (dump.dump),
+      .loop (loop_record.server),
       .regs (result_regs.slave),
       .csr  (csr.dump)
   );
@@ -191,11 +195,14 @@ module wb_gnss_top
   assign loop_row.ch     = '0;
   assign loop_row.wdata  = '0;
 
+  assign loop_record.req = 1'b0;
+  assign loop_record.ch  = '0;
+
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_loop;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_loop = ^csr.if_word;
+  assign unused_loop = ^{csr.if_word, loop_record.gnt, loop_record.rvalid, loop_record.rdata};
 
   // ---------------------------------------------------------------------------
   // Measurement, not in this release

@@ -13,6 +13,13 @@ module tb_dump
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
   localparam int TRACK_ARMS = HAS_DATA ? NUM_ARMS - 1 : NUM_ARMS;
+  localparam int HDR_W = $bits(dump_hdr_t);
+  localparam int TRACK_REC_W = HDR_W + 2 * TRACK_ARMS * ACC_W;
+  // Record reads at the unit boundary: the host read is answered one cycle
+  // after its slot and waits for it at most HOST_SLOT_WAIT cycles, the loop
+  // read is granted within LOOP_SLOT_WAIT cycles of its request.
+  localparam int HOST_SLOT_WAIT = 1;
+  localparam int LOOP_SLOT_WAIT = 1;
   localparam int MAX_VALS = 10;
   localparam int HALF_PERIOD = 5;
   localparam int WATCHDOG = 400000;
@@ -30,6 +37,7 @@ module tb_dump
   wb_dump_if #(.NUM_ARMS(NUM_ARMS)) dump ();
   wb_reg_if regs ();
   wb_csr_if #(.NUM_CHANNELS(NUM_CHANNELS)) csr ();
+  wb_rec_rd_if #(.RECORD_W(TRACK_REC_W)) loop ();
 
   wb_dump_results #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -38,6 +46,7 @@ module tb_dump
       .clk  (clk),
       .rst_n(rst_n),
       .dump (dump.dump),
+      .loop (loop.server),
       .regs (regs.slave),
       .csr  (csr.dump)
   );
@@ -72,6 +81,10 @@ module tb_dump
   int          torn_reads;
   int          record_reads;
   int          max_extra_wait;
+  int          host_waited;
+  int          loop_reads;
+  int          loop_waited;
+  int          max_loop_wait;
 
   function automatic int num_vals(int stream);
     return (stream == TRACK) ? 2 * TRACK_ARMS : 2;
@@ -196,6 +209,7 @@ module tb_dump
   int noise_rate;
   bit noise_on;
   int noise_cycles;
+  int forced_ch = -1;
 
   initial begin
     bit driving;
@@ -208,6 +222,8 @@ module tb_dump
         int dc;
         tc = ($urandom_range(99) < noise_rate) ? $urandom_range(NUM_CHANNELS - 1) : -1;
         dc = ($urandom_range(99) < noise_rate) ? $urandom_range(NUM_CHANNELS - 1) : -1;
+        if (forced_ch >= 0) tc = forced_ch;
+        forced_ch = -1;
         if (tc >= 0 && dc >= 0) dc = tc;
         present(tc, dc);
         driving = 1'b1;
@@ -227,6 +243,95 @@ module tb_dump
         fail("ev_result out of step with the records");
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Loop assist client
+  // ---------------------------------------------------------------------------
+  // Requests are driven at the falling edge and held until the grant, which
+  // is sampled late in the cycle. The record visible in the grant cycle is
+  // the one expected with rvalid in the next cycle.
+  bit     loop_on;
+  bit     loop_pending;
+  bit     loop_check;
+  int     loop_check_ch;
+  longint loop_first;
+  longint loop_grant_cycle;
+
+  task automatic idle_loop();
+    loop.req = 1'b0;
+    loop.ch  = '0;
+  endtask
+
+  function automatic void check_loop_record(int ch, longint at);
+    dump_hdr_t header;
+    bit        found;
+    header = dump_hdr_t'(loop.rdata[HDR_W-1:0]);
+    found  = 1'b0;
+    for (int k = 0; k < history[TRACK][ch].size(); k++) begin
+      if (visible_during(TRACK, ch, k, at, at)) begin
+        record_t rec;
+        rec   = history[TRACK][ch][k];
+        found = 1'b1;
+        if (header.seq != SEQ_W'(rec.seq) || header.blk != rec.blk
+            || header.offset != SAMPLE_OFS_W'(rec.ofs)) begin
+          fail($sformatf("loop read c%0d header %0h, expected seq %0d", ch, header, rec.seq));
+        end
+        for (int v = 0; v < 2 * TRACK_ARMS; v++) begin
+          if (loop.rdata[HDR_W+v*ACC_W+:ACC_W] != ACC_W'(rec.vals[v]))
+            fail($sformatf("loop read c%0d value %0d differs", ch, v));
+        end
+      end
+    end
+    if (!found) fail($sformatf("loop read c%0d with no record visible", ch));
+  endfunction
+
+  initial begin
+    loop_on      = 1'b0;
+    loop_pending = 1'b0;
+    loop_check   = 1'b0;
+    idle_loop();
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        loop_pending = 1'b0;
+        loop_check   = 1'b0;
+        idle_loop();
+      end else if (!loop_pending) begin
+        idle_loop();
+        if (loop_on && $urandom_range(3) != 0) begin
+          loop.req     = 1'b1;
+          loop.ch      = CH_W'($urandom_range(NUM_CHANNELS - 1));
+          loop_first   = cycle;
+          loop_pending = 1'b1;
+        end
+      end
+      #(HALF_PERIOD - 1);
+      if (!rst_n) continue;
+      if (loop.rvalid !== loop_check) fail("loop rvalid not exactly one cycle after the grant");
+      if (loop_check && loop.rvalid === 1'b1) check_loop_record(loop_check_ch, loop_grant_cycle);
+      loop_check = 1'b0;
+      if (loop_pending && loop.gnt === 1'b1) begin
+        loop_reads++;
+        if (cycle - loop_first > 0) loop_waited++;
+        if (int'(cycle - loop_first) > max_loop_wait) max_loop_wait = int'(cycle - loop_first);
+        if (cycle - loop_first > LOOP_SLOT_WAIT) begin
+          fail($sformatf(
+               "loop read waited %0d cycles, bound %0d", cycle - loop_first, LOOP_SLOT_WAIT));
+        end
+        loop_check       = 1'b1;
+        loop_check_ch    = int'(loop.ch);
+        loop_grant_cycle = cycle;
+        loop_pending     = 1'b0;
+      end else if (!loop_pending && loop.gnt === 1'b1) begin
+        fail("loop grant without a request");
+      end
+    end
+  end
+
+  task automatic loop_stop();
+    loop_on = 1'b0;
+    while (loop_pending || loop_check) @(negedge clk);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Register bus master
@@ -295,6 +400,10 @@ module tb_dump
       fail($sformatf("record read s%0d c%0d w%0d got ERROR", stream, ch, word));
       return;
     end
+    if (last - first - 1 > HOST_SLOT_WAIT) begin
+      fail($sformatf("record read waited %0d cycles, bound %0d", last - first - 1, HOST_SLOT_WAIT));
+    end
+    if (last - first - 1 > 0) host_waited++;
     if (last - first - 1 > records_between(first, last)) begin
       fail($sformatf(
            "record read waited %0d cycles with %0d records in the way",
@@ -581,6 +690,7 @@ module tb_dump
     start_errors = errors;
     noise_rate   = records_pct;
     noise_on     = 1'b1;
+    loop_on      = 1'b1;
     for (int op = 0; op < operations; op++) begin
       int ch;
       int s;
@@ -603,8 +713,44 @@ module tb_dump
       gap(3);
     end
     noise_on = 1'b0;
+    loop_stop();
     repeat (2) @(posedge clk);
     verdict($sformatf("random_%0d", records_pct), start_errors);
+  endtask
+
+  // Dump writes, loop reads and host reads on the tracking RAMs at once. After
+  // word 0 the channel dumps once, and a later word is then read in the cycle
+  // of its next dump, which writes the latched row and moves the host slot.
+  task automatic test_contention();
+    int          start_errors;
+    int          host_before;
+    int          loop_before;
+    logic [31:0] value;
+    start_errors = errors;
+    host_before  = host_waited;
+    loop_before  = loop_waited;
+    noise_rate   = 100;
+    noise_on     = 1'b1;
+    loop_on      = 1'b1;
+    for (int round = 0; round < 200; round++) begin
+      int ch;
+      int word;
+      ch   = $urandom_range(NUM_CHANNELS - 1);
+      word = $urandom_range(1, num_words(TRACK) - 1);
+      if (history[TRACK][ch].size() == 0) continue;
+      read_word(TRACK, ch, 0, value);
+      forced_ch = ch;
+      while (forced_ch >= 0) @(negedge clk);
+      forced_ch = ch;
+      read_word(TRACK, ch, word, value);
+      gap(2);
+    end
+    noise_on = 1'b0;
+    loop_stop();
+    repeat (2) @(posedge clk);
+    if (host_waited == host_before) fail("no host record read had to wait");
+    if (loop_waited == loop_before) fail("no loop record read had to wait");
+    verdict("contention", start_errors);
   endtask
 
   // Reset with a read waiting and records arriving, then an access in the
@@ -670,6 +816,10 @@ module tb_dump
     torn_reads     = 0;
     record_reads   = 0;
     max_extra_wait = 0;
+    host_waited    = 0;
+    loop_reads     = 0;
+    loop_waited    = 0;
+    max_loop_wait  = 0;
     passed         = 0;
     failed         = 0;
     for (int s = 0; s < STREAMS; s++) begin
@@ -691,10 +841,13 @@ module tb_dump
     test_errors();
     test_random(5, 600);
     test_random(60, 600);
+    test_contention();
     test_reset();
 
     $display("channels %0d, arms %0d: %0d record reads, %0d torn, longest extra wait %0d cycles",
              NUM_CHANNELS, NUM_ARMS, record_reads, torn_reads, max_extra_wait);
+    $display("loop record reads %0d, %0d waited, longest wait %0d cycles", loop_reads, loop_waited,
+             max_loop_wait);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dump failed");
     $finish;
