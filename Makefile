@@ -8,6 +8,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 PYTHON     ?= python3
+VBUILD     := $(PYTHON) dv/vbuild.py --verilator $(VERILATOR)
 export TMPDIR ?= /tmp
 
 .PHONY: all lint elab test model formal synth mutants mutants-ci regs clean

@@ -6,10 +6,16 @@
 
 A target that is listed in dv/known_issues.txt may fail without failing the
 run, and its failure is printed as known. Any other failure, a missing target
-or a time-out fails the run.
+or a time-out fails the run. Targets run side by side, as many as there are
+processors (--jobs or WB_TEST_JOBS to change), and their results are printed
+in the order of the list.
 """
 
+import argparse
+import concurrent.futures
+import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -17,16 +23,20 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# make target, time-out in seconds
+# make target, time-out in seconds; the time-outs hold with every target
+# sharing two processors
 TARGETS = [
-    ("unit_ingest", 300),
-    ("unit_sched", 300),
-    ("unit_engine", 300),
-    ("unit_host", 300),
-    ("unit_dump", 300),
-    ("unit_model", 300),
-    ("test_top", 900),
+    ("unit_ingest", 900),
+    ("unit_sched", 900),
+    ("unit_engine", 900),
+    ("unit_host", 900),
+    ("unit_dump", 900),
+    ("unit_model", 900),
+    ("test_top", 2400),
 ]
+
+# targets that take longest start first
+FIRST = ["test_top", "unit_sched", "unit_host", "unit_dump", "unit_engine"]
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)")
@@ -43,15 +53,23 @@ def known_issues():
     return names
 
 
-def run(target, timeout):
+def processors():
+    return len(os.sched_getaffinity(0))
+
+
+def run(target, timeout, jobs):
     start = time.time()
+    # The target runs in its own process group, so a time-out also stops the
+    # builds and simulations that make started.
+    proc = subprocess.Popen(["make", "--no-print-directory", f"-j{jobs}", "-Otarget", target],
+                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
     try:
-        proc = subprocess.run(["make", "--no-print-directory", target], cwd=ROOT,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              text=True, timeout=timeout)
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        out, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        out, _ = proc.communicate()
         out += f"\ntime-out after {timeout} s\n"
         code = -1
     log = ROOT / "build" / "logs" / f"{target}.log"
@@ -61,10 +79,20 @@ def run(target, timeout):
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int,
+                        default=int(os.environ.get("WB_TEST_JOBS", "0")) or processors())
+    args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
+
     known = known_issues()
     passed = failed = known_failed = 0
-    for target, timeout in TARGETS:
-        out, code, seconds = run(target, timeout)
+    order = sorted(TARGETS, key=lambda t: FIRST.index(t[0]) if t[0] in FIRST else len(FIRST))
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
+    futures = {target: pool.submit(run, target, timeout, max(1, args.jobs))
+               for target, timeout in order}
+    for target, _ in TARGETS:
+        out, code, seconds = futures[target].result()
         cases = [m.groups() for m in map(RESULT.match, out.splitlines()) if m]
         summary = [m for m in map(SUMMARY.match, out.splitlines()) if m]
         if cases:
@@ -103,6 +131,7 @@ def main():
             failed += 1
             print(f"FAIL  {target} (exit {code}, see build/logs/{target}.log)")
         print(f"      {target}: {seconds:.0f} s")
+    pool.shutdown()
     if known_failed:
         print(f"{known_failed} known failures, listed in dv/known_issues.txt")
     print(f"{passed} passed, {failed} failed")

@@ -7,7 +7,13 @@
 Lines are shared between the units by their number of candidate lines, and
 half of each unit's share is drawn from control logic. Every fault comes from
 the fixed operator list below. Rows already in the table are kept, and a new
-draw only adds rows.
+draw only adds rows, numbered after the last one.
+
+A unit takes part once its folders hold RTL and its test target is defined
+in dv/unit/<unit>/<unit>.mk. With --units only the named units draw, so a
+unit that joins later gets its own share without new rows for the others.
+Lines that an earlier row already took, by position or by text, are not drawn
+again.
 """
 
 import argparse
@@ -25,7 +31,19 @@ UNITS = {
     "engine": (["rtl/engine"], "unit_engine"),
     "host": (["rtl/host"], "unit_host"),
     "dump": (["rtl/dump"], "unit_dump"),
+    "loop": (["rtl/loop"], "unit_loop"),
+    "meas": (["rtl/meas"], "unit_meas"),
+    "acq": (["rtl/acq"], "unit_acq"),
 }
+
+
+def present(unit):
+    """A unit draws when it has RTL and a test target."""
+    dirs, target = UNITS[unit]
+    has_rtl = any(any((ROOT / folder).glob("*.sv")) for folder in dirs)
+    makefile = ROOT / "dv" / "unit" / unit / f"{unit}.mk"
+    has_test = makefile.exists() and re.search(rf"^{target}\s*:", makefile.read_text(), re.M)
+    return has_rtl and bool(has_test)
 
 # operator list: (name, pattern, replacement)
 OPERATORS = [
@@ -96,29 +114,42 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--units", default="", help="comma-separated units to draw for")
     args = parser.parse_args()
+
+    chosen = [u for u in filter(None, args.units.split(","))] or list(UNITS)
+    unknown = [u for u in chosen if u not in UNITS]
+    if unknown:
+        sys.exit(f"unknown units: {', '.join(unknown)}")
+    missing = [u for u in chosen if not present(u)]
+    if args.units and missing:
+        sys.exit(f"units without RTL or test target: {', '.join(missing)}")
+    chosen = [u for u in chosen if u not in missing]
 
     existing = []
     if TABLE.exists():
         existing = [l for l in TABLE.read_text().splitlines() if l and not l.startswith("#")]
     taken = {tuple(l.split("\t")[2:4]) for l in existing}
+    taken_text = {(l.split("\t")[2], l.split("\t")[6]) for l in existing}
 
-    pools = {u: [c for c in candidates(u) if (c[0], str(c[1])) not in taken] for u in UNITS}
+    pools = {u: [c for c in candidates(u) if (c[0], str(c[1])) not in taken
+                 and (c[0], c[2].strip()) not in taken_text] for u in chosen}
     share = shares({u: len(p) for u, p in pools.items()}, args.count)
 
     rows = []
     for unit, pool in pools.items():
         control = [c for c in pool if c[3] == "control"]
         data = [c for c in pool if c[3] == "data"]
-        half = share[unit] // 2
-        picked = shuf(control, share[unit] - half, args.seed) + shuf(data, half, args.seed + 1)
+        # half from control lines, the rest from data lines when control runs short
+        want = min(share[unit] - share[unit] // 2, len(control))
+        picked = shuf(control, want, args.seed) + shuf(data, share[unit] - want, args.seed + 1)
         for path, number, text, kind, ops in picked:
             op = shuf(ops, 1, args.seed + number)[0]
             new = re.sub(op[1], op[2], text, count=1)
             rows.append((unit, kind, path, str(number), op[0], text.strip(), new.strip(),
                          UNITS[unit][1]))
 
-    next_id = len(existing) + 1
+    next_id = 1 + max([int(l.split("\t")[0][1:]) for l in existing] or [0])
     header = ("# Deliberate test bugs: each row is a one-line fault planted in a copy of the\n"
               "# RTL to show that the named test catches it. The product is never changed.\n"
               "# id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\n")

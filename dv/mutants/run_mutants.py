@@ -10,6 +10,16 @@ whose copy does not lint is reported as not building, and a wall-clock
 time-out is not a kill. With --ci only the units listed in
 dv/mutants/ci_units.txt run, a row that dv/mutants/waivers.txt lists is not
 run again, and the run fails on any other survivor or time-out.
+
+A row names its line by number and text. When the number no longer holds
+that text, the line is found by its text, and among equal lines by its rank
+in the file as it was when the row was added. A row whose line cannot be
+found is reported as gone and fails the run.
+
+Before the mutants, every test target in use runs its first pass on the
+unchanged repository, which must pass. Its build folder, build/<target>, is
+then copied into each mutant's copy, so a mutant recompiles only the files
+that its change touches.
 """
 
 import argparse
@@ -17,6 +27,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -46,20 +57,91 @@ def rows():
                            fields))
 
 
-def copy_repo(dest):
+def copy_repo(dest, test):
     if dest.exists():
         shutil.rmtree(dest)
     ignore = shutil.ignore_patterns("build", ".git", "__pycache__")
     shutil.copytree(ROOT, dest, ignore=ignore)
 
+    # Times are kept, so make and dv/vbuild.py see only the mutated file as new.
+    for name in (test, "vlt_runtime"):
+        built = ROOT / "build" / name
+        if built.is_dir():
+            shutil.copytree(built, dest / "build" / name, symlinks=True,
+                            ignore=shutil.ignore_patterns("*.log"))
 
-def run_one(row, timeout):
+
+def drawn_text(row):
+    """The file as it was in the commit that added the row, if git has it."""
+    try:
+        commit = subprocess.run(
+            ["git", "log", "--reverse", "--format=%H", "-S", f"{row['id']}\t{row['unit']}\t",
+             "--", str(TABLE.relative_to(ROOT))],
+            cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+        if not commit:
+            return None
+        return subprocess.run(["git", "show", f"{commit[0]}:{row['file']}"], cwd=ROOT,
+                              capture_output=True, text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+
+
+def find_line(row, lines):
+    """Index of the row's line in the current file, or None."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    same = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(same) == 1:
+        return same[0]
+    if not same:
+        return None
+    drawn = drawn_text(row)
+    if drawn is None:
+        return None
+    old_lines = drawn.splitlines()
+    if index >= len(old_lines) or old_lines[index].strip() != row["old"]:
+        return None
+    rank = sum(1 for text in old_lines[:index] if text.strip() == row["old"])
+    old_count = sum(1 for text in old_lines if text.strip() == row["old"])
+    return same[rank] if old_count == len(same) else None
+
+
+def run_make(command, cwd, env, timeout):
+    proc = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        out, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return None, ""
+    return proc.returncode, out
+
+
+def first_pass(test, timeout):
+    """Run the first pass of a test target on the unchanged repository."""
+    env = dict(os.environ, MAKEFLAGS="")
+    code, out = run_make(["make", "--no-print-directory", test, "UNIT_QUICK=1"], ROOT, env,
+                         timeout)
+    return code == 0, out
+
+
+def run_one(row, timeout, keep):
     dest = WORK / row["id"]
-    copy_repo(dest)
+    try:
+        return mutate_and_test(row, dest, timeout)
+    finally:
+        if not keep and dest.exists():
+            shutil.rmtree(dest, ignore_errors=True)
+
+
+def mutate_and_test(row, dest, timeout):
+    copy_repo(dest, row["test"])
     path = dest / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(row, lines)
+    if index is None:
         return row["id"], "line gone", ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -76,16 +158,15 @@ def run_one(row, timeout):
     for quick in (True, False):
         env = dict(os.environ, MAKEFLAGS="")
         command = ["make", "--no-print-directory", row["test"]] + (["UNIT_QUICK=1"] if quick else [])
-        try:
-            test = subprocess.run(command, cwd=dest, env=env, capture_output=True, text=True,
-                                  timeout=timeout)
-        except subprocess.TimeoutExpired:
+        code, log = run_make(command, dest, env, timeout)
+        if code is None:
             return row["id"], "time-out", log[-2000:]
-        log = test.stdout + test.stderr
+        if "No rule to make target" in log:
+            return row["id"], "no test", log[-2000:]
         # a compile error names a line and a column, a failing simulation does not
         if re.search(r"%Error(-\w+)?: \S+:\d+:\d+:", log):
             return row["id"], "no build", log[-2000:]
-        if test.returncode != 0:
+        if code != 0:
             return row["id"], "killed", log[-2000:]
     return row["id"], "survived", log[-2000:]
 
@@ -93,22 +174,43 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ci", action="store_true")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--ids", default="", help="comma-separated row ids to run")
+    parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
     args = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
 
     units = read_list(ROOT / "dv" / "mutants" / "ci_units.txt") if args.ci else None
     waivers = read_list(ROOT / "dv" / "mutants" / "waivers.txt")
     ids = set(filter(None, args.ids.split(",")))
     todo = [r for r in rows() if (units is None or r["unit"] in units) and (not ids or r["id"] in ids)]
+    if units is not None:
+        empty = sorted(u for u in units if not any(r["unit"] == u for r in todo))
+        if empty and not ids:
+            print(f"units in ci_units.txt without rows in the table: {', '.join(empty)}")
+            return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
     # In CI a waived row is decided already and is not run again.
     results = {r["id"]: "waived" for r in todo if args.ci and r["id"] in waivers}
     run = [r for r in todo if r["id"] not in results]
+
+    # Every test in use must pass unchanged before a failure can kill a mutant.
+    tests = sorted({r["test"] for r in run})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, log in pool.map(lambda r: run_one(r, args.timeout), run):
+        checks = dict(zip(tests, pool.map(lambda t: first_pass(t, args.timeout), tests)))
+    broken = [t for t in tests if not checks[t][0]]
+    for test in tests:
+        (WORK / f"{test}.log").write_text(checks[test][1])
+        print(f"first pass of {test} on the unchanged repository: "
+              f"{'FAIL' if test in broken else 'PASS'}")
+    if broken:
+        print(f"no mutant run, because {', '.join(broken)} fails unchanged")
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, verdict, log in pool.map(lambda r: run_one(r, args.timeout, args.keep), run):
             results[ident] = verdict
             (WORK / f"{ident}.log").write_text(log)
 
@@ -118,7 +220,7 @@ def main():
         note = ""
         if verdict == "waived":
             note = f" ({waivers[row['id']]})"
-        elif verdict in ("survived", "time-out"):
+        elif verdict in ("survived", "time-out", "line gone", "no test"):
             if row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             else:

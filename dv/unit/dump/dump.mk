@@ -26,13 +26,13 @@ DUMP_FLAGS  := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 # without a read.
 $(DUMP_BUILD)/large/Vtb_dump: $(DUMP_COMMON) dv/unit/dump/dump.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(DUMP_FLAGS) -GNUM_CHANNELS=64 -GNUM_ARMS=6 -Mdir $(@D) -o Vtb_dump \
+	$(VBUILD) $(DUMP_FLAGS) -GNUM_CHANNELS=64 -GNUM_ARMS=6 -Mdir $(@D) -o Vtb_dump \
 	  $(DUMP_COMMON) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_dump_build_large"; exit 1; }
 
 $(DUMP_BUILD)/small/Vtb_dump: $(DUMP_COMMON) dv/unit/dump/dump.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(DUMP_FLAGS) -GNUM_CHANNELS=16 -GNUM_ARMS=3 -Mdir $(@D) -o Vtb_dump \
+	$(VBUILD) $(DUMP_FLAGS) -GNUM_CHANNELS=16 -GNUM_ARMS=3 -Mdir $(@D) -o Vtb_dump \
 	  $(DUMP_COMMON) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_dump_build_small"; exit 1; }
 

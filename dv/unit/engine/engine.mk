@@ -2,8 +2,12 @@
 # engine.mk : engine unit testbench, both builds
 # =============================================================================
 ROOT          ?= $(CURDIR)
+# Sources are named relative to the repository when it is the working
+# folder, because Verilator copies their names into the generated code and
+# a build in a copy of the repository then reuses the unchanged objects.
+ENGINE_SRC    := $(if $(filter $(CURDIR),$(ROOT)),.,$(ROOT))
 UNIT_ENGINE   := $(ROOT)/build/unit_engine
-ENGINE_TB_DIR := $(ROOT)/dv/unit/engine
+ENGINE_TB_DIR := $(ENGINE_SRC)/dv/unit/engine
 VERILATOR     ?= verilator
 ENGINE_SEEDS  ?= 1 2
 ENGINE_BUILDS := large small
@@ -16,33 +20,33 @@ endif
 ENGINE_JOBS   ?= $(shell nproc)
 
 ENGINE_RTL := \
-	$(ROOT)/rtl/pkg/wb_pkg.sv \
-	$(ROOT)/rtl/engine/wb_engine_pkg.sv \
-	$(ROOT)/rtl/if/wb_visit_if.sv \
-	$(ROOT)/rtl/if/wb_ring_rd_if.sv \
-	$(ROOT)/rtl/if/wb_coderam_if.sv \
-	$(ROOT)/rtl/if/wb_dump_if.sv \
-	$(ROOT)/rtl/if/wb_setup_if.sv \
-	$(ROOT)/rtl/if/wb_issue_if.sv \
-	$(ROOT)/rtl/if/wb_marker_if.sv \
-	$(ROOT)/rtl/if/wb_phase_if.sv \
-	$(ROOT)/rtl/if/wb_mix_if.sv \
-	$(ROOT)/rtl/if/wb_replica_if.sv \
-	$(ROOT)/rtl/if/wb_psum_if.sv \
-	$(ROOT)/rtl/if/wb_final_if.sv \
-	$(ROOT)/rtl/engine/wb_split_tree.sv \
-	$(ROOT)/rtl/engine/wb_code_window.sv \
-	$(ROOT)/rtl/engine/wb_visit_setup.sv \
-	$(ROOT)/rtl/engine/wb_code_nco.sv \
-	$(ROOT)/rtl/engine/wb_code_gen.sv \
-	$(ROOT)/rtl/engine/wb_carrier_nco.sv \
-	$(ROOT)/rtl/engine/wb_mixer.sv \
-	$(ROOT)/rtl/engine/wb_correlator.sv \
-	$(ROOT)/rtl/engine/wb_accum.sv \
-	$(ROOT)/rtl/engine/wb_visit_end.sv \
-	$(ROOT)/rtl/engine/wb_engine.sv \
-	$(ROOT)/rtl/chk/wb_engine_chk.sv \
-	$(ROOT)/rtl/chk/wb_engine_bind.sv
+	$(ENGINE_SRC)/rtl/pkg/wb_pkg.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_engine_pkg.sv \
+	$(ENGINE_SRC)/rtl/if/wb_visit_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_ring_rd_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_coderam_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_dump_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_setup_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_issue_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_marker_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_phase_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_mix_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_replica_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_psum_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_final_if.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_split_tree.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_code_window.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_visit_setup.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_code_nco.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_code_gen.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_carrier_nco.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_mixer.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_correlator.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_accum.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_visit_end.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_engine.sv \
+	$(ENGINE_SRC)/rtl/chk/wb_engine_chk.sv \
+	$(ENGINE_SRC)/rtl/chk/wb_engine_bind.sv
 
 ENGINE_TB := \
 	$(ENGINE_TB_DIR)/tb_engine_pkg.sv \
@@ -52,17 +56,17 @@ ENGINE_TB := \
 	$(ENGINE_TB_DIR)/engine_model.cpp
 
 CODE_RAM_RTL := \
-	$(ROOT)/rtl/pkg/wb_pkg.sv \
-	$(ROOT)/rtl/if/wb_coderam_if.sv \
-	$(ROOT)/rtl/if/wb_reg_if.sv \
-	$(ROOT)/rtl/common/wb_ram_sp.sv \
-	$(ROOT)/rtl/engine/wb_code_ram.sv \
-	$(ROOT)/rtl/chk/wb_code_ram_chk.sv \
-	$(ROOT)/rtl/chk/wb_engine_bind.sv
+	$(ENGINE_SRC)/rtl/pkg/wb_pkg.sv \
+	$(ENGINE_SRC)/rtl/if/wb_coderam_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_reg_if.sv \
+	$(ENGINE_SRC)/rtl/common/wb_ram_sp.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_code_ram.sv \
+	$(ENGINE_SRC)/rtl/chk/wb_code_ram_chk.sv \
+	$(ENGINE_SRC)/rtl/chk/wb_engine_bind.sv
 
 ENGINE_VFLAGS := --binary --timing --assert -j $(ENGINE_JOBS) --top-module tb_engine \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH \
-	-CFLAGS -std=c++17 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	-CFLAGS -std=c++17
 
 .PHONY: unit_engine
 unit_engine: $(foreach b,$(ENGINE_BUILDS),$(UNIT_ENGINE)/$(b)/Vtb_engine $(UNIT_ENGINE)/$(b)/Vtb_code_ram)
@@ -86,16 +90,16 @@ unit_engine: $(foreach b,$(ENGINE_BUILDS),$(UNIT_ENGINE)/$(b)/Vtb_engine $(UNIT_
 	if [ $$status -eq 0 ]; then echo "unit_engine: PASS"; else echo "unit_engine: FAIL"; fi; \
 	exit $$status
 
-$(UNIT_ENGINE)/%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ROOT)/rtl/cfg/wb_cfg_%.sv
+$(UNIT_ENGINE)/%/Vtb_engine: $(ENGINE_RTL) $(ENGINE_TB) $(ENGINE_SRC)/rtl/cfg/wb_cfg_%.sv
 	@mkdir -p $(UNIT_ENGINE)/$*
-	@$(VERILATOR) $(ENGINE_VFLAGS) --Mdir $(UNIT_ENGINE)/$*/obj -o ../Vtb_engine \
-	  $(ROOT)/rtl/cfg/wb_cfg_$*.sv $(ENGINE_RTL) $(ENGINE_TB) > $(UNIT_ENGINE)/$*/build.log 2>&1 \
+	@$(VBUILD) $(ENGINE_VFLAGS) --Mdir $(UNIT_ENGINE)/$*/obj -o ../Vtb_engine \
+	  $(ENGINE_SRC)/rtl/cfg/wb_cfg_$*.sv $(ENGINE_RTL) $(ENGINE_TB) > $(UNIT_ENGINE)/$*/build.log 2>&1 \
 	  || (tail -40 $(UNIT_ENGINE)/$*/build.log; exit 1)
 
-$(UNIT_ENGINE)/%/Vtb_code_ram: $(CODE_RAM_RTL) $(ENGINE_TB_DIR)/tb_code_ram.sv $(ROOT)/rtl/cfg/wb_cfg_%.sv
+$(UNIT_ENGINE)/%/Vtb_code_ram: $(CODE_RAM_RTL) $(ENGINE_TB_DIR)/tb_code_ram.sv $(ENGINE_SRC)/rtl/cfg/wb_cfg_%.sv
 	@mkdir -p $(UNIT_ENGINE)/$*
-	@$(VERILATOR) $(subst tb_engine,tb_code_ram,$(ENGINE_VFLAGS)) --Mdir $(UNIT_ENGINE)/$*/ram_obj \
-	  -o ../Vtb_code_ram $(ROOT)/rtl/cfg/wb_cfg_$*.sv $(CODE_RAM_RTL) \
+	@$(VBUILD) $(subst tb_engine,tb_code_ram,$(ENGINE_VFLAGS)) --Mdir $(UNIT_ENGINE)/$*/ram_obj \
+	  -o ../Vtb_code_ram $(ENGINE_SRC)/rtl/cfg/wb_cfg_$*.sv $(CODE_RAM_RTL) \
 	  $(ENGINE_TB_DIR)/tb_code_ram.sv > $(UNIT_ENGINE)/$*/ram_build.log 2>&1 \
 	  || (tail -40 $(UNIT_ENGINE)/$*/ram_build.log; exit 1)
 

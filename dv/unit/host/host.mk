@@ -22,13 +22,13 @@ HOST_FLAGS  := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 
 $(HOST_BUILD)/large/Vtb_host: $(HOST_SRCS) dv/unit/host/host.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(HOST_FLAGS) -GNUM_CHANNELS=64 -GNUM_ARMS=6 -GNUM_BANDS=2 -GCODE_SLOTS=36 \
+	$(VBUILD) $(HOST_FLAGS) -GNUM_CHANNELS=64 -GNUM_ARMS=6 -GNUM_BANDS=2 -GCODE_SLOTS=36 \
 	  -Mdir $(@D) -o Vtb_host $(HOST_SRCS) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_host_build_large"; exit 1; }
 
 $(HOST_BUILD)/small/Vtb_host: $(HOST_SRCS) dv/unit/host/host.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(HOST_FLAGS) -GNUM_CHANNELS=16 -GNUM_ARMS=3 -GNUM_BANDS=1 -GCODE_SLOTS=16 \
+	$(VBUILD) $(HOST_FLAGS) -GNUM_CHANNELS=16 -GNUM_ARMS=3 -GNUM_BANDS=1 -GCODE_SLOTS=16 \
 	  -Mdir $(@D) -o Vtb_host $(HOST_SRCS) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_host_build_small"; exit 1; }
 

@@ -23,7 +23,7 @@ INGEST_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv \
 # The ring is built from the macro models, so the row mapping is what runs.
 $(INGEST_BUILD)/Vtb_ingest: $(INGEST_SRCS) dv/unit/ingest/ingest.mk
 	@mkdir -p $(INGEST_BUILD)
-	$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	$(VBUILD) --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique +define+WB_RAM_MACROS \
 	  --top-module tb_ingest -Mdir $(INGEST_BUILD) -o Vtb_ingest $(INGEST_SRCS) >$(INGEST_BUILD)/build.log 2>&1 \
 	  || { cat $(INGEST_BUILD)/build.log; echo "FAIL unit_ingest_build"; exit 1; }
@@ -40,7 +40,7 @@ RAM_SRCS := rtl/common/wb_ram_sp.sv rtl/common/wb_ram_1r1w.sv \
 
 $(INGEST_BUILD)/Vtb_ram: $(RAM_SRCS) dv/unit/ingest/ingest.mk
 	@mkdir -p $(INGEST_BUILD)/ram
-	$(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	$(VBUILD) --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	  +define+WB_RAM_MACROS --top-module tb_ram -Mdir $(INGEST_BUILD)/ram -o ../Vtb_ram \
 	  $(RAM_SRCS) >$(INGEST_BUILD)/ram_build.log 2>&1 \
 	  || { cat $(INGEST_BUILD)/ram_build.log; echo "FAIL ram_tiling_build"; exit 1; }

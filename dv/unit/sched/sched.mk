@@ -24,7 +24,8 @@ SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv 
                dv/unit/sched/tb_sched.sv
 
 # The banks are built from the macro models, whose read data is unknown in
-# every cycle without a read, so a stale read shows up as X.
+# every cycle without a read, so a stale read shows up as X. The runs are
+# long enough for -O1 to pay for its compile time.
 SCHED_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                 --x-assign unique --x-initial unique +define+WB_RAM_MACROS --top-module tb_sched
 
@@ -33,7 +34,7 @@ SCHED_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style 
 $(SCHED_BUILD)/%/Vtb_sched: $(SCHED_SRCS) dv/unit/sched/sched.mk
 	@mkdir -p $(SCHED_BUILD)/$*
 	@echo "== build tb_sched $*"
-	@$(VERILATOR) $(SCHED_VFLAGS) $(if $(findstring small,$*),-GNUM_ARMS=3 -GNUM_BANDS=1 -GCODE_SLOTS=16,) \
+	@$(VBUILD) --opt -O1 -- $(SCHED_VFLAGS) $(if $(findstring small,$*),-GNUM_ARMS=3 -GNUM_BANDS=1 -GCODE_SLOTS=16,) \
 	  -GNUM_CHANNELS=$(subst small,,$*) -Mdir $(SCHED_BUILD)/$* -o Vtb_sched $(SCHED_SRCS) \
 	  >$(SCHED_BUILD)/$*/build.log 2>&1 \
 	  || { cat $(SCHED_BUILD)/$*/build.log; echo "FAIL unit_sched_build_$*"; exit 1; }
