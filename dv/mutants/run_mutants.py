@@ -76,7 +76,7 @@ def drawn_text(row):
     try:
         commit = subprocess.run(
             ["git", "log", "--reverse", "--format=%H", "-S", f"{row['id']}\t{row['unit']}\t",
-             "--", str(TABLE.relative_to(ROOT))],
+             "--", f":/{TABLE.relative_to(ROOT)}"],
             cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
         if not commit:
             return None
