@@ -877,16 +877,28 @@ LSB.
   the code rate word is floor(code_out / 2^16) clamped to 0 to 0x4000_0000.
 
 A clamp of ``int_freq`` or carr_out sets ``sat`` bit 0, of ``int_accel`` bit
-1, and of ``int_code`` or code_out bit 2. These bits are sticky and clear
-only on a host write of the loop row. The clamp of the code rate word sets no
-bit.
+1, and of ``int_code`` or code_out bit 2. These bits are sticky. A host write
+of the loop row stores the written value in ``sat`` like any other field, so
+the host clears the bits by writing zeros. The clamp of the code rate word
+sets no bit.
 
 *Shadow words.* When the dump's commit applied the carrier word, the carrier
 word written is the rate row's (the shadow's), and ``int_freq`` becomes that
 word times 2^16, sign extended. When the commit applied the code rate word,
 the code rate word written is the rate row's, and ``int_code`` becomes
 sat48(word x 2^16 - aid). The discriminators, the other integrators and the
-loop output are updated as usual.
+loop output are updated as usual. The aiding term uses the carrier word
+written, which is the shadow's when the carrier word was applied. A filter
+value that a shadow word replaces (``int_freq`` and carr_out, or
+``int_code`` and code_out) is discarded and sets no ``sat`` bit, while a
+clamp in the re-seeding of ``int_code`` sets bit 2. ``int_accel`` is updated
+and can set bit 1 in either case.
+
+*Band and IF word.* The band is the rate row's after any shadow apply of the
+dump, and the IF word is the value of ``IF_L1`` or ``IF_L5`` when the request
+is served. The host should change an IF word only while no hardware-loop
+channel of the band is active, because a request in service may use the old
+or the new word.
 
 *Loop row.* After an update, ``prev_ip`` and ``prev_qp`` hold IP and QP of
 the dump, ``prev_valid`` is set, and the loop output holds ``out_seq`` (the
