@@ -8,3 +8,5 @@ unit_model:
 
 model_cases:
 	@PYTHONPATH=dv/model $(PYTHON) -m wbmodel.gen
+
+-include dv/model/loop.mk

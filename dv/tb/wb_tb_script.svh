@@ -106,7 +106,7 @@ class wb_tb_script;
   // channel page accesses are repeated on the copies of the channel
   function automatic int copies(string tokens[$]);
     if (replicate < 2 || tokens.size() < 2) return 1;
-    if (!(tokens[0] inside {"W", "WE", "R", "RE", "POLL"})) return 1;
+    if (!(tokens[0] inside {"W", "WE", "R", "RE", "RANY", "POLL"})) return 1;
     return page_channel(tokens[1].atohex()) >= 0 ? replicate : 1;
   endfunction
 
@@ -167,6 +167,30 @@ class wb_tb_script;
                    ),
                    data,
                    mask
+                   ));
+      end
+      "RANY": begin
+        bit matched;
+        if (tokens.size() < 4) begin
+          bad(number, go_on);
+          return;
+        end
+        if (dropped(addr)) return;
+        master.read(addr, value, error);
+        for (int i = 3; i < tokens.size(); i++)
+        if ((value & data) == (tokens[i].atohex() & data)) matched = 1'b1;
+        if (error || !matched)
+          tb_error($sformatf(
+                   "%s: read %05h = %08h %s, none of the allowed values under mask %08h",
+                   where(
+                       number
+                   ),
+                   addr,
+                   value,
+                   response(
+                       error
+                   ),
+                   data
                    ));
       end
       "RE": begin

@@ -11,7 +11,7 @@ from wbmodel import cases, tlm
 
 SCRIPT_LINE = re.compile(
     r"(#.*|W [0-9a-f]{5} [0-9a-f]{8}|WE [0-9a-f]{5} [0-9a-f]{8}|R [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
-    r"|RE [0-9a-f]{5}|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+|END)")
+    r"|RE [0-9a-f]{5}|RANY [0-9a-f]{5} [0-9a-f]{8}(?: [0-9a-f]{8})+|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+|END)")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 
@@ -20,7 +20,7 @@ def check_folder(test, folder, build):
     script = (folder / "host.txt").read_text().splitlines()
     for number, line in enumerate(script, 1):
         test.assertRegex(line, SCRIPT_LINE, f"{folder.name} host.txt:{number}")
-        if line[:2] in ("W ", "R ", "WE", "RE", "PO"):
+        if line[:2] in ("W ", "R ", "WE", "RE", "PO", "RA"):
             address = int(line.split()[1], 16)
             test.assertEqual(address % 4, 0)
     test.assertEqual(script[-1], "END")

@@ -562,6 +562,9 @@ def snr_summary(case, levels, records):
 
 
 def write_case(case, directory):
+    writer = getattr(case, "write", None)
+    if writer is not None:
+        return writer(directory)
     directory = Path(directory)
     directory.mkdir(parents=True, exist_ok=True)
     encoded, levels = file_levels(case, case_levels(case))
@@ -590,3 +593,7 @@ def write_case(case, directory):
             "prompt_snr": snr_summary(case, levels, records)}
     (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
     return records
+
+
+# the loop cases build on the helpers above and add themselves to CASES
+from . import cases_loop  # noqa: E402,F401

@@ -37,6 +37,7 @@ class ChannelSetup:
     accumulators: dict = field(default_factory=dict)
     commits: list = field(default_factory=list)
     intermediate_hz: float = None
+    loop: dict = field(default_factory=dict)
 
 
 def rate_words(setup, intermediate_hz):
@@ -127,7 +128,8 @@ def initial_channel(setup, build, intermediate_hz, code_ram):
             dyn[name] = 0
     dyn["buf_valid"] = 0
     dyn["buf_track"] = dyn["buf_data"] = 0
-    return tlm.Channel(setup.index, cfg, rate, dyn, sec, commits=list(setup.commits))
+    return tlm.Channel(setup.index, cfg, rate, dyn, sec, loop=dict(setup.loop),
+                       commits=list(setup.commits))
 
 
 # -----------------------------------------------------------------------------

@@ -97,6 +97,7 @@ class Satellite:
     cn0_dbhz: float = 45.0
     data_seed: int = 1
     carrier_hz: float = None
+    doppler_rate_hz_s: float = 0.0
 
     def __post_init__(self):
         if self.carrier_hz is None:
@@ -109,7 +110,16 @@ class Satellite:
 
     def code_phase_at(self, sample):
         """Code phase in chips, counted from the start of period 0."""
-        return self.code_phase + self.chip_rate * sample / SAMPLE_RATE
+        phase = self.code_phase + self.chip_rate * sample / SAMPLE_RATE
+        if self.doppler_rate_hz_s:
+            time = np.asarray(sample, dtype=np.float64) / SAMPLE_RATE
+            phase = phase + 0.5 * self.signal.chip_rate * self.doppler_rate_hz_s / self.carrier_hz * time ** 2
+        return phase
+
+    def carrier_cycles_at(self, sample, intermediate_hz):
+        """Carrier phase in cycles at the IF, without the starting phase."""
+        time = np.asarray(sample, dtype=np.float64) / SAMPLE_RATE
+        return (intermediate_hz + self.doppler_hz) * time + 0.5 * self.doppler_rate_hz_s * time ** 2
 
     def data_symbols(self):
         rng = np.random.default_rng(self.data_seed)
@@ -182,7 +192,11 @@ def synthesize(scenario, band, rng):
         amplitude = np.sqrt(2.0 * power)
         signal_power += power
         frequency = scenario.intermediate_hz[band] + satellite.doppler_hz
-        angle = 2.0 * np.pi * (frequency * time + satellite.carrier_phase)
+        if satellite.doppler_rate_hz_s:
+            cycles = satellite.carrier_cycles_at(sample_index, scenario.intermediate_hz[band])
+            angle = 2.0 * np.pi * (cycles + satellite.carrier_phase)
+        else:
+            angle = 2.0 * np.pi * (frequency * time + satellite.carrier_phase)
         for component in satellite.signal.components():
             levels = component_levels(satellite, component, sample_index)
             carrier = -np.sin(angle) if component.quadrature else np.cos(angle)

@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import codes
+from . import codes, loop
 from .codes import LfsrConfig, parity
 
 MASK32 = 0xFFFFFFFF
@@ -25,6 +25,9 @@ GRP_LOOP = 1 << 4
 LOOP_FIELDS = tuple("coef_" + name for name in (
     "pll_k1", "pll_s1", "pll_k2", "pll_s2", "pll_k3", "pll_s3", "fll_k1", "fll_s1", "fll_k2",
     "fll_s2", "dll_k1", "dll_s1", "dll_k2", "dll_s2", "aid_k", "aid_s", "mode"))
+LOOP_STATE = ("int_freq", "int_accel", "int_code", "prev_ip", "prev_qp", "prev_valid", "sat",
+              "out_seq", "out_valid", "out_side_peak", "out_disc_pll", "out_disc_fll",
+              "out_disc_dll", "out_carr_freq", "out_code_rate")
 
 
 # -----------------------------------------------------------------------------
@@ -139,11 +142,13 @@ class PlainChannel:
         self.rate = dict(channel.rate)
         self.dyn = dict(channel.dyn)
         self.sec = dict(channel.sec)
-        self.loop = dict(channel.loop)
+        self.loop = full_loop(channel.loop)
         self.commits = list(channel.commits)
         self.levels = levels
         self.code_ram = code_ram
         self.records = []
+        self.if_words = None
+        self.loop_log = []
 
     # code generator
     def code_bits(self, chip):
@@ -268,7 +273,8 @@ class PlainChannel:
         # records
         if track_dump:
             values = [dumps[f"acc_{arm}_{part}"] for arm in self.build.track_arms for part in "iq"]
-            self.records.append(Record(self.index, "T", dyn["track_seq"], block, epoch_offset, values))
+            track_record = Record(self.index, "T", dyn["track_seq"], block, epoch_offset, values)
+            self.records.append(track_record)
             dyn["track_seq"] = (dyn["track_seq"] + 1) & 0xFFFF
         if data_dump:
             values = [dumps["acc_dp_i"], dumps["acc_dp_q"]]
@@ -277,13 +283,7 @@ class PlainChannel:
 
         dyn["blk_pos"] = (block + 1) & MASK32
         if track_dump:
-            self.apply_commit(block)
-
-    def apply_commit(self, block):
-        if not self.commits or not at_or_after(block, self.commits[0].target):
-            return
-        commit = self.commits.pop(0)
-        apply_shadow(commit, self.rate, self.dyn, self.loop)
+            after_dump(self, track_record)
 
     def run(self, end_block):
         while self.dyn["blk_pos"] != end_block:
@@ -304,6 +304,38 @@ def apply_shadow(commit, rate, dyn, loop):
     if commit.mask & GRP_LOOP:
         for name in LOOP_FIELDS:
             loop[name] = shadow.get(name, 0)
+
+
+def full_loop(values):
+    row = {name: 0 for name in LOOP_FIELDS + LOOP_STATE}
+    row.update(values)
+    return row
+
+
+def hardware_loop(channel):
+    """True when the loop assist can run for the channel at some dump."""
+    if channel.loop.get("coef_mode", 0) & loop.MODE_HW:
+        return True
+    return any(commit.mask & GRP_LOOP and commit.shadow.get("coef_mode", 0) & loop.MODE_HW
+               for commit in channel.commits)
+
+
+def after_dump(runner, record):
+    """Shadow apply in the dump's write-back, then the loop assist's update."""
+    mask = 0
+    if runner.commits and at_or_after(record.blk, runner.commits[0].target):
+        commit = runner.commits.pop(0)
+        apply_shadow(commit, runner.rate, runner.dyn, runner.loop)
+        mask = commit.mask
+    if not runner.if_words:
+        return
+    arms = loop.record_arms(record.values, runner.build.track_arms)
+    result = loop.update(runner.rate, runner.loop, record.seq, arms,
+                         runner.if_words[runner.rate["band"]],
+                         bool(mask & GRP_CARR_FREQ), bool(mask & GRP_CODE_RATE))
+    if result is not None:
+        runner.rate, runner.loop = result
+        runner.loop_log.append((record, dict(runner.rate), dict(runner.loop)))
 
 
 # -----------------------------------------------------------------------------
@@ -358,11 +390,13 @@ class FastChannel:
         self.rate = dict(channel.rate)
         self.dyn = dict(channel.dyn)
         self.sec = dict(channel.sec)
-        self.loop = dict(channel.loop)
+        self.loop = full_loop(channel.loop)
         self.commits = list(channel.commits)
         self.levels = levels
         self.table = CodeTable(self.cfg, code_ram)
         self.records = []
+        self.if_words = None
+        self.loop_log = []
 
     def segment(self, dyn, blocks):
         """Process `blocks` blocks from dyn; returns (new dyn, records)."""
@@ -483,9 +517,51 @@ class FastChannel:
         dyn["blk_pos"] = (start + blocks) & MASK32
         return dyn, records
 
+    def blocks_to_dump(self):
+        """Predicted blocks up to and including the next tracking dump.
+
+        The prediction only sets the length of a trial run, so an error costs
+        time and never changes a result.
+        """
+        cfg, dyn = self.cfg, self.dyn
+        rate = max(self.rate["code_rate"], 1)
+        prompt = arm_delays(self.build, cfg["el_spacing"], cfg["vv_spacing"])["p"]
+        if dyn["epoch_next"]:
+            lead = 0
+        else:
+            chips = cfg["code_len"] - dyn["code_chip"]
+            lead = -(-((chips << 32) - dyn["code_frac"]) // rate)
+        epochs = [j - 32 + prompt for j in range(32)
+                  if (dyn["dline_epoch"] >> j) & 1 and j - 32 + prompt >= 0]
+        epochs.append(lead + prompt)
+        period = cfg["code_len"] * (1 << 32) / rate
+        later = max(cfg["track_len"] - dyn["track_cnt"] - 1, 0)
+        return int(min(epochs) + later * period) // 8 + 1
+
+    def run_to_dump(self, end_block):
+        """Process up to the next tracking dump; the dump's record, or None."""
+        remaining = (end_block - self.dyn["blk_pos"]) & MASK32
+        blocks = min(remaining, max(self.blocks_to_dump(), 1))
+        dyn, records = self.segment(self.dyn, blocks)
+        first = next((record for record in records if record.stream == "T"), None)
+        if first is not None:
+            blocks_to_dump = ((first.blk - self.dyn["blk_pos"]) & MASK32) + 1
+            if blocks_to_dump != blocks:
+                dyn, records = self.segment(self.dyn, blocks_to_dump)
+        self.dyn = dyn
+        self.records += records
+        return first
+
     def run(self, end_block):
         if not self.table.consistent(self.dyn):
             raise ValueError(f"channel {self.index}: generator state does not match the chip index")
+        if self.if_words:
+            # dump by dump, because every dump can change the rate words
+            while self.dyn["blk_pos"] != end_block:
+                record = self.run_to_dump(end_block)
+                if record is not None:
+                    after_dump(self, record)
+            return self.records
         while self.dyn["blk_pos"] != end_block:
             blocks = (end_block - self.dyn["blk_pos"]) & MASK32
             dyn, records = self.segment(self.dyn, blocks)
@@ -511,8 +587,12 @@ class FastChannel:
 # Block model
 # -----------------------------------------------------------------------------
 
-def run_channels(build, channels, levels, code_ram, end_block, plain=False):
-    """Records of every channel in channel, stream and sequence order, and final state."""
+def run_channels(build, channels, levels, code_ram, end_block, plain=False, if_words=None):
+    """Records of every channel in channel, stream and sequence order, and final state.
+
+    With if_words (IF word by band) the loop assist runs after every tracking
+    dump of a hardware-loop channel.
+    """
     model = PlainChannel if plain else FastChannel
     records = []
     final = {}
@@ -520,6 +600,9 @@ def run_channels(build, channels, levels, code_ram, end_block, plain=False):
         runner = model(build, channel, levels, code_ram)
         if not plain and not runner.table.consistent(runner.dyn):
             runner = PlainChannel(build, channel, levels, code_ram)
+        if if_words is not None and hardware_loop(channel):
+            runner.if_words = dict(if_words)
         records += runner.run(end_block)
-        final[channel.index] = {"dyn": runner.dyn, "rate": runner.rate, "loop": runner.loop}
+        final[channel.index] = {"dyn": runner.dyn, "rate": runner.rate, "loop": runner.loop,
+                                "loop_log": runner.loop_log}
     return records, final

@@ -1,0 +1,633 @@
+# =============================================================================
+# cases_loop.py : top-level cases of the hardware loop
+# =============================================================================
+
+import dataclasses
+import json
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+from . import cases, codes, loop, program, regs, samples, signal, tlm
+from .cases import SAMPLE_MS, Case
+from .loop import MODE_AID, MODE_CARR3, MODE_DLL2, MODE_DLLPOW, MODE_FLL2Q, MODE_HW, MODE_PLL4Q
+from .program import ChannelSetup
+from .signal import BAND_L1, BAND_L5, Satellite, Scenario
+
+STATE_APPLY = 3
+APPLY_POLL = 400_000
+AID_RATIO = {BAND_L1: 1.0 / 1540.0, BAND_L5: 1.0 / 115.0}
+LOOP_NAMES = tuple(regs.LAYOUTS["LOOP"][1])
+
+
+# -----------------------------------------------------------------------------
+# Case description
+# -----------------------------------------------------------------------------
+
+@dataclass
+class Restart:
+    """Disable a channel in APPLY after a dump, optionally enable it again."""
+    channel: int
+    dump: int
+    setup: ChannelSetup = None
+    start_after: int = 1200
+
+
+@dataclass
+class LoopCase(Case):
+    threshold: int = 0
+    restarts: list = field(default_factory=list)
+    copies: int = 1
+    same_dump_block: bool = False
+
+    def write(self, directory):
+        return write_loop_case(self, directory)
+
+
+def if_word(hz):
+    return int(round(hz / signal.SAMPLE_RATE * (1 << 32))) % (1 << 32)
+
+
+def if_words(case):
+    return {band: if_word(hz) for band, hz in case.scenario.intermediate_hz.items()}
+
+
+def loop_row(setup, intermediate_hz, mode, pll_bw=15.0, pll_order=2, fll_bw=0.0, dll_bw=2.0,
+             dll_order=1):
+    """Loop row of a channel, integrators seeded from its rate words."""
+    sat = setup.satellite
+    band = sat.signal.band
+    spacing = setup.el_spacing * sat.signal.chip_rate / signal.SAMPLE_RATE
+    integration = setup.track_len * sat.signal.length / sat.signal.chip_rate
+    row = tlm.full_loop(loop.loop_coefficients(
+        signal.SAMPLE_RATE, integration, pll_bw=pll_bw, pll_order=pll_order, fll_bw=fll_bw,
+        dll_bw=dll_bw, dll_order=dll_order, el_spacing_chips=spacing,
+        aid_ratio=AID_RATIO[band] if mode & MODE_AID else None))
+    carr, code = program.rate_words(setup, intermediate_hz)
+    aid = 0
+    if mode & MODE_AID:
+        k, s = loop.signed(row["coef_aid_k"], 16), row["coef_aid_s"]
+        aid = loop.gain(k, s, loop.signed(carr - if_word(intermediate_hz), 32))
+    row.update(coef_mode=mode, int_freq=loop.unsigned(loop.signed(carr, 32) << 16, 48),
+               int_code=loop.unsigned((code << 16) - aid, 48))
+    return row
+
+
+def with_loop(setup, scenario, mode, **gains):
+    setup.loop = loop_row(setup, scenario.intermediate_hz[setup.satellite.signal.band], mode,
+                          **gains)
+    return setup
+
+
+def ca(index, sat, prn, **changes):
+    values = dict(el_spacing=11, vv_spacing=16)
+    values.update(changes)
+    return ChannelSetup(index, sat, code=codes.gps_ca_code(prn), **values)
+
+
+def l5_pilot(index, sat, prn, **changes):
+    values = dict(el_spacing=2, vv_spacing=4)
+    values.update(changes)
+    return ChannelSetup(index, sat, code=codes.gps_l5_code(prn), secondary=codes.SECONDARY["NH20"],
+                        data_en=True, **values)
+
+
+def formats():
+    return (samples.FMT_OFFSET_BIN, samples.FMT_SIGN_MAG)
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def loop_pull_in():
+    sat = Satellite(signal.gps_ca(3), doppler_hz=2150.0, code_phase=700.25, cn0_dbhz=48.0,
+                    carrier_phase=0.4, data_seed=3)
+    blocks = 4 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=61)
+    setup = ca(0, sat, 3, doppler_error_hz=50.0, code_offset=0.25)
+    with_loop(setup, scenario, MODE_HW | MODE_FLL2Q | MODE_AID, fll_bw=8.0)
+    return LoopCase("loop_pull_in", "L1 C/A pulling in 50 Hz and a quarter chip", tlm.LARGE,
+                    formats(), blocks, scenario, [setup])
+
+
+def loop_doppler_rate():
+    sat = Satellite(signal.gps_ca(6), doppler_hz=-1200.0, code_phase=200.5, cn0_dbhz=48.0,
+                    carrier_phase=0.7, data_seed=6, doppler_rate_hz_s=50.0)
+    blocks = 4 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
+    setup = ca(0, sat, 6)
+    with_loop(setup, scenario, MODE_HW | MODE_CARR3 | MODE_DLL2 | MODE_AID, pll_order=3,
+              dll_order=2)
+    return LoopCase("loop_doppler_rate", "50 Hz/s Doppler rate on the third-order loop",
+                    tlm.LARGE, formats(), blocks, scenario, [setup])
+
+
+def loop_e1_pilot():
+    signal_type = signal.galileo_e1(pilot_seed=301, data_seed=302)
+    sat = Satellite(signal_type, doppler_hz=800.0, code_phase=3900.4, cn0_dbhz=50.0,
+                    carrier_phase=0.25, data_seed=8)
+    blocks = 5 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=63)
+    setup = ChannelSetup(0, sat, track_slot=0, data_slot=1, boc=True,
+                         secondary=codes.SECONDARY["CS25"], data_en=True, el_spacing=6,
+                         vv_spacing=11)
+    with_loop(setup, scenario, MODE_HW | MODE_PLL4Q | MODE_DLLPOW | MODE_AID, pll_bw=10.0,
+              fll_bw=4.0)
+    return LoopCase("loop_e1_pilot", "E1 pilot on the four-quadrant PLL", tlm.LARGE,
+                    formats(), blocks, scenario, [setup],
+                    memory={0: signal_type.pilot.chips, 1: signal_type.data.chips})
+
+
+def loop_l5():
+    sat = Satellite(signal.gps_l5(1), doppler_hz=-2300.0, code_phase=5000.7, cn0_dbhz=50.0,
+                    carrier_phase=0.6, data_seed=7)
+    blocks = 3 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=64)
+    setup = l5_pilot(0, sat, 1, code_offset=0.2)
+    with_loop(setup, scenario, MODE_HW | MODE_PLL4Q | MODE_DLL2 | MODE_AID, dll_order=2)
+    return LoopCase("loop_l5", "GPS L5 pilot loop with the data stream", tlm.LARGE, formats(),
+                    blocks, scenario, [setup])
+
+
+def loop_mix():
+    satellites = [
+        Satellite(signal.gps_ca(1), doppler_hz=-3000.0, code_phase=100.5, cn0_dbhz=47.0, data_seed=31),
+        Satellite(signal.gps_l5(2), doppler_hz=1200.0, code_phase=9000.3, cn0_dbhz=49.0, data_seed=32),
+        Satellite(signal.gps_ca(5), doppler_hz=900.0, code_phase=512.0, cn0_dbhz=45.0, data_seed=33),
+        Satellite(signal.galileo_e5a(1), doppler_hz=-2500.0, code_phase=4000.9, cn0_dbhz=48.0,
+                  data_seed=34)]
+    blocks = 3 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=65)
+    setups = [
+        with_loop(ca(0, satellites[0], 1), scenario, MODE_HW | MODE_AID),
+        with_loop(l5_pilot(1, satellites[1], 2), scenario, MODE_PLL4Q | MODE_AID),
+        with_loop(ca(2, satellites[2], 5), scenario, MODE_CARR3),
+        with_loop(ChannelSetup(3, satellites[3], code=codes.galileo_e5a_code(1),
+                               secondary=codes.SECONDARY["CS20"], data_en=True, el_spacing=1,
+                               vv_spacing=2), scenario, MODE_HW | MODE_PLL4Q | MODE_DLL2,
+                  dll_order=2)]
+    return LoopCase("loop_mix", "hardware- and software-loop channels on both bands",
+                    tlm.LARGE, formats(), blocks, scenario, setups)
+
+
+def commit_case(name, description, masks, shadows, blocks=4 * SAMPLE_MS, threshold=0, at_dump=1,
+                count=1):
+    """Hardware-loop C/A channels with one commit each at a given dump."""
+    sat = Satellite(signal.gps_ca(9), doppler_hz=1750.0, code_phase=300.6, cn0_dbhz=48.0,
+                    carrier_phase=0.05, data_seed=9)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=66)
+    setups = [with_loop(ca(index, sat, 9, el_spacing=8 + 2 * index), scenario, MODE_HW | MODE_AID)
+              for index in range(count)]
+    case = LoopCase(name, description, tlm.LARGE, formats(), blocks, scenario, setups,
+                    threshold=threshold)
+    dumps = dump_blocks(case)
+    for index, setup in enumerate(setups):
+        shadow = shadows(setup, scenario)
+        setup.commits = [tlm.Commit(dumps[index][at_dump], masks[index], shadow)]
+    return case
+
+
+def loop_dr2():
+    def shadow(setup, scenario):
+        return {"epoch_adj": 0x0010, "carr_freq": 0x1234_5678, "code_rate": 0x0100_0000}
+    return commit_case("loop_dr2", "epoch-adjust commit under the hardware loop",
+                       [tlm.GRP_EPOCH_ADJ], shadow)
+
+
+def new_coefficients(setup, scenario, mode, **gains):
+    row = loop_row(setup, scenario.intermediate_hz[BAND_L1], mode, **gains)
+    return {name: row[name] for name in tlm.LOOP_FIELDS}
+
+
+def loop_dr9():
+    def shadow(setup, scenario):
+        if setup.index == 0:
+            return new_coefficients(setup, scenario, MODE_HW | MODE_AID, pll_bw=5.0, dll_bw=0.5)
+        return new_coefficients(setup, scenario, MODE_HW | MODE_AID | MODE_FLL2Q | MODE_CARR3,
+                                pll_bw=25.0, pll_order=3, fll_bw=10.0)
+    return commit_case("loop_dr9", "loop bandwidth change by a LOOP commit at a dump",
+                       [tlm.GRP_LOOP, tlm.GRP_LOOP], shadow, count=2, at_dump=2)
+
+
+def loop_r2_1():
+    # The new gains differ enough that an update with the old ones changes
+    # every later record.
+    def shadow(setup, scenario):
+        return new_coefficients(setup, scenario, MODE_HW | MODE_AID | MODE_DLLPOW, pll_bw=30.0,
+                                dll_bw=8.0)
+    return commit_case("loop_r2_1", "LOOP commit used by the update of its own dump",
+                       [tlm.GRP_LOOP], shadow, threshold=1, at_dump=0, blocks=3 * SAMPLE_MS)
+
+
+def shadow_words(setup, scenario):
+    carr, code = program.rate_words(setup, scenario.intermediate_hz[BAND_L1])
+    return {"carr_freq": (carr + 4000 * (setup.index + 1)) % (1 << 32), "code_rate": code + 2000}
+
+
+def loop_shadow(threshold=0):
+    name = "loop_shadow" if not threshold else "loop_shadow_busy"
+    masks = [tlm.GRP_CARR_FREQ, tlm.GRP_CODE_RATE, tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE]
+    return commit_case(name, "rate-word commits meeting loop updates", masks, shadow_words,
+                       count=3, threshold=threshold)
+
+
+def mode_switch():
+    def shadow(setup, scenario):
+        if setup.index == 0:
+            row = new_coefficients(setup, scenario, MODE_AID)
+        else:
+            row = new_coefficients(setup, scenario, MODE_HW | MODE_AID | MODE_PLL4Q, pll_bw=12.0)
+        return row
+    case = commit_case("loop_mode_switch", "LOOP commits from hardware to software loop and back",
+                       [tlm.GRP_LOOP, tlm.GRP_LOOP], shadow, count=2)
+    case.setups[1].loop["coef_mode"] &= ~MODE_HW
+    return case
+
+
+def visit_during_apply():
+    return _plain_loop_case("loop_visit_apply", "hardware loop with every channel eligible at once",
+                            count=1, threshold=1)
+
+
+def _plain_loop_case(name, description, count, threshold=0, blocks=3 * SAMPLE_MS):
+    sat = Satellite(signal.gps_ca(9), doppler_hz=1750.0, code_phase=300.6, cn0_dbhz=48.0,
+                    carrier_phase=0.05, data_seed=9)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=67)
+    setups = [with_loop(ca(index, sat, 9, el_spacing=8 + 2 * index), scenario,
+                        MODE_HW | MODE_AID | (MODE_DLLPOW if index % 2 else 0))
+              for index in range(count)]
+    return LoopCase(name, description, tlm.LARGE, formats(), blocks, scenario, setups,
+                    threshold=threshold)
+
+
+def simultaneous_dumps():
+    case = _plain_loop_case("loop_simultaneous", "two hardware-loop channels dumping together",
+                            count=2, threshold=1)
+    case.same_dump_block = True
+    return case
+
+
+def disable_in_service():
+    case = _plain_loop_case("loop_disable_service", "disable while the loop serves the channel",
+                            count=1)
+    case.restarts = [Restart(0, 1)]
+    return case
+
+
+def sync_satellites():
+    """Four C/A and four L5 signals whose code epochs fall in one block."""
+    ratio = signal.CARRIER_HZ[BAND_L5] / signal.CARRIER_HZ[BAND_L1]
+    doppler = 1500.0
+    # epochs 3.5 samples into a block, the same on both bands
+    epoch = (8 * 3000 + 3.5) / signal.SAMPLE_RATE
+    satellites = []
+    for prn, phase_seed in zip((1, 3, 5, 7), (0.11, 0.37, 0.61, 0.83)):
+        sat = Satellite(signal.gps_ca(prn), doppler_hz=doppler, cn0_dbhz=47.0,
+                        carrier_phase=phase_seed, data_seed=prn)
+        sat.code_phase = 1023.0 - sat.chip_rate * epoch
+        satellites.append(sat)
+    for prn, phase_seed in zip((1, 2, 3, 4), (0.2, 0.45, 0.7, 0.95)):
+        sat = Satellite(signal.gps_l5(prn), doppler_hz=doppler * ratio, cn0_dbhz=47.0,
+                        carrier_phase=phase_seed, data_seed=10 + prn)
+        sat.code_phase = 10230.0 - sat.chip_rate * epoch
+        satellites.append(sat)
+    return satellites
+
+
+def sync_setups(satellites, scenario):
+    setups = []
+    for index, sat in enumerate(satellites):
+        if sat.signal.band == BAND_L1:
+            setups.append(with_loop(ca(index, sat, (1, 3, 5, 7)[index]), scenario,
+                                    MODE_HW | MODE_AID | (MODE_CARR3 if index % 2 else 0),
+                                    pll_order=3 if index % 2 else 2))
+        else:
+            setups.append(with_loop(l5_pilot(index, sat, index - 3), scenario,
+                                    MODE_HW | MODE_PLL4Q | MODE_AID | MODE_DLL2, dll_order=2))
+    return setups
+
+
+def loop_sync64():
+    satellites = sync_satellites()
+    blocks = 3 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=68)
+    case = LoopCase("loop_sync64", "eight channels dumping in one block, run eight times",
+                    tlm.LARGE, formats(), blocks, scenario, sync_setups(satellites, scenario))
+    case.same_dump_block = True
+    return case
+
+
+def loop_dr1():
+    satellites = sync_satellites()
+    blocks = 3 * SAMPLE_MS
+    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=69)
+    case = LoopCase("loop_dr1", "disable in APPLY under 64 dumps in one block, then re-enable",
+                    tlm.LARGE, formats(), blocks, scenario, sync_setups(satellites, scenario),
+                    copies=8)
+    case.same_dump_block = True
+    # the last channel's request is the last one posted for the shared block
+    second = ca(63, satellites[2], 5, el_spacing=6)
+    with_loop(second, scenario, MODE_HW | MODE_DLLPOW | MODE_AID, pll_bw=8.0, dll_bw=1.0)
+    case.restarts = [Restart(63, 1, second)]
+    return case
+
+
+CASES = {
+    "loop_pull_in": loop_pull_in,
+    "loop_doppler_rate": loop_doppler_rate,
+    "loop_e1_pilot": loop_e1_pilot,
+    "loop_l5": loop_l5,
+    "loop_mix": loop_mix,
+    "loop_dr1": loop_dr1,
+    "loop_dr2": loop_dr2,
+    "loop_dr9": loop_dr9,
+    "loop_r2_1": loop_r2_1,
+    "loop_shadow": loop_shadow,
+    "loop_shadow_busy": lambda: loop_shadow(threshold=1),
+    "loop_sync64": loop_sync64,
+    "loop_mode_switch": mode_switch,
+    "loop_visit_apply": visit_during_apply,
+    "loop_simultaneous": simultaneous_dumps,
+    "loop_disable_service": disable_in_service,
+}
+cases.CASES.update(CASES)
+
+
+# -----------------------------------------------------------------------------
+# Model run
+# -----------------------------------------------------------------------------
+
+def renumber(channel, index):
+    return dataclasses.replace(channel, index=index, cfg=dict(channel.cfg), rate=dict(channel.rate),
+                               dyn=dict(channel.dyn), sec=dict(channel.sec),
+                               loop=dict(channel.loop), commits=list(channel.commits))
+
+
+def dump_blocks(case, levels=None):
+    """Tracking dump blocks per channel, with the loop running."""
+    if levels is None:
+        levels = cases.file_levels(case, cases.case_levels(case))[1]
+    ram = cases.code_ram(case)
+    records, _ = tlm.run_channels(case.build, cases.channels(case, ram), levels, ram, case.blocks,
+                                  if_words=if_words(case))
+    blocks = {}
+    for record in records:
+        if record.stream == "T":
+            blocks.setdefault(record.channel, []).append(record.blk)
+    return blocks
+
+
+@dataclass
+class Stop:
+    """A channel disabled in APPLY, with what the host may read after it."""
+    channel: int
+    block: int
+    dyn: dict
+    rows_before: tuple
+    rows_after: tuple
+    second: tlm.Channel = None
+
+
+def run_model(case, levels, ram):
+    words = if_words(case)
+    base = cases.channels(case, ram)
+    records, final = tlm.run_channels(case.build, base, levels, ram, case.blocks, if_words=words)
+    model_channels = list(base)
+    stride = len(base)
+    for copy in range(1, case.copies):
+        for channel in base:
+            model_channels.append(renumber(channel, channel.index + copy * stride))
+        for record in [record for record in records if record.channel < stride]:
+            records.append(dataclasses.replace(record, channel=record.channel + copy * stride))
+        for index in range(stride):
+            final[index + copy * stride] = final[index]
+
+    stops = []
+    for restart in case.restarts:
+        channel = next(item for item in model_channels if item.index == restart.channel)
+        dumps = [record.blk for record in records
+                 if record.channel == channel.index and record.stream == "T"]
+        block = dumps[restart.dump]
+        records = [record for record in records if record.channel != channel.index
+                   or tlm.at_or_after(block, record.blk)]
+        first, first_final = tlm.run_channels(case.build, [channel], levels, ram,
+                                              (block + 1) % (1 << 32), if_words=words)
+        log = first_final[channel.index]["loop_log"]
+        after = [entry for entry in log if entry[0].blk == block]
+        before = [entry for entry in log if entry[0].blk != block]
+        rows_before = (before[-1][1], before[-1][2]) if before else \
+            (dict(channel.rate), tlm.full_loop(channel.loop))
+        rows_after = (after[0][1], after[0][2]) if after else rows_before
+        stop = Stop(channel.index, block, first_final[channel.index]["dyn"], rows_before,
+                    rows_after)
+        if restart.setup is not None:
+            restart.setup.start_block = block + restart.start_after
+            band = restart.setup.satellite.signal.band
+            second = program.initial_channel(restart.setup, case.build,
+                                             case.scenario.intermediate_hz[band], ram)
+            stop.second = second
+            more, more_final = tlm.run_channels(case.build, [second], levels, ram, case.blocks,
+                                                if_words=words)
+            records += more
+            final[channel.index] = more_final[channel.index]
+        else:
+            final[channel.index] = None
+        stops.append(stop)
+
+    # stable sort: a channel's lives stay in the order they ran
+    records.sort(key=lambda record: (record.channel, record.stream))
+    return model_channels, records, final, stops
+
+
+def check_same_block(case, records):
+    by_channel = {}
+    for record in records:
+        if record.stream == "T":
+            by_channel.setdefault(record.channel, []).append(record.blk)
+    lists = list(by_channel.values())
+    count = min(len(blocks) for blocks in lists)
+    for index in range(count):
+        if len({blocks[index] for blocks in lists}) != 1:
+            raise AssertionError(f"{case.name}: dump {index} falls in different blocks")
+
+
+# -----------------------------------------------------------------------------
+# Host script
+# -----------------------------------------------------------------------------
+
+def read_any(script, channel, row, choices):
+    """Every word of a row must match one of the given row values."""
+    names = list(regs.LAYOUTS[row][1])
+    width = regs.row_width(row)
+    mask_words = regs.words(regs.field_mask(row, names), width)
+    packed = [regs.words(regs.pack(row, {name: values[name] for name in names}), width)
+              for values in choices]
+    base = regs.page(channel, row)
+    for index, mask in enumerate(mask_words):
+        values = sorted({words[index] for words in packed})
+        script.command("RANY", f"{base + 4 * index:05x}", f"{mask:08x}",
+                       *(f"{value:08x}" for value in values))
+
+
+def stop_lines(script, case, stop):
+    status = regs.page(stop.channel, "STATUS")
+    script.comment(f"channel {stop.channel}: disable in APPLY after the dump at block {stop.block}")
+    script.command("WAIT_BLOCK", stop.block + 1)
+    script.poll(status, STATE_APPLY, 0x3, APPLY_POLL)
+    script.write(regs.page(stop.channel, "CMD"), regs.CMD_DISABLE)
+    # still stopping in APPLY, or already done with its loop work
+    script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000007")
+    script.poll(status, cases.STATE_INACTIVE, cases.STATUS_STATE | cases.STATUS_STOPPING,
+                cases.POLL_MARGIN)
+    read_any(script, stop.channel, "RATE", [stop.rows_before[0], stop.rows_after[0]])
+    read_any(script, stop.channel, "LOOP", [stop.rows_before[1], stop.rows_after[1]])
+    names = final_dyn_names(case, stop.dyn, None)
+    script.read_row(stop.channel, "DYN", stop.dyn, names, case.build.arms)
+    if stop.second is not None:
+        cases.enable_channel(script, case, stop.second, cases.STATE_IDLE | cases.STATUS_WAITING,
+                             cases.STATUS_CAUSE | cases.STATUS_STATE | cases.STATUS_WAITING)
+
+
+def final_dyn_names(case, dyn, channel):
+    names = list(cases.FINAL_FIELDS) + [f"acc_{arm}_{part}" for arm in case.build.arms
+                                        for part in "iq"]
+    if channel is None or channel.cfg["code_src"] == 0:
+        names += list(cases.LFSR_FIELDS)
+    return names
+
+
+def loop_script(case, model_channels, records, final, stops):
+    script = program.Script()
+    arms = case.build.arms
+    page = regs.page
+    head_timeout = case.blocks * 8 * cases.CYCLES_PER_SAMPLE + cases.POLL_MARGIN
+    words = if_words(case)
+
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR)
+
+    script.comment("intermediate frequency words for aiding")
+    script.write(regs.VALUES["IF_L1"], words[BAND_L1])
+    script.read(regs.VALUES["IF_L1"], words[BAND_L1])
+    if case.build.bands > 1:
+        script.write(regs.VALUES["IF_L5"], words[BAND_L5])
+        script.read(regs.VALUES["IF_L5"], words[BAND_L5])
+
+    if case.memory:
+        script.comment("code RAM")
+        for address, word in sorted(cases.code_ram(case).items()):
+            script.write(regs.CODE_BASE + 4 * address, word)
+
+    for channel in model_channels:
+        waiting = cases.STATUS_WAITING if channel.dyn["blk_pos"] > 0 else 0
+        cases.enable_channel(script, case, channel, cases.STATE_IDLE | waiting,
+                             cases.STATUS_CAUSE | cases.STATUS_STATE | cases.STATUS_WAITING
+                             | cases.STATUS_COMMIT)
+
+    for channel in model_channels:
+        for commit in channel.commits:
+            script.comment(f"channel {channel.index} commit at block {commit.target}")
+            shadow = {name: commit.shadow.get(name, 0) for name in regs.LAYOUTS["SHADOW"][1]}
+            shadow.update(commit_target=commit.target, commit_mask=0)
+            script.write_row(channel.index, "SHADOW", shadow)
+            script.write(page(channel.index, "COMMIT"), commit.mask)
+            script.read(page(channel.index, "STATUS"), cases.STATUS_COMMIT, cases.STATUS_COMMIT)
+
+    if case.threshold:
+        script.write(regs.THRESHOLD, case.threshold)
+
+    script.comment("play the samples")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    for stop in sorted(stops, key=lambda item: item.block):
+        stop_lines(script, case, stop)
+    script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF, head_timeout)
+    if case.build.bands > 1:
+        script.read(regs.HEAD_L5, case.blocks)
+    script.write(regs.THRESHOLD, 1)
+
+    script.comment("drain, stop and check the final state")
+    stopped = {stop.channel for stop in stops if stop.second is None}
+    running = [channel for channel in model_channels if channel.index not in stopped]
+    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
+    for channel in running:
+        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
+                    0xFFFFFFFF, cases.POLL_MARGIN)
+    for channel in running:
+        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
+        script.poll(page(channel.index, "STATUS"), cases.STATE_INACTIVE,
+                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
+    script.read(regs.ACTIVE_LO, 0)
+    if case.build.channels > 32:
+        script.read(regs.VALUES["ACTIVE_HI"], 0)
+
+    seconds = {stop.channel: stop.second for stop in stops if stop.second is not None}
+    for channel in running:
+        state = final[channel.index]
+        rows = seconds.get(channel.index, channel)
+        script.read(page(channel.index, "STATUS"), 0, cases.STATUS_CAUSE | cases.STATUS_COMMIT)
+        script.read_row(channel.index, "DYN", state["dyn"],
+                        final_dyn_names(case, state["dyn"], rows), arms)
+        script.read_row(channel.index, "RATE", state["rate"], ["carr_freq", "code_rate", "band"])
+        script.read_row(channel.index, "LOOP", state["loop"], LOOP_NAMES)
+    for channel in model_channels:
+        for stream, page_name in (("T", "TRACK"), ("D", "DATA")):
+            last = [record for record in records
+                    if record.channel == channel.index and record.stream == stream]
+            if not last:
+                continue
+            record = last[-1]
+            base = page(channel.index, page_name)
+            script.read(base, record.seq | (record.offset << 16), 0x7FFFF)
+            script.read(base + 4, record.blk)
+            for index, value in enumerate(record.values):
+                script.read(base + 8 + 4 * index, tlm.signed24(value))
+
+    script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR)
+    script.read(regs.BAND_STATUS, 0, 0xF)
+    script.command("END")
+    return script.text()
+
+
+# -----------------------------------------------------------------------------
+# Case writer
+# -----------------------------------------------------------------------------
+
+def write_loop_case(case, directory):
+    directory = Path(directory)
+    directory.mkdir(parents=True, exist_ok=True)
+    encoded, levels = cases.file_levels(case, cases.case_levels(case))
+    samples.write_hex(directory / "samples.hex", encoded[0], encoded[1])
+
+    ram = cases.code_ram(case)
+    model_channels, records, final, stops = run_model(case, levels, ram)
+    if case.same_dump_block:
+        check_same_block(case, [record for record in records
+                                if record.channel not in {stop.channel for stop in stops}])
+    (directory / "host.txt").write_text(loop_script(case, model_channels, records, final, stops))
+
+    lines = [f"# {case.name}: {case.description}",
+             "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
+    lines += [record.line() for record in records]
+    (directory / "expect.txt").write_text("\n".join(lines) + "\n")
+
+    updates = {index: len(state["loop_log"]) for index, state in final.items() if state}
+    info = {"name": case.name, "description": case.description, "build": case.build.name,
+            "formats": list(case.formats), "blocks": case.blocks,
+            "intermediate_hz": {str(band): hz for band, hz in case.scenario.intermediate_hz.items()},
+            "if_words": {str(band): word for band, word in if_words(case).items()},
+            "seed": case.scenario.seed, "threshold": case.threshold, "copies": case.copies,
+            "channels": [dict(cases.describe_setup(setup), loop_mode=setup.loop.get("coef_mode", 0))
+                         for setup in case.setups],
+            "loop_updates": updates,
+            "stops": [{"channel": stop.channel, "block": stop.block,
+                       "enabled_again_at": stop.second.dyn["blk_pos"] if stop.second else None}
+                      for stop in stops],
+            "records": {"T": sum(record.stream == "T" for record in records),
+                        "D": sum(record.stream == "D" for record in records)}}
+    (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
+    return records
