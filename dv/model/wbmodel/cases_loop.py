@@ -223,14 +223,22 @@ def loop_r2_1():
 
 def shadow_words(setup, scenario):
     carr, code = program.rate_words(setup, scenario.intermediate_hz[BAND_L1])
-    return {"carr_freq": (carr + 4000 * (setup.index + 1)) % (1 << 32), "code_rate": code + 2000}
+    shadow = {"carr_freq": (carr + 4000 * (setup.index + 1)) % (1 << 32), "code_rate": code + 2000}
+    if setup.index == 3:
+        # moved to band L5, where it tracks noise with the L5 IF word for aiding
+        carr, _ = program.rate_words(setup, scenario.intermediate_hz[BAND_L5])
+        shadow.update(new_coefficients(setup, scenario, MODE_HW | MODE_AID | MODE_CARR3,
+                                       pll_bw=20.0, pll_order=3),
+                      band=BAND_L5, carr_freq=carr)
+    return shadow
 
 
 def loop_shadow(threshold=0):
     name = "loop_shadow" if not threshold else "loop_shadow_busy"
-    masks = [tlm.GRP_CARR_FREQ, tlm.GRP_CODE_RATE, tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE]
-    return commit_case(name, "rate-word commits meeting loop updates", masks, shadow_words,
-                       count=3, threshold=threshold)
+    masks = [tlm.GRP_CARR_FREQ, tlm.GRP_CODE_RATE, tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE,
+             tlm.GRP_BAND | tlm.GRP_CARR_FREQ | tlm.GRP_LOOP]
+    return commit_case(name, "rate-word, band and loop commits meeting loop updates", masks,
+                       shadow_words, count=4, threshold=threshold)
 
 
 def mode_switch():

@@ -2,7 +2,7 @@
 
 ## 1. Design
 
-The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them. It is written from the interface specification (doc/interface.rst, sections 4 to 8) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
+The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them, with the loop assist closing the carrier and code loops of hardware-loop channels. It is written from the interface specification (doc/interface.rst, sections 4 to 8 and 12) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
 
 The modules are listed in the table below.
 
@@ -15,7 +15,11 @@ The modules are listed in the table below.
 | `regs.py` | register offsets and row packing read from the register header |
 | `tlm.py` | channel model, a plain block-by-block path and a vectorized path |
 | `program.py` | channel rows for a satellite, host script writer |
+| `loop.py` | loop assist update: CORDIC, divider, discriminators, filters with saturation, aiding, shadow re-seeding, loop row outputs; loop gains from bandwidths |
+| `loopvec.py` | loop assist unit test vectors |
 | `cases.py` | top-level test cases |
+| `cases_loop.py` | top-level cases of the hardware loop |
+| `jitter.py` | closed-loop PLL jitter against the thermal-noise figure |
 | `gen.py` | command line |
 
 ## 2. Operation
@@ -57,6 +61,7 @@ The commands are listed in the table below.
 | `WE` | addr data | write, expect ERROR |
 | `R` | addr data mask | read, expect OKAY and `(rdata & mask) == data` |
 | `RE` | addr | read, expect ERROR |
+| `RANY` | addr mask data ... | read, expect OKAY and `(rdata & mask)` equal to one of the listed values under the mask |
 | `POLL` | addr data mask timeout | read until `(rdata & mask) == data`, fail after `timeout` core cycles |
 | `PLAY` | | start playback of the sample file, aligned to the capture start |
 | `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
@@ -120,6 +125,23 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
+| `loop_pull_in` | no | L1 C/A with a 50 Hz carrier error and a quarter-chip code error, FLL-assisted Costas PLL, aided DLL, 4 ms |
+| `loop_doppler_rate` | no | L1 C/A with a Doppler rate of 50 Hz/s, third-order carrier loop, second-order DLL, 4 ms |
+| `loop_e1_pilot` | no | Galileo E1 pilot on the four-quadrant PLL, power DLL, data stream, 5 ms |
+| `loop_l5` | no | GPS L5 pilot on the four-quadrant PLL with the I5 data stream, 3 ms |
+| `loop_mix` | no | hardware- and software-loop channels of C/A, L5 and E5a on both bands, 3 ms |
+| `loop_dr2` | no | epoch-adjust commit under the hardware loop, with rate words in the shadow row that the mask leaves alone |
+| `loop_dr9` | no | loop-group commits changing bandwidths and loop orders at a dump |
+| `loop_r2_1` | no | loop-group commit at the first dump, with `THRESHOLD` 1, used by that dump's update |
+| `loop_shadow`, `loop_shadow_busy` | no | carrier, code rate, and band with loop commits meeting loop updates; the second with `THRESHOLD` 1 |
+| `loop_sync64` | no | four C/A and four L5 channels whose tracking dumps fall in one block, run eight times over by the testbench |
+| `loop_dr1` | no | 64 channels dumping in one block, channel 63 disabled in APPLY after its second dump and enabled again with another configuration |
+| `loop_disable_service` | no | one hardware-loop channel disabled in APPLY while the loop serves it |
+| `loop_visit_apply` | no | hardware loop with `THRESHOLD` 1, so the channel is eligible again at once |
+| `loop_mode_switch` | no | loop-group commits from the hardware to the software loop and back |
+| `loop_simultaneous` | no | two hardware-loop channels dumping in one block, `THRESHOLD` 1 |
+
+A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 
 ## 7. Results
 
@@ -131,4 +153,33 @@ The self-tests check the code generators, ADC formats and sample file, hand-work
 | 127-chip code, 12.4 µs | 56 dB-Hz | 428 | 6.22 dB | 6.36 dB | 6.94 dB |
 | 255-chip memory code with BOC and CS25, 125 µs | 53 dB-Hz | 213 | 12.65 dB | 12.87 dB | 13.96 dB |
 
-Loop assist, measurement and acquisition are not modelled, because they are not part of this release of the specification.
+The loop self-tests check the angle table, the CORDIC against atan2, the divider against exact ratios, the discriminators against an ideal floating-point set, hand-worked filter steps with saturation, sticky bits, aiding and shadow re-seeding, the vector file format, the plain and vectorized closed-loop paths against each other, and the pull-in of `loop_pull_in` over 150 ms. The figure of `make loop_jitter` (outside CI) is listed in the table below.
+
+| signal | loop | dumps | measured jitter | thermal noise | ratio |
+|---|---|---|---|---|---|
+| L1 C/A, 45 dB-Hz, 1 ms | Costas PLL, 10 Hz, second order | 5,700 | 1.106° | 1.027° | 1.077 |
+
+The measured figure is the standard deviation of the true carrier phase error at the block after each dump, folded for the half-cycle ambiguity of the Costas loop. It includes the losses of two-bit quantization and of the three-bit carrier table, which the thermal-noise expression does not.
+
+Measurement and acquisition are not modelled, because they are not part of this release of the model.
+
+## 8. Loop unit vectors
+
+The loop assist unit test reads vectors written by the command below.
+
+```
+PYTHONPATH=dv/model python3 -m wbmodel.loopvec --build large|small --seed S --count N --out FILE
+```
+
+Each line holds one loop request and the model's answer, with fields separated by single spaces.
+
+| field | format |
+|---|---|
+| carr_applied, code_applied | `0` or `1`, the dump's commit applied the shadow carrier or code rate word |
+| if_word | 8 hex digits, the IF word of the rate row's band |
+| rate_row, loop_row | hex of the packed rows as read |
+| record | hex of {values, header}, header = {offset (3), blk (32), seq (16)} with seq at bit 0, value v = 2 arm + q (q = 0 for I) as 24-bit two's complement at bit 51 + 24 v, arms VE, E, P, L, VL (large) or E, P, L (small) |
+| expect_write | `0` in software-loop mode, otherwise `1` |
+| exp_rate_row, exp_loop_row | hex of the rows written, or the input rows when nothing is written |
+
+Directed vectors come first and are written whatever the count: CORDIC inputs on both axes and in every octant at the 24-bit extremes and at zero, early and late magnitudes at the extremes and at zero, FLL products with the previous prompt at the extremes and not valid, side peaks, every integrator and output clamping in both directions, the code rate word clamping, sticky bits, every mode, shadow re-seeding of either word and of both, and the software-loop mode. Random rows and records follow.
