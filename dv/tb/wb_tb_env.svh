@@ -24,6 +24,7 @@ class wb_tb_env;
     void'($value$plusargs("run_dir=%s", run_dir));
     master.log_file = $fopen({run_dir, "/bus.txt"}, "w");
     void'($value$plusargs("idle_max=%d", master.idle_max));
+    void'($value$plusargs("poll_gap=%d", script.poll_gap));
     if ($value$plusargs("only_channel=%d", script.only_channel))
       scoreboard.only_channel = script.only_channel;
     for (int i = 0; i < NUM_WAIT_CLASSES; i++) begin

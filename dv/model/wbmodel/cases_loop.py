@@ -16,7 +16,7 @@ from .program import ChannelSetup
 from .signal import BAND_L1, BAND_L5, Satellite, Scenario
 
 STATE_APPLY = 3
-APPLY_POLL = 400_000
+APPLY_POLL = 100_000
 AID_RATIO = {BAND_L1: 1.0 / 1540.0, BAND_L5: 1.0 / 115.0}
 LOOP_NAMES = tuple(regs.LAYOUTS["LOOP"][1])
 
