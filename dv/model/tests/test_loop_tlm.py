@@ -7,7 +7,7 @@ import unittest
 
 import numpy as np
 
-from wbmodel import cases, cases_loop, loop, program, signal, tlm
+from wbmodel import cases, cases_loop, loop, signal, tlm
 from wbmodel.loop import MODE_AID, MODE_CARR3, MODE_DLL2, MODE_DLLPOW, MODE_HW, MODE_PLL4Q
 from wbmodel.program import ChannelSetup
 from wbmodel.signal import BAND_L1, Satellite, Scenario

@@ -7,8 +7,6 @@ import json
 from dataclasses import dataclass, field
 from pathlib import Path
 
-import numpy as np
-
 from . import cases, codes, loop, program, regs, samples, signal, tlm
 from .cases import SAMPLE_MS, Case
 from .loop import MODE_AID, MODE_CARR3, MODE_DLL2, MODE_DLLPOW, MODE_FLL2Q, MODE_HW, MODE_PLL4Q
