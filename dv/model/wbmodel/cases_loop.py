@@ -18,6 +18,11 @@ APPLY_POLL = 100_000
 AID_RATIO = {BAND_L1: 1.0 / 1540.0, BAND_L5: 1.0 / 115.0}
 LOOP_NAMES = tuple(regs.LAYOUTS["LOOP"][1])
 
+# C/A code phase with the first epoch 0.12 ms in, so 3.3 ms hold four dumps
+EARLY_EPOCH_CHIPS = 900.6
+FOUR_DUMPS = 18600
+THREE_DUMPS = 13000
+
 
 # -----------------------------------------------------------------------------
 # Case description
@@ -102,7 +107,7 @@ def formats():
 def loop_pull_in():
     sat = Satellite(signal.gps_ca(3), doppler_hz=2150.0, code_phase=700.25, cn0_dbhz=48.0,
                     carrier_phase=0.4, data_seed=3)
-    blocks = 4 * SAMPLE_MS
+    blocks = 19200
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=61)
     setup = ca(0, sat, 3, doppler_error_hz=50.0, code_offset=0.25)
     with_loop(setup, scenario, MODE_HW | MODE_FLL2Q | MODE_AID, fll_bw=8.0)
@@ -111,9 +116,9 @@ def loop_pull_in():
 
 
 def loop_doppler_rate():
-    sat = Satellite(signal.gps_ca(6), doppler_hz=-1200.0, code_phase=200.5, cn0_dbhz=48.0,
-                    carrier_phase=0.7, data_seed=6, doppler_rate_hz_s=50.0)
-    blocks = 4 * SAMPLE_MS
+    sat = Satellite(signal.gps_ca(6), doppler_hz=-1200.0, code_phase=EARLY_EPOCH_CHIPS,
+                    cn0_dbhz=48.0, carrier_phase=0.7, data_seed=6, doppler_rate_hz_s=50.0)
+    blocks = FOUR_DUMPS
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
     setup = ca(0, sat, 6)
     with_loop(setup, scenario, MODE_HW | MODE_CARR3 | MODE_DLL2 | MODE_AID, pll_order=3,
@@ -126,7 +131,8 @@ def loop_e1_pilot():
     signal_type = signal.galileo_e1(pilot_seed=301, data_seed=302)
     sat = Satellite(signal_type, doppler_hz=800.0, code_phase=3900.4, cn0_dbhz=50.0,
                     carrier_phase=0.25, data_seed=8)
-    blocks = 5 * SAMPLE_MS
+    # two dumps, 0.2 ms and 4.2 ms in
+    blocks = 24200
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=63)
     setup = ChannelSetup(0, sat, track_slot=0, data_slot=1, boc=True,
                          secondary=codes.SECONDARY["CS25"], data_en=True, el_spacing=6,
@@ -170,11 +176,11 @@ def loop_mix():
                     tlm.LARGE, formats(), blocks, scenario, setups)
 
 
-def commit_case(name, description, masks, shadows, blocks=4 * SAMPLE_MS, threshold=0, at_dump=1,
+def commit_case(name, description, masks, shadows, blocks=FOUR_DUMPS, threshold=0, at_dump=1,
                 count=1):
     """Hardware-loop C/A channels with one commit each at a given dump."""
-    sat = Satellite(signal.gps_ca(9), doppler_hz=1750.0, code_phase=300.6, cn0_dbhz=48.0,
-                    carrier_phase=0.05, data_seed=9)
+    sat = Satellite(signal.gps_ca(9), doppler_hz=1750.0, code_phase=EARLY_EPOCH_CHIPS,
+                    cn0_dbhz=48.0, carrier_phase=0.05, data_seed=9)
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=66)
     setups = [with_loop(ca(index, sat, 9, el_spacing=8 + 2 * index), scenario, MODE_HW | MODE_AID)
               for index in range(count)]
@@ -216,7 +222,7 @@ def loop_r2_1():
         return new_coefficients(setup, scenario, MODE_HW | MODE_AID | MODE_DLLPOW, pll_bw=30.0,
                                 dll_bw=8.0)
     return commit_case("loop_r2_1", "LOOP commit used by the update of its own dump",
-                       [tlm.GRP_LOOP], shadow, threshold=1, at_dump=0, blocks=3 * SAMPLE_MS)
+                       [tlm.GRP_LOOP], shadow, threshold=1, at_dump=0, blocks=THREE_DUMPS)
 
 
 def shadow_words(setup, scenario):
@@ -253,13 +259,13 @@ def mode_switch():
 
 
 def visit_during_apply():
-    return _plain_loop_case("loop_visit_apply", "hardware loop with every channel eligible at once",
+    return plain_loop_case("loop_visit_apply", "hardware loop with every channel eligible at once",
                             count=1, threshold=1)
 
 
-def _plain_loop_case(name, description, count, threshold=0, blocks=3 * SAMPLE_MS):
-    sat = Satellite(signal.gps_ca(9), doppler_hz=1750.0, code_phase=300.6, cn0_dbhz=48.0,
-                    carrier_phase=0.05, data_seed=9)
+def plain_loop_case(name, description, count, threshold=0, blocks=THREE_DUMPS):
+    sat = Satellite(signal.gps_ca(9), doppler_hz=1750.0, code_phase=EARLY_EPOCH_CHIPS,
+                    cn0_dbhz=48.0, carrier_phase=0.05, data_seed=9)
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=67)
     setups = [with_loop(ca(index, sat, 9, el_spacing=8 + 2 * index), scenario,
                         MODE_HW | MODE_AID | (MODE_DLLPOW if index % 2 else 0))
@@ -269,14 +275,14 @@ def _plain_loop_case(name, description, count, threshold=0, blocks=3 * SAMPLE_MS
 
 
 def simultaneous_dumps():
-    case = _plain_loop_case("loop_simultaneous", "two hardware-loop channels dumping together",
+    case = plain_loop_case("loop_simultaneous", "two hardware-loop channels dumping together",
                             count=2, threshold=1)
     case.same_dump_block = True
     return case
 
 
 def disable_in_service():
-    case = _plain_loop_case("loop_disable_service", "disable while the loop serves the channel",
+    case = plain_loop_case("loop_disable_service", "disable while the loop serves the channel",
                             count=1)
     case.restarts = [Restart(0, 1)]
     return case

@@ -125,9 +125,9 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
-| `loop_pull_in` | no | L1 C/A with a 50 Hz carrier error and a quarter-chip code error, FLL-assisted Costas PLL, aided DLL, 4 ms |
-| `loop_doppler_rate` | no | L1 C/A with a Doppler rate of 50 Hz/s, third-order carrier loop, second-order DLL, 4 ms |
-| `loop_e1_pilot` | no | Galileo E1 pilot on the four-quadrant PLL, power DLL, data stream, 5 ms |
+| `loop_pull_in` | no | L1 C/A with a 50 Hz carrier error and a quarter-chip code error, FLL-assisted Costas PLL, aided DLL, 3.4 ms |
+| `loop_doppler_rate` | no | L1 C/A with a Doppler rate of 50 Hz/s, third-order carrier loop, second-order DLL, 3.3 ms |
+| `loop_e1_pilot` | no | Galileo E1 pilot on the four-quadrant PLL, power DLL, data stream, 4.3 ms |
 | `loop_l5` | no | GPS L5 pilot on the four-quadrant PLL with the I5 data stream, 3 ms |
 | `loop_mix` | no | hardware- and software-loop channels of C/A, L5 and E5a on both bands, 3 ms |
 | `loop_dr2` | no | epoch-adjust commit under the hardware loop, with rate words in the shadow row that the mask leaves alone |
