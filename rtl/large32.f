@@ -54,6 +54,14 @@ rtl/engine/wb_visit_end.sv
 rtl/engine/wb_visit_setup.sv
 rtl/dump/wb_dump_results.sv
 rtl/dump/wb_dump_stream.sv
+rtl/loop/wb_loop_pkg.sv
+rtl/loop/wb_loop_queue.sv
+rtl/loop/wb_loop_cordic.sv
+rtl/loop/wb_loop_mul.sv
+rtl/loop/wb_loop_sum.sv
+rtl/loop/wb_loop_filter.sv
+rtl/loop/wb_loop_core.sv
+rtl/loop/wb_loop_assist.sv
 rtl/host/wb_ahb_slave.sv
 rtl/host/wb_host.sv
 rtl/host/wb_host_regs.sv

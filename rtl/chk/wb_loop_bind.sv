@@ -16,7 +16,8 @@ bind wb_loop_assist wb_loop_chk #(
     .fetch(state_q == SEQ_FETCH),
     .drop(stopping_now),
     .reading(state_q == SEQ_READ),
-    .writing(state_q == SEQ_WRITE),
+    .writing(writing),
+    .update_end(update_end),
     .idle(state_q == SEQ_IDLE),
     .hw_mode(loop_q.coef.mode[MODE_HW]),
     .rate_req(rate_port.req),
@@ -53,5 +54,5 @@ bind wb_loop_assist wb_loop_chk #(
     .code(u_core.u_filter.code_q),
     .sat(u_core.u_filter.sat_q),
     .core_busy(u_core.busy),
-    .core_start(u_core.start)
+    .sat_load(u_core.u_filter.at(wb_loop_pkg::RUN_ME))
 );

@@ -25,6 +25,7 @@ module wb_loop_chk
     input logic               reading,
     input logic               writing,
     input logic               idle,
+    input logic               update_end,
     input logic               hw_mode,
 
     // bank ports
@@ -66,7 +67,7 @@ module wb_loop_chk
     input logic signed [  LOOP_INT_W-1:0] code,
     input logic        [  LOOP_SAT_W-1:0] sat,
     input logic                           core_busy,
-    input logic                           core_start
+    input logic                           sat_load
 );
 
   localparam logic signed [LOOP_INT_W-1:0] INT_MAX = {1'b0, {(LOOP_INT_W - 1) {1'b1}}};
@@ -206,6 +207,22 @@ module wb_loop_chk
   else $error("record read again after its grant");
 
   // ---------------------------------------------------------------------------
+  // Update time
+  // ---------------------------------------------------------------------------
+  localparam int UPDATE_BOUND = 120;
+
+  logic [7:0] since_pop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pop) since_pop_q <= '0;
+    else if (since_pop_q != '1) since_pop_q <= since_pop_q + 8'd1;
+  end
+
+  a_update_time :
+  assert property (disable iff (!rst_n) update_end |-> (32'(since_pop_q) <= UPDATE_BOUND))
+  else $error("update took %0d cycles", since_pop_q);
+
+  // ---------------------------------------------------------------------------
   // CORDIC
   // ---------------------------------------------------------------------------
   a_cordic_iterations :
@@ -251,11 +268,7 @@ module wb_loop_chk
   else $error("code output clamp without its sticky bit");
 
   a_sat_sticky :
-  assert property (disable iff (!rst_n) core_busy && !core_start |=> (sat & $past(
-      sat
-  )) == $past(
-      sat
-  ))
+  assert property (disable iff (!rst_n) core_busy && !sat_load |=> (sat & $past(sat)) == $past(sat))
   else $error("sticky saturation bit cleared during an update");
 
 endmodule

@@ -54,5 +54,9 @@ bind wb_sched wb_sched_chk #(
     .wb_count(u_visit.count_q),
     .owed(u_visit.owed_q),
     .eng_bank_req  (eng_cfg.req || eng_rate.req || eng_dyn.req || eng_shadow.req
-                    || eng_loop.req || eng_sec.req)
+                    || eng_loop.req || eng_sec.req),
+    .loop_post_valid(loop_req.req_valid),
+    .loop_post_ch(loop_req.req_ch),
+    .loop_done_valid(loop_req.done_valid),
+    .loop_done_ch(loop_req.done_ch)
 );

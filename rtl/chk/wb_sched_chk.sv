@@ -66,7 +66,13 @@ module wb_sched_chk
     input logic                           land_row_we,
     input logic [ $clog2(WB_DEPTH+1)-1:0] wb_count,
     input logic [ $clog2(WB_DEPTH+1)-1:0] owed,
-    input logic                           eng_bank_req
+    input logic                           eng_bank_req,
+
+    // loop requests
+    input logic            loop_post_valid,
+    input logic [CH_W-1:0] loop_post_ch,
+    input logic            loop_done_valid,
+    input logic [CH_W-1:0] loop_done_ch
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -121,6 +127,38 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) !engine_slot |-> !eng_bank_req);
 
   // ---------------------------------------------------------------------------
+  // Loop requests
+  // ---------------------------------------------------------------------------
+  // A channel is owed a done from the landing of its dump until the loop
+  // assist reports its work over.
+  logic [NUM_CHANNELS-1:0] loop_owed_q;
+  logic                    loop_land;
+
+  assign loop_land = land_valid && land_dump && !stopping[land_ch[IDX_W-1:0]];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop_owed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (loop_land && (land_ch == CH_W'(c))) loop_owed_q[c] <= 1'b1;
+        else if (loop_done_valid && (loop_done_ch == CH_W'(c))) loop_owed_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  a_post_after_land :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_post_valid == $past(
+      loop_land
+  ) && (!loop_post_valid || (loop_post_ch == $past(
+      land_ch
+  ))));
+
+  a_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_done_valid |-> loop_owed_q[loop_done_ch[IDX_W-1:0]]);
+
+  // ---------------------------------------------------------------------------
   // Ownership
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_own
@@ -156,9 +194,15 @@ module wb_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         own[c] == OWN_INACTIVE |-> !stopping[c] && !commit[c] && !buffered[c]);
 
-    a_apply_has_writeback :
-    assert property (@(posedge clk) disable iff (!rst_n) own[c] == OWN_APPLY |-> buffered[c]);
+    a_apply_has_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own[c] == OWN_APPLY |-> buffered[c] || loop_owed_q[c]);
+
+    a_loop_owed_apply :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        loop_owed_q[c] |-> (own[c] == OWN_APPLY) && !buffered[c]);
   end
+
 
   a_stop_mask :
   assert property (@(posedge clk) disable iff (!rst_n) stop_mask == stopping);

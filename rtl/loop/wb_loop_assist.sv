@@ -96,7 +96,11 @@ module wb_loop_assist
 
   logic                              stopping_now;
   logic                              reads_done;
+  logic                              hw_mode;
+  loop_row_t                         loop_read;
+  logic                              write_now;
   logic                              writes_done;
+  logic                              update_end;
   logic                              core_start;
   logic                              core_done;
   rate_row_t                         rate_new;
@@ -105,11 +109,20 @@ module wb_loop_assist
   assign pop = (state_q == SEQ_IDLE) && not_empty;
   assign stopping_now = req.stopping[pop_entry.ch[IDX_W-1:0]];
 
-  // every read has been requested and granted and its data has returned
-  assign reads_done   = !rate_pending_q && !loop_pending_q && !rec_pending_q
-                        && !rate_wait_q && !loop_wait_q && !rec_wait_q;
-  assign writes_done = (!rate_pending_q || rate_port.gnt) && (!loop_pending_q || loop_port.gnt);
-  assign core_start = (state_q == SEQ_READ) && reads_done && loop_q.coef.mode[MODE_HW];
+  // The last read data arrives in this cycle, and the mode is taken from it
+  // when it is the loop row, so the update starts while the rows are stored.
+  assign reads_done = !rate_pending_q && !loop_pending_q && !rec_pending_q
+                      && (!rate_wait_q || rate_port.rvalid) && (!loop_wait_q || loop_port.rvalid)
+                      && (!rec_wait_q || rec.rvalid);
+  assign loop_read = loop_row_t'(loop_port.rdata);
+  assign hw_mode = (loop_wait_q && loop_port.rvalid) ? loop_read.coef.mode[MODE_HW]
+                                                     : loop_q.coef.mode[MODE_HW];
+  assign core_start = (state_q == SEQ_READ) && reads_done && hw_mode;
+
+  // both rows are requested in the last step of the update
+  assign write_now = (state_q == SEQ_COMPUTE) && core_done;
+  assign writes_done = (!rate_port.req || rate_port.gnt) && (!loop_port.req || loop_port.gnt);
+  assign update_end = ((state_q == SEQ_WRITE) || write_now) && writes_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,7 +175,7 @@ module wb_loop_assist
             rec_wait_q    <= 1'b1;
           end
           if (reads_done) begin
-            if (loop_q.coef.mode[MODE_HW]) begin
+            if (hw_mode) begin
               state_q <= SEQ_COMPUTE;
             end else begin
               done_q  <= 1'b1;
@@ -172,17 +185,22 @@ module wb_loop_assist
         end
 
         SEQ_COMPUTE: begin
-          if (core_done) begin
-            rate_pending_q <= 1'b1;
-            loop_pending_q <= 1'b1;
-            state_q        <= SEQ_WRITE;
+          if (write_now) begin
+            rate_pending_q <= !rate_port.gnt;
+            loop_pending_q <= !loop_port.gnt;
+            if (update_end) begin
+              done_q  <= 1'b1;
+              state_q <= SEQ_IDLE;
+            end else begin
+              state_q <= SEQ_WRITE;
+            end
           end
         end
 
         SEQ_WRITE: begin
           if (rate_port.gnt) rate_pending_q <= 1'b0;
           if (loop_port.gnt) loop_pending_q <= 1'b0;
-          if (writes_done) begin
+          if (update_end) begin
             done_q  <= 1'b1;
             state_q <= SEQ_IDLE;
           end
@@ -202,7 +220,7 @@ module wb_loop_assist
       rate_q    <= rate_row_t'(rate_port.rdata);
       if_word_q <= if_word[(NUM_BANDS > 1) ? int'(rate_port.rdata[RATE_ROW_W-1]) : 0];
     end
-    if (loop_port.rvalid && loop_wait_q) loop_q <= loop_row_t'(loop_port.rdata);
+    if (loop_port.rvalid && loop_wait_q) loop_q <= loop_read;
     if (rec.rvalid && rec_wait_q) begin
       values_q <= rec.rdata[RECORD_W-1:HDR_W];
       seq_q    <= rec.rdata[SEQ_W-1:0];
@@ -247,14 +265,14 @@ module wb_loop_assist
   // ---------------------------------------------------------------------------
   logic writing;
 
-  assign writing         = (state_q == SEQ_WRITE);
+  assign writing         = (state_q == SEQ_WRITE) || write_now;
 
-  assign rate_port.req   = rate_pending_q;
+  assign rate_port.req   = rate_pending_q || write_now;
   assign rate_port.we    = writing;
   assign rate_port.ch    = entry_q.ch;
   assign rate_port.wdata = rate_new;
 
-  assign loop_port.req   = loop_pending_q;
+  assign loop_port.req   = loop_pending_q || write_now;
   assign loop_port.we    = writing;
   assign loop_port.ch    = entry_q.ch;
   assign loop_port.wdata = loop_new;

@@ -253,7 +253,7 @@ module wb_loop_core
       end
     end
     for (int k = 0; k < 4; k++) begin
-      if (at(FLL_MUL0 + STEP_W'(k + 1))) fll_prod_q[k] <= product;
+      if (at(FLL_MUL0 + STEP_W'(k) + PRODUCT_DELAY)) fll_prod_q[k] <= product;
     end
     if (at(FLL_CROSS)) begin
       fll_x_q <= CORDIC_W'(fll_dot >>> FLL_DROP);
@@ -295,7 +295,7 @@ module wb_loop_core
       pow_a_q <= NORM_W'((mag_e_q << pow_shift_q) >> POWER_DROP);
       pow_b_q <= NORM_W'((mag_l_q << pow_shift_q) >> POWER_DROP);
     end
-    if (at(POW_MUL_B)) pow_a_sq_q <= product[2*NORM_W-1:0];
+    if (at(POW_MUL_A + PRODUCT_DELAY)) pow_a_sq_q <= product[2*NORM_W-1:0];
     if (at(POW_SUM)) begin
       pow_up_q   <= pow_a_sq - pow_b_sq;
       pow_down_q <= pow_b_sq - pow_a_sq;
@@ -467,23 +467,23 @@ module wb_loop_core
     end
   end
 
-  // shift of the gain stage, one cycle after each issue
+  // shift of the gain stage, two steps after each issue
   always_comb begin
     shift_wide = 1'b0;
     shift      = '0;
     unique case (step_q)
-      MUL_P3 + STEP_W'(1): shift = coef.pll_s3;
-      MUL_P2 + STEP_W'(1): shift = coef.pll_s2;
-      MUL_P1 + STEP_W'(1): shift = coef.pll_s1;
-      MUL_F2 + STEP_W'(1): shift = coef.fll_s2;
-      MUL_F1 + STEP_W'(1): shift = coef.fll_s1;
+      MUL_P3 + GAIN_DELAY - STEP_W'(1): shift = coef.pll_s3;
+      MUL_P2 + GAIN_DELAY - STEP_W'(1): shift = coef.pll_s2;
+      MUL_P1 + GAIN_DELAY - STEP_W'(1): shift = coef.pll_s1;
+      MUL_F2 + GAIN_DELAY - STEP_W'(1): shift = coef.fll_s2;
+      MUL_F1 + GAIN_DELAY - STEP_W'(1): shift = coef.fll_s1;
       SHIFT_AID: begin
         shift_wide = 1'b1;
         shift      = coef.aid_s;
       end
-      MUL_D2 + STEP_W'(1): shift = coef.dll_s2;
-      MUL_D1 + STEP_W'(1): shift = coef.dll_s1;
-      default:             ;
+      MUL_D2 + GAIN_DELAY - STEP_W'(1): shift = coef.dll_s2;
+      MUL_D1 + GAIN_DELAY - STEP_W'(1): shift = coef.dll_s1;
+      default:                          ;
     endcase
   end
 
@@ -492,7 +492,6 @@ module wb_loop_core
   // ---------------------------------------------------------------------------
   wb_loop_filter u_filter (
       .clk         (clk),
-      .start       (start),
       .busy        (busy_q),
       .step        (step_q),
       .rate        (rate),

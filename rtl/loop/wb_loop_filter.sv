@@ -8,7 +8,6 @@ module wb_loop_filter
     input logic clk,
 
     // schedule
-    input logic              start,
     input logic              busy,
     input logic [STEP_W-1:0] step,
 
@@ -114,15 +113,15 @@ module wb_loop_filter
   logic signed [PRODUCT_W-1:0] aid_lo_q;
 
   always_ff @(posedge clk) begin
-    if (at(MUL_P3 + STEP_W'(2))) gain_p3_q <= gain;
-    if (at(MUL_P2 + STEP_W'(2))) gain_p2_q <= gain;
-    if (at(MUL_P1 + STEP_W'(2))) gain_p1_q <= gain;
-    if (at(MUL_F2 + STEP_W'(2))) gain_f2_q <= gain;
-    if (at(MUL_F1 + STEP_W'(2))) gain_f1_q <= gain;
+    if (at(MUL_P3 + GAIN_DELAY)) gain_p3_q <= gain;
+    if (at(MUL_P2 + GAIN_DELAY)) gain_p2_q <= gain;
+    if (at(MUL_P1 + GAIN_DELAY)) gain_p1_q <= gain;
+    if (at(MUL_F2 + GAIN_DELAY)) gain_f2_q <= gain;
+    if (at(MUL_F1 + GAIN_DELAY)) gain_f1_q <= gain;
     if (at(SHIFT_AID + STEP_W'(1))) aid_q <= mode_aid ? gain : '0;
-    if (at(MUL_D2 + STEP_W'(2))) gain_d2_q <= gain;
-    if (at(MUL_D1 + STEP_W'(2))) gain_d1_q <= gain;
-    if (at(MUL_AID_LO + STEP_W'(1))) aid_lo_q <= product;
+    if (at(MUL_D2 + GAIN_DELAY)) gain_d2_q <= gain;
+    if (at(MUL_D1 + GAIN_DELAY)) gain_d1_q <= gain;
+    if (at(MUL_AID_LO + PRODUCT_DELAY)) aid_lo_q <= product;
   end
 
   // ---------------------------------------------------------------------------
@@ -203,7 +202,7 @@ module wb_loop_filter
   end
 
   always_ff @(posedge clk) begin
-    if (start) sat_q <= loop_in.sat;
+    if (at(RUN_ME)) sat_q <= loop_in.sat;
 
     // carrier
     if (at(SAT_ACCEL_STEP)) begin

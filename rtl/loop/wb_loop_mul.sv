@@ -11,7 +11,7 @@ module wb_loop_mul #(
 ) (
     input logic clk,
 
-    // stage 1: product of two operands, each signed or unsigned
+    // product of two operands, each signed or unsigned, two cycles later
     input logic            mul_valid,
     input logic [OP_W-1:0] a,
     input logic            a_signed,
@@ -20,7 +20,7 @@ module wb_loop_mul #(
 
     output logic signed [PROD_W-1:0] product,
 
-    // stage 2: (value x 2^16) >> shift, clamped to GAIN_W bits
+    // (product or wide value x 2^16) >> shift, clamped, one cycle later
     input logic                      shift_wide,
     input logic signed [ WIDE_W-1:0] wide_in,
     input logic        [SHIFT_W-1:0] shift,
@@ -32,18 +32,20 @@ module wb_loop_mul #(
   localparam logic signed [GAIN_W-1:0] GAIN_MIN = {1'b1, {(GAIN_W - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
-  // Multiply
+  // Operands and multiply
   // ---------------------------------------------------------------------------
-  // A 17 x 17 signed product covers the unsigned operands of the power
-  // discriminator and of the low half of the aiding product.
-  logic signed [OP_W:0] a_ext;
-  logic signed [OP_W:0] b_ext;
-
-  assign a_ext = {a_signed && a[OP_W-1], a};
-  assign b_ext = {b_signed && b[OP_W-1], b};
+  // The operands are registered so that the 17 x 17 signed product, which
+  // also covers the unsigned operands of the power discriminator and of the
+  // low half of the aiding product, has a whole cycle.
+  logic signed [OP_W:0] a_q;
+  logic signed [OP_W:0] b_q;
 
   always_ff @(posedge clk) begin
-    if (mul_valid) product <= PROD_W'(a_ext * b_ext);
+    if (mul_valid) begin
+      a_q <= {a_signed && a[OP_W-1], a};
+      b_q <= {b_signed && b[OP_W-1], b};
+    end
+    product <= PROD_W'(a_q * b_q);
   end
 
   // ---------------------------------------------------------------------------

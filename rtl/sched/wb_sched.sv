@@ -15,16 +15,18 @@ module wb_sched
     parameter  int WB_DEPTH     = 4,
     localparam int LAG_W        = $clog2(HALT_LAG)
 ) (
-    input logic             clk,
-    input logic             rst_n,
-          wb_visit_if.sched visit,
-          wb_csr_if.sched   csr,
-          wb_reg_if.slave   regs,
-          wb_bank_if.bank   loop_rate,
-          wb_bank_if.bank   loop_row
+    input logic                clk,
+    input logic                rst_n,
+          wb_visit_if.sched    visit,
+          wb_csr_if.sched      csr,
+          wb_reg_if.slave      regs,
+          wb_bank_if.bank      loop_rate,
+          wb_bank_if.bank      loop_row,
+          wb_loop_req_if.sched loop_req
 );
 
   localparam int DYN_ACC_W = DYN_ROW_W + acc_row_w(NUM_ARMS);
+  localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // ---------------------------------------------------------------------------
   // Internal connections
@@ -37,47 +39,49 @@ module wb_sched
   wb_bank_if #(.WIDTH(SEC_ROW_W)) eng_sec ();
   wb_bank_word_if host_word ();
 
-  own_state_e  [NUM_CHANNELS-1:0]               own;
-  logic        [NUM_CHANNELS-1:0]               stopping;
-  logic        [NUM_CHANNELS-1:0]               commit;
-  logic        [NUM_CHANNELS-1:0]               waiting;
-  chan_cause_e [NUM_CHANNELS-1:0]               cause;
-  band_e       [NUM_CHANNELS-1:0]               band;
-  logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
-  logic        [   NUM_BANDS-1:0][POS_BITS-1:0] head_pos;
-  logic        [NUM_CHANNELS-1:0]               eligible;
-  logic        [NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
-  logic        [NUM_CHANNELS-1:0]               buffered;
+  own_state_e  [ NUM_CHANNELS-1:0]               own;
+  logic        [ NUM_CHANNELS-1:0]               stopping;
+  logic        [ NUM_CHANNELS-1:0]               commit;
+  logic        [ NUM_CHANNELS-1:0]               waiting;
+  chan_cause_e [ NUM_CHANNELS-1:0]               cause;
+  band_e       [ NUM_CHANNELS-1:0]               band;
+  logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
+  logic        [    NUM_BANDS-1:0][POS_BITS-1:0] head_pos;
+  logic        [ NUM_CHANNELS-1:0]               eligible;
+  logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
+  logic        [ NUM_CHANNELS-1:0]               buffered;
 
-  logic                                         cand_valid;
-  logic        [        CH_W-1:0]               cand_ch;
-  logic        [       LAG_W-1:0]               cand_key;
+  logic                                          cand_valid;
+  logic        [         CH_W-1:0]               cand_ch;
+  logic        [        LAG_W-1:0]               cand_key;
 
-  logic                                         enable_valid;
-  logic        [        CH_W-1:0]               enable_ch;
-  logic                                         enable_ok;
-  chan_cause_e                                  enable_cause;
-  logic        [    POS_BITS-1:0]               enable_pos;
-  band_e                                        enable_band;
-  logic                                         disable_valid;
-  logic        [        CH_W-1:0]               disable_ch;
-  logic                                         commit_valid;
-  logic        [        CH_W-1:0]               commit_ch;
-  logic                                         hold_valid;
-  logic        [        CH_W-1:0]               hold_ch;
+  logic                                          enable_valid;
+  logic        [         CH_W-1:0]               enable_ch;
+  logic                                          enable_ok;
+  chan_cause_e                                   enable_cause;
+  logic        [     POS_BITS-1:0]               enable_pos;
+  band_e                                         enable_band;
+  logic                                          disable_valid;
+  logic        [         CH_W-1:0]               disable_ch;
+  logic                                          commit_valid;
+  logic        [         CH_W-1:0]               commit_ch;
+  logic                                          hold_valid;
+  logic        [         CH_W-1:0]               hold_ch;
 
-  logic                                         select_valid;
-  logic        [        CH_W-1:0]               select_ch;
-  logic                                         finish_valid;
-  logic        [        CH_W-1:0]               finish_ch;
-  logic        [ VISIT_CNT_W-1:0]               finish_nblk;
-  logic                                         finish_dump;
-  logic                                         land_valid;
-  logic        [        CH_W-1:0]               land_ch;
-  logic                                         land_dump;
-  logic                                         land_applied;
-  logic                                         land_band_we;
-  band_e                                        land_band;
+  logic                                          select_valid;
+  logic        [         CH_W-1:0]               select_ch;
+  logic                                          finish_valid;
+  logic        [         CH_W-1:0]               finish_ch;
+  logic        [  VISIT_CNT_W-1:0]               finish_nblk;
+  logic                                          finish_dump;
+  logic                                          land_valid;
+  logic        [         CH_W-1:0]               land_ch;
+  logic                                          land_dump;
+  logic                                          land_applied;
+  logic                                          land_band_we;
+  band_e                                         land_band;
+
+  logic        [COMMIT_MASK_W-1:0]               land_mask;
 
   // ---------------------------------------------------------------------------
   // Channel status
@@ -116,6 +120,8 @@ module wb_sched
       .land_band_we (land_band_we),
       .land_band    (land_band),
       .buffered     (buffered),
+      .done_valid   (loop_req.done_valid),
+      .done_ch      (loop_req.done_ch),
       .eligible     (eligible),
       .lag_key      (lag_key),
       .cand_valid   (cand_valid),
@@ -187,6 +193,7 @@ module wb_sched
       .land_ch     (land_ch),
       .land_dump   (land_dump),
       .land_applied(land_applied),
+      .land_mask   (land_mask),
       .land_band_we(land_band_we),
       .land_band   (land_band),
       .buffered    (buffered),
@@ -197,6 +204,38 @@ module wb_sched
       .loop_port   (eng_loop.master),
       .sec_port    (eng_sec.master)
   );
+
+  // ---------------------------------------------------------------------------
+  // Loop requests
+  // ---------------------------------------------------------------------------
+  // The request follows the landing by one cycle, so the loop assist never
+  // reads a row before the dump's write-back and shadow apply are in it.
+  logic            post_q;
+  logic [CH_W-1:0] post_ch_q;
+  logic            post_carr_q;
+  logic            post_code_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      post_q <= 1'b0;
+    end else begin
+      post_q <= land_valid && land_dump && !stopping[land_ch[IDX_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (land_valid) begin
+      post_ch_q   <= land_ch;
+      post_carr_q <= land_applied && land_mask[GRP_CARR_FREQ];
+      post_code_q <= land_applied && land_mask[GRP_CODE_RATE];
+    end
+  end
+
+  assign loop_req.req_valid        = post_q;
+  assign loop_req.req_ch           = post_ch_q;
+  assign loop_req.req_carr_applied = post_carr_q;
+  assign loop_req.req_code_applied = post_code_q;
+  assign loop_req.stopping         = stopping;
 
   // ---------------------------------------------------------------------------
   // State banks

@@ -45,6 +45,10 @@ module wb_sched_status
     input band_e                    land_band,
     input logic  [NUM_CHANNELS-1:0] buffered,
 
+    // loop work over
+    input logic            done_valid,
+    input logic [CH_W-1:0] done_ch,
+
     // selection
     output logic [NUM_CHANNELS-1:0]            eligible,
     output logic [NUM_CHANNELS-1:0][LAG_W-1:0] lag_key,
@@ -110,6 +114,7 @@ module wb_sched_status
     logic                hit_select;
     logic                hit_finish;
     logic                hit_land;
+    logic                hit_done;
     logic                stop_now;
     logic                retire;
     logic                band_idx;
@@ -141,6 +146,7 @@ module wb_sched_status
     assign hit_select = select_valid && (select_ch == CH_W'(c));
     assign hit_finish = finish_valid && (finish_ch == CH_W'(c));
     assign hit_land = land_valid && (land_ch == CH_W'(c));
+    assign hit_done = done_valid && (done_ch == CH_W'(c));
 
     assign stop_now = overrun[c] || (hit_disable && (own_q[c] != OWN_INACTIVE));
     assign retire = (own_q[c] == OWN_IDLE) && stopping_q[c] && !buffered[c];
@@ -166,8 +172,10 @@ module wb_sched_status
           OWN_INFLIGHT: begin
             if (hit_finish) own_q[c] <= (finish_dump && !stopping_q[c]) ? OWN_APPLY : OWN_IDLE;
           end
+          // A dump of a running channel posts a loop request at its landing,
+          // and the channel waits here for the loop's done.
           OWN_APPLY: begin
-            if (hit_land && land_dump) own_q[c] <= OWN_IDLE;
+            if ((hit_land && land_dump && stopping_q[c]) || hit_done) own_q[c] <= OWN_IDLE;
           end
           default: own_q[c] <= OWN_INACTIVE;
         endcase

@@ -33,19 +33,20 @@ module wb_sched_visit
     wb_visit_if.sched visit,
 
     // status events
-    output logic                     select_valid,
-    output logic  [        CH_W-1:0] select_ch,
-    output logic                     finish_valid,
-    output logic  [        CH_W-1:0] finish_ch,
-    output logic  [ VISIT_CNT_W-1:0] finish_nblk,
-    output logic                     finish_dump,
-    output logic                     land_valid,
-    output logic  [        CH_W-1:0] land_ch,
-    output logic                     land_dump,
-    output logic                     land_applied,
-    output logic                     land_band_we,
-    output band_e                    land_band,
-    output logic  [NUM_CHANNELS-1:0] buffered,
+    output logic                      select_valid,
+    output logic  [         CH_W-1:0] select_ch,
+    output logic                      finish_valid,
+    output logic  [         CH_W-1:0] finish_ch,
+    output logic  [  VISIT_CNT_W-1:0] finish_nblk,
+    output logic                      finish_dump,
+    output logic                      land_valid,
+    output logic  [         CH_W-1:0] land_ch,
+    output logic                      land_dump,
+    output logic                      land_applied,
+    output logic  [COMMIT_MASK_W-1:0] land_mask,
+    output logic                      land_band_we,
+    output band_e                     land_band,
+    output logic  [ NUM_CHANNELS-1:0] buffered,
 
     // engine ports of the state banks
     wb_bank_if.master cfg_port,
@@ -340,6 +341,7 @@ module wb_sched_visit
   assign land_ch = head_tag.ch;
   assign land_dump = head_tag.dump;
   assign land_applied = (land_q == LAND_WRITE) && apply_now;
+  assign land_mask = mask_q;
   assign land_band_we = land_applied && mask_q[GRP_BAND];
   assign land_band = rate_new_q.band;
 

@@ -18,7 +18,7 @@ module wb_state_bank
     input  logic [WIDTH-1:0] eng_wdata,
     output logic             eng_rvalid,
 
-    // loop assist
+    // loop assist, served last
     input  logic             loop_req,
     input  logic             loop_we,
     input  logic [ CH_W-1:0] loop_ch,
@@ -44,24 +44,24 @@ module wb_state_bank
   logic [WIDTH-1:0] ram_wdata;
 
   // ---------------------------------------------------------------------------
-  // Arbiter: engine, then loop, then host
+  // Arbiter: engine, then host, then loop
   // ---------------------------------------------------------------------------
-  assign loop_gnt = loop_req && !eng_req;
-  assign host_gnt = host_req && !eng_req && !loop_req;
+  assign host_gnt = host_req && !eng_req;
+  assign loop_gnt = loop_req && !eng_req && !host_req;
 
   always_comb begin
     ram_en    = eng_req || loop_req || host_req;
-    ram_we    = host_we;
-    ram_ch    = host_ch;
-    ram_wdata = host_wdata;
+    ram_we    = loop_we;
+    ram_ch    = loop_ch;
+    ram_wdata = loop_wdata;
     if (eng_req) begin
       ram_we    = eng_we;
       ram_ch    = eng_ch;
       ram_wdata = eng_wdata;
-    end else if (loop_req) begin
-      ram_we    = loop_we;
-      ram_ch    = loop_ch;
-      ram_wdata = loop_wdata;
+    end else if (host_req) begin
+      ram_we    = host_we;
+      ram_ch    = host_ch;
+      ram_wdata = host_wdata;
     end
   end
 

@@ -69,6 +69,7 @@ module wb_gnss_top
   wb_bank_if #(.WIDTH(RATE_ROW_W)) loop_rate ();
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_row ();
   wb_rec_rd_if #(.RECORD_W(TRACK_REC_W)) loop_record ();
+  wb_loop_req_if #(.NUM_CHANNELS(NUM_CHANNELS)) loop_req ();
 
   // ---------------------------------------------------------------------------
   // Sample ingest
@@ -102,7 +103,8 @@ module wb_gnss_top
       .csr      (csr.sched),
       .regs     (chan_regs.slave),
       .loop_rate(loop_rate.bank),
-      .loop_row (loop_row.bank)
+      .loop_row (loop_row.bank),
+      .loop_req (loop_req.sched)
   );
 
   // ---------------------------------------------------------------------------
@@ -183,26 +185,21 @@ module wb_gnss_top
   );
 
   // ---------------------------------------------------------------------------
-  // Loop assist, not in this release
+  // Loop assist
   // ---------------------------------------------------------------------------
-  assign loop_rate.req   = 1'b0;
-  assign loop_rate.we    = 1'b0;
-  assign loop_rate.ch    = '0;
-  assign loop_rate.wdata = '0;
-
-  assign loop_row.req    = 1'b0;
-  assign loop_row.we     = 1'b0;
-  assign loop_row.ch     = '0;
-  assign loop_row.wdata  = '0;
-
-  assign loop_record.req = 1'b0;
-  assign loop_record.ch  = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_loop;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_loop = ^{csr.if_word, loop_record.gnt, loop_record.rvalid, loop_record.rdata};
+  wb_loop_assist #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .NUM_BANDS   (NUM_BANDS)
+  ) u_loop (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req      (loop_req.loop),
+      .rate_port(loop_rate.master),
+      .loop_port(loop_row.master),
+      .rec      (loop_record.client),
+      .if_word  (csr.if_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Measurement, not in this release

@@ -43,6 +43,10 @@ module wb_sched_formal
     input logic any_issue,
     input logic any_dump,
 
+    // loop assist
+    input logic             any_loop_done,
+    input logic [IDX_W-1:0] any_loop_done_ch,
+
     // bank contents that the properties do not follow
     input logic        [DYN_ACC_W-1:0] any_row,
     input cfg_row_t                    any_cfg,
@@ -77,40 +81,44 @@ module wb_sched_formal
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_port ();
   wb_bank_if #(.WIDTH(SEC_ROW_W)) sec_port ();
 
-  logic        [     TRACK_W-1:0]               head;
-  logic        [    THRESH_W-1:0]               threshold;
-  logic        [             0:0][POS_BITS-1:0] head_pos;
-  own_state_e  [NUM_CHANNELS-1:0]               own;
-  logic        [NUM_CHANNELS-1:0]               stopping;
-  logic        [NUM_CHANNELS-1:0]               commit;
-  logic        [NUM_CHANNELS-1:0]               waiting;
-  chan_cause_e [NUM_CHANNELS-1:0]               cause;
-  band_e       [NUM_CHANNELS-1:0]               band;
-  logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
-  logic        [NUM_CHANNELS-1:0]               eligible;
-  logic        [NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
-  logic        [NUM_CHANNELS-1:0]               buffered;
-  logic        [    POS_BITS-1:0]               worst_lag;
-  logic                                         overrun_event;
-  logic                                         cand_valid;
-  logic        [        CH_W-1:0]               cand_ch;
-  logic        [       LAG_W-1:0]               cand_key;
-  logic                                         select_valid;
-  logic        [        CH_W-1:0]               select_ch;
-  logic                                         finish_valid;
-  logic        [        CH_W-1:0]               finish_ch;
-  logic        [ VISIT_CNT_W-1:0]               finish_nblk;
-  logic                                         finish_dump;
-  logic                                         land_valid;
-  logic        [        CH_W-1:0]               land_ch;
-  logic                                         land_dump;
-  logic                                         land_applied;
-  logic                                         land_band_we;
-  band_e                                        land_band;
-  logic                                         enable_valid;
-  logic                                         disable_valid;
-  logic                                         commit_valid;
-  logic                                         hold_valid;
+  logic        [      TRACK_W-1:0]               head;
+  logic        [     THRESH_W-1:0]               threshold;
+  logic        [              0:0][POS_BITS-1:0] head_pos;
+  own_state_e  [ NUM_CHANNELS-1:0]               own;
+  logic        [ NUM_CHANNELS-1:0]               stopping;
+  logic        [ NUM_CHANNELS-1:0]               commit;
+  logic        [ NUM_CHANNELS-1:0]               waiting;
+  chan_cause_e [ NUM_CHANNELS-1:0]               cause;
+  band_e       [ NUM_CHANNELS-1:0]               band;
+  logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
+  logic        [ NUM_CHANNELS-1:0]               eligible;
+  logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
+  logic        [ NUM_CHANNELS-1:0]               buffered;
+  logic        [     POS_BITS-1:0]               worst_lag;
+  logic                                          overrun_event;
+  logic                                          cand_valid;
+  logic        [         CH_W-1:0]               cand_ch;
+  logic        [        LAG_W-1:0]               cand_key;
+  logic                                          select_valid;
+  logic        [         CH_W-1:0]               select_ch;
+  logic                                          finish_valid;
+  logic        [         CH_W-1:0]               finish_ch;
+  logic        [  VISIT_CNT_W-1:0]               finish_nblk;
+  logic                                          finish_dump;
+  logic                                          land_valid;
+  logic        [         CH_W-1:0]               land_ch;
+  logic                                          land_dump;
+  logic                                          land_applied;
+  logic                                          land_band_we;
+  band_e                                         land_band;
+  logic                                          enable_valid;
+  logic                                          disable_valid;
+  logic                                          commit_valid;
+  logic                                          hold_valid;
+
+  logic        [COMMIT_MASK_W-1:0]               land_mask;
+  logic                                          loop_done;
+  logic        [ NUM_CHANNELS-1:0]               loop_owed_q;
 
   wb_sched_status #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -146,6 +154,8 @@ module wb_sched_formal
       .land_band_we (land_band_we),
       .land_band    (land_band),
       .buffered     (buffered),
+      .done_valid   (loop_done),
+      .done_ch      (CH_W'(any_loop_done_ch)),
       .eligible     (eligible),
       .lag_key      (lag_key),
       .cand_valid   (cand_valid),
@@ -207,6 +217,7 @@ module wb_sched_formal
       .land_ch     (land_ch),
       .land_dump   (land_dump),
       .land_applied(land_applied),
+      .land_mask   (land_mask),
       .land_band_we(land_band_we),
       .land_band   (land_band),
       .buffered    (buffered),
@@ -217,6 +228,25 @@ module wb_sched_formal
       .loop_port   (loop_port.master),
       .sec_port    (sec_port.master)
   );
+
+  // ---------------------------------------------------------------------------
+  // Loop assist
+  // ---------------------------------------------------------------------------
+  // A channel whose dump landed while it was running is owed a done, which
+  // comes at any later time.
+  assign loop_done = any_loop_done && loop_owed_q[any_loop_done_ch];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop_owed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (land_valid && land_dump && !stopping[c] && (land_ch == CH_W'(c)))
+          loop_owed_q[c] <= 1'b1;
+        else if (loop_done && (any_loop_done_ch == IDX_W'(c))) loop_owed_q[c] <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Time base and host

@@ -283,7 +283,7 @@ module tb_loop
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.pop) pop_cycle <= cycle;
-      if (u_dut.writing && u_dut.writes_done) begin
+      if (u_dut.update_end) begin
         int took;
         took = int'(cycle - pop_cycle);
         updates_timed++;

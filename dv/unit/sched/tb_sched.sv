@@ -76,6 +76,7 @@ module tb_sched;
   wb_reg_if regs ();
   wb_bank_if #(.WIDTH(RATE_ROW_W)) loop_rate ();
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_row ();
+  wb_loop_req_if #(.NUM_CHANNELS(NUM_CHANNELS)) loop_req ();
 
   wb_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -89,18 +90,17 @@ module tb_sched;
       .csr      (csr.sched),
       .regs     (regs.slave),
       .loop_rate(loop_rate.bank),
-      .loop_row (loop_row.bank)
+      .loop_row (loop_row.bank),
+      .loop_req (loop_req.sched)
   );
 
   always #(CORE_HALF_PS) clk = !clk;
 
-  assign loop_rate.req   = 1'b0;
+  // The loop assist stand-in reads the rate and loop banks at random, so host
+  // accesses meet it, and never writes them.
   assign loop_rate.we    = 1'b0;
-  assign loop_rate.ch    = '0;
   assign loop_rate.wdata = '0;
-  assign loop_row.req    = 1'b0;
   assign loop_row.we     = 1'b0;
-  assign loop_row.ch     = '0;
   assign loop_row.wdata  = '0;
 
   int errors;
@@ -197,6 +197,33 @@ module tb_sched;
   int                              max_commit_wait;
   int                              max_gap;
   int                              gap_checks;
+
+  // loop assist stand-in
+  typedef struct {
+    int unsigned ch;
+    bit          carr;
+    bit          code;
+  } m_post_t;
+
+  bit                          m_post_due         [NUM_CHANNELS];
+  bit                          m_no_post          [NUM_CHANNELS];
+  m_own_e                      m_own_prev         [NUM_CHANNELS];
+  logic        [BLK_IDX_W-1:0] m_pos_prev         [NUM_CHANNELS];
+  m_post_t                     m_post_expect      [NUM_CHANNELS];
+  int unsigned                 loop_fifo          [           $];
+  int                          loop_delay;
+  int                          loop_busy_pct;
+  int                          loop_posts;
+  int                          loop_dones;
+  int                          loop_drops;
+  int                          loop_stop_lands;
+  int                          loop_applied_posts;
+  int                          loop_held;
+  int                          loop_grants;
+  int                          post_errors;
+  int                          hold_errors;
+  int                          stop_post_errors;
+  int                          drop_errors;
 
   function automatic logic [BLK_IDX_W-1:0] lag_of(int c);
     return head - m_pos[c];
@@ -510,7 +537,82 @@ module tb_sched;
       eng_ends.delete();
       eng_last_due = 0;
       eng_prev_ok  = 1'b0;
+      loop_fifo.delete();
+      loop_delay = $urandom_range(1, 120);
+      loop_req.done_valid <= 1'b0;
+      loop_rate.req <= 1'b0;
+      loop_row.req <= 1'b0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        m_post_due[c] = 1'b0;
+        m_no_post[c]  = 1'b0;
+      end
     end else begin
+      // ---------------------------------------------------------------------
+      // Loop requests and APPLY
+      // ---------------------------------------------------------------------
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        m_own_prev[c] = m_own[c];
+        m_pos_prev[c] = m_pos[c];
+        if ((u_dut.own[c] == OWN_APPLY) != (m_own[c] == M_APPLY)) begin
+          hold_errors++;
+          fail($sformatf(
+               "ch %0d APPLY is %0b, model %0b", c, u_dut.own[c] == OWN_APPLY, m_own[c] == M_APPLY
+               ));
+        end
+        if (m_own[c] == M_APPLY && m_buffered[c] == 0 && !m_stop[c]) loop_held++;
+      end
+      if (loop_req.req_valid) begin
+        int c;
+        c = int'(loop_req.req_ch);
+        loop_posts++;
+        if (m_no_post[c]) begin
+          stop_post_errors++;
+          fail($sformatf("loop request of ch %0d, stopping when its dump landed", c));
+        end else if (!m_post_due[c]) begin
+          post_errors++;
+          fail($sformatf("loop request of ch %0d without a landed dump", c));
+        end else if (m_post_expect[c].carr != loop_req.req_carr_applied
+                     || m_post_expect[c].code != loop_req.req_code_applied) begin
+          post_errors++;
+          fail($sformatf(
+               "loop request of ch %0d applied flags %0b%0b, model %0b%0b",
+               c,
+               loop_req.req_carr_applied,
+               loop_req.req_code_applied,
+               m_post_expect[c].carr,
+               m_post_expect[c].code
+               ));
+        end
+        if (m_post_expect[c].carr || m_post_expect[c].code) loop_applied_posts++;
+        m_post_due[c] = 1'b0;
+        loop_fifo.push_back(c);
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        m_no_post[c] = 1'b0;
+        if (m_post_due[c]) begin
+          post_errors++;
+          fail($sformatf("landed dump of ch %0d not posted the next cycle", c));
+          m_post_due[c] = 1'b0;
+        end
+      end
+      if (loop_req.done_valid) begin
+        int c;
+        c = int'(loop_req.done_ch);
+        loop_dones++;
+        if (m_own[c] != M_APPLY) begin
+          hold_errors++;
+          fail($sformatf("loop done of ch %0d in state %0d", c, m_own[c]));
+        end
+        m_own[c] = M_IDLE;
+      end
+      if (loop_rate.gnt || loop_row.gnt) begin
+        loop_grants++;
+        expect_true(
+            !(u_dut.u_banks.u_rate.host_req && loop_rate.gnt)
+                    && !(u_dut.u_banks.u_loop.host_req && loop_row.gnt),
+            "loop assist granted over the host");
+      end
+
       // ---------------------------------------------------------------------
       // Accept: oldest-first against the model
       // ---------------------------------------------------------------------
@@ -670,7 +772,20 @@ module tb_sched;
             m_rate_due[c]    = 1'b1;
             m_rate_expect[c] = m_rate[c];
           end
-          if (e.dump && m_own[c] == M_APPLY) m_own[c] = M_IDLE;
+          if (e.dump && m_own[c] == M_APPLY) begin
+            if (m_stop[c]) begin
+              m_own[c] = M_IDLE;
+              m_no_post[c] = 1'b1;
+              loop_stop_lands++;
+            end else begin
+              m_post_due[c] = 1'b1;
+              m_post_expect[c] = '{
+                  ch: c,
+                  carr: apply && m_mask[c][GRP_CARR_FREQ],
+                  code: apply && m_mask[c][GRP_CODE_RATE]
+              };
+            end
+          end
         end
       end
 
@@ -728,10 +843,14 @@ module tb_sched;
       // ---------------------------------------------------------------------
       // Overrun and eligibility
       // ---------------------------------------------------------------------
+      // The halt follows the registered head and the state before this cycle's
+      // events, as the status flops see them, so a dump landing in the cycle
+      // of a halt still posts its loop request.
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         logic [BLK_IDX_W-1:0] lag;
-        lag = lag_of(c);
-        if ((m_own[c] == M_IDLE || m_own[c] == M_APPLY) && !m_stop[c] && !lag[BLK_IDX_W-1]
+        lag = head_prev - m_pos_prev[c];
+        if ((m_own_prev[c] == M_IDLE || m_own_prev[c] == M_APPLY) && m_own[c] != M_INACTIVE
+            && !m_stop[c] && !lag[BLK_IDX_W-1]
             && lag >= OVERRUN_LAG) begin
           m_stop[c]     = 1'b1;
           m_stop_req[c] = 1'b1;
@@ -811,7 +930,37 @@ module tb_sched;
         visit.end_acc        <= e.row[DYN_ACC_W-1:DYN_ROW_W];
       end
 
-      visit.start_ready <= !eng_setup_valid && ($urandom_range(1, 100) <= eng_ready_pct);
+      visit.start_ready   <= !eng_setup_valid && ($urandom_range(1, 100) <= eng_ready_pct);
+
+      // ---------------------------------------------------------------------
+      // Loop assist stand-in: one request at a time, a drop at the head
+      // ---------------------------------------------------------------------
+      loop_req.done_valid <= 1'b0;
+      if (loop_fifo.size() != 0) begin
+        int unsigned c;
+        c = loop_fifo[0];
+        if (u_dut.stopping[c] && loop_delay > 0) begin
+          loop_delay = 0;
+          loop_drops++;
+        end
+        if (loop_delay > 0) begin
+          loop_delay--;
+        end else begin
+          void'(loop_fifo.pop_front());
+          loop_req.done_valid <= 1'b1;
+          loop_req.done_ch    <= CH_W'(c);
+          loop_delay = $urandom_range(1, 120);
+        end
+      end
+
+      if (!loop_rate.req || loop_rate.gnt) begin
+        loop_rate.req <= ($urandom_range(1, 100) <= loop_busy_pct);
+        loop_rate.ch  <= CH_W'($urandom_range(0, NUM_CHANNELS - 1));
+      end
+      if (!loop_row.req || loop_row.gnt) begin
+        loop_row.req <= ($urandom_range(1, 100) <= loop_busy_pct);
+        loop_row.ch  <= CH_W'($urandom_range(0, NUM_CHANNELS - 1));
+      end
 
       // ---------------------------------------------------------------------
       // Head
@@ -1447,7 +1596,10 @@ module tb_sched;
     eng_lat_max    = 12;
     gap_enable     = 1'b0;
     wait_enable    = 1'b0;
+    loop_busy_pct  = 50;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      m_post_due[c] = 1'b0;
+      m_no_post[c]  = 1'b0;
       m_own[c]      = M_INACTIVE;
       m_stop[c]     = 1'b0;
       m_stop_req[c] = 1'b0;
@@ -1584,6 +1736,7 @@ module tb_sched;
       m_buffered[c] = 0;
     end
     m_queue.delete();
+    for (int c = 0; c < NUM_CHANNELS; c++) m_post_due[c] = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     read_status($urandom_range(0, NUM_CHANNELS - 1), status);
@@ -1646,6 +1799,28 @@ module tb_sched;
     expect_true(apply_ripe > 0, "no channel was due while in APPLY");
     case_end();
     expect_true(apply_stops > 0, "no disable met a dump write-back");
+
+    case_begin("sched_loop_post_after_land");
+    expect_true(loop_posts > 0 && post_errors == 0, $sformatf(
+                "%0d loop requests, %0d wrong", loop_posts, post_errors));
+    expect_true(loop_applied_posts > 0, "no loop request carried an applied shadow word");
+    case_end();
+    case_begin("sched_loop_apply_held");
+    expect_true(loop_held > 0 && loop_dones > 0 && hold_errors == 0, $sformatf(
+                "%0d cycles held, %0d dones, %0d errors", loop_held, loop_dones, hold_errors));
+    case_end();
+    case_begin("sched_loop_no_post_stopping");
+    expect_true(
+        loop_stop_lands > 0 && stop_post_errors == 0, $sformatf(
+        "%0d dumps of stopping channels landed, %0d posted", loop_stop_lands, stop_post_errors));
+    case_end();
+    case_begin("sched_loop_done_dropped");
+    expect_true(loop_drops > 0 && hold_errors == 0, $sformatf(
+                "%0d requests dropped at the head", loop_drops));
+    case_end();
+    case_begin("sched_loop_host_first");
+    expect_true(loop_grants > 0, "the loop assist was never granted a bank");
+    case_end();
     expect_true(max_read_wait <= READ_BOUND, $sformatf(
                 "row read took %0d cycles, bound %0d", max_read_wait, READ_BOUND));
     expect_true(max_write_wait <= WRITE_BOUND, $sformatf(
