@@ -31,6 +31,7 @@ TARGETS = [
     ("unit_engine", 900),
     ("unit_host", 900),
     ("unit_dump", 900),
+    ("unit_loop", 900),
     ("unit_model", 900),
     ("test_top", 2400),
 ]
