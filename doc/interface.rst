@@ -993,6 +993,49 @@ done get an ERROR response.
 
 Words 1 to 5 of a missed record are zero.
 
+13.3 Record and status rules
+----------------------------
+
+A record written for a measurement, latched or missed, has VALID set, GEN
+equal to ``MEAS_STATUS.GEN`` of its ARM, and ``MEAS_BLK`` and
+``MEAS_SAMPLE`` of that ARM in words 6 and 7. A missed record also has
+MISSED set. A latched record has MISSED clear and reason 0. A record that the
+current ARM has not written has VALID clear and its other bits unchanged.
+
+The start rule of section 13.1 is evaluated on the dynamic row's
+``blk_pos`` written before the channel's ENABLE. Because (m - 32) / 8 lies in
+block ``MEAS_BLK`` - 4 for every sample, the record is missed with reason
+START exactly when that start block is ahead of ``MEAS_BLK`` - 4 in the
+comparison of section 4.2. A STOPPING channel is not INACTIVE, so an ARM arms
+it, and it gets a missed record with reason DISABLE when it becomes
+INACTIVE.
+
+The VALID clear, the START records and the new ``MEAS_STATUS`` are in place
+when the ARM write completes, so the next access sees them. A channel whose
+record has been written keeps it when it is later disabled or halted.
+
+The status fields behave as follows.
+
+.. table:: Measurement status fields
+
+   ======= ==============================================================
+   Field   Behaviour
+   ======= ==============================================================
+   ARMED   set by the first accepted ARM, cleared only by a core reset
+   DONE    cleared by an accepted ARM, set when the records written equal
+           the armed channels
+   armed   channels armed by the last ARM
+   written records written for the last ARM, START records included
+   GEN     incremented modulo 256 by every accepted ARM
+   ======= ==============================================================
+
+``IRQ_STATUS.MEAS`` is set when DONE is set and stays set until the host
+clears it. ``MEAS_BLK`` and ``MEAS_SAMPLE`` reset to zero. As in the global
+registers, bits that a measurement register does not list read as zero and
+are ignored on write. A write to ``MEAS_STATUS`` or to a record word
+completes with OKAY and is ignored (section 8.1), and a record address of a
+channel that the build does not have gets an ERROR response.
+
 14. Acquisition
 ===============
 

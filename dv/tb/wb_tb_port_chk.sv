@@ -62,12 +62,16 @@ module wb_tb_port_chk
   else tb_error("unknown value on a control output");
 
   // ---------------------------------------------------------------------------
-  // Units of a later release
+  // Interrupts that a test does not unmask
   // ---------------------------------------------------------------------------
-  property p_later_units;
-    @(posedge clk) disable iff (!rst_n || !reset_seen) !irq_meas && !irq_acq;
+  // Measurement tests unmask irq_meas and check its level in the host script.
+  logic meas_unmasked;
+  initial meas_unmasked = $test$plusargs("meas_irq");
+
+  property p_masked_units;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) (meas_unmasked || !irq_meas) && !irq_acq;
   endproperty
-  a_later_units :
-  assert property (p_later_units)
-  else tb_error("irq_meas or irq_acq raised");
+  a_masked_units :
+  assert property (p_masked_units)
+  else tb_error("irq_meas or irq_acq raised while masked");
 endmodule

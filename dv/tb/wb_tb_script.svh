@@ -221,6 +221,26 @@ class wb_tb_script;
         longint limit = master.cycle + tokens[1].atoi();
         while (master.cycle < limit && !abort) #(CLK_PS);
       end
+      "IRQ": begin
+        logic level;
+        if (tokens.size() != 3 || !(tokens[2] inside {"0", "1"})) begin
+          bad(number, go_on);
+          return;
+        end
+        case (tokens[1])
+          "result": level = master.vif.irq_result;
+          "meas":   level = master.vif.irq_meas;
+          "acq":    level = master.vif.irq_acq;
+          "error":  level = master.vif.irq_error;
+          default: begin
+            bad(number, go_on);
+            return;
+          end
+        endcase
+        if (level !== 1'(tokens[2].atoi()))
+          tb_error($sformatf(
+                   "%s: irq_%s is %b, expected %s", where(number), tokens[1], level, tokens[2]));
+      end
       "DRAIN": drain(tokens.size() > 1 ? tokens[1].atoi() : 1_000_000, number);
       "CHECK": begin
         scoreboard.evaluate(0);

@@ -11,7 +11,8 @@ from wbmodel import cases, tlm
 
 SCRIPT_LINE = re.compile(
     r"(#.*|W [0-9a-f]{5} [0-9a-f]{8}|WE [0-9a-f]{5} [0-9a-f]{8}|R [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
-    r"|RE [0-9a-f]{5}|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+|END)")
+    r"|RE [0-9a-f]{5}|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+"
+    r"|IRQ (?:result|meas|acq|error) [01]|END)")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 

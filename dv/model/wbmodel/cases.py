@@ -56,6 +56,7 @@ class Case:
     committed: bool = False
     refused: list = field(default_factory=list)
     mirror: bool = False
+    script: object = None
 
 
 @dataclass
@@ -572,7 +573,11 @@ def write_case(case, directory):
     records, final = tlm.run_channels(case.build, model_channels, levels, ram, case.blocks)
     records.sort(key=lambda record: (record.channel, record.stream, record.seq))
 
-    (directory / "host.txt").write_text(host_script(case, model_channels, records, final))
+    if case.script:
+        text = case.script(case, directory, model_channels, records, final, levels, ram)
+    else:
+        text = host_script(case, model_channels, records, final)
+    (directory / "host.txt").write_text(text)
 
     lines = [f"# {case.name}: {case.description}",
              "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
@@ -590,3 +595,9 @@ def write_case(case, directory):
             "prompt_snr": snr_summary(case, levels, records)}
     (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
     return records
+
+
+# measurement cases register themselves here, after the helpers they use
+from . import cases_meas  # noqa: E402
+
+CASES.update(cases_meas.CASES)

@@ -1,0 +1,550 @@
+# =============================================================================
+# cases_meas.py : top-level cases of the measurement unit
+# =============================================================================
+
+import dataclasses
+import functools
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import cases, codes, meas, program, regs, samples, signal, tlm
+from .program import ChannelSetup
+from .signal import BAND_L1, BAND_L5, Satellite, Scenario
+
+MEAS_BASE = regs.VALUES["MEAS_BASE"]
+MEAS_BLK = MEAS_BASE + regs.VALUES["MEAS_BLK"]
+MEAS_SAMPLE = MEAS_BASE + regs.VALUES["MEAS_SAMPLE"]
+MEAS_CMD = MEAS_BASE + regs.VALUES["MEAS_CMD"]
+MEAS_STATUS = MEAS_BASE + regs.VALUES["MEAS_STATUS"]
+MEAS_REC = MEAS_BASE + regs.VALUES["MEAS_REC"]
+REC_STRIDE = regs.VALUES["MEAS_REC_STRIDE"]
+MEAS_ARM = regs.VALUES["MEAS_ARM"]
+IRQ_MEAS = regs.VALUES["IRQ_MEAS"]
+ACTIVE_HI = regs.VALUES["ACTIVE_HI"]
+
+REC_WORDS = 8
+# a track length that gives no dump within a case
+NO_DUMP = 255
+MEAS_FIELDS = ("meas_code_valid", "meas_chip", "meas_frac", "meas_sec_idx")
+
+M7 = cases.M7
+MEMORY_255 = codes.memory_code(301, length=255)
+
+
+def record_address(channel, word=0):
+    return MEAS_REC + REC_STRIDE * channel + 4 * word
+
+
+@dataclass
+class Plan:
+    """Measurement commands of a case around the usual enable and drain."""
+    arms: list
+    threshold: int = 0
+    late: tuple = ()
+    disable: dict = field(default_factory=dict)
+    visit_ends: dict = field(default_factory=dict)
+    refusals: bool = False
+    halt: bool = False
+    first_gen: int = 1
+
+
+# -----------------------------------------------------------------------------
+# Model side
+# -----------------------------------------------------------------------------
+
+def plan_arms(case, plan, model_channels):
+    """Arm objects with the channels each ARM arms, latched by the model."""
+    arms = []
+    enabled = [channel.index for channel in model_channels if channel.index not in plan.late]
+    for number, (block, sample) in enumerate(plan.arms):
+        armed = [index for index in enabled
+                 if index not in plan.disable or plan.disable[index] > block]
+        arm = meas.Arm(block, sample, plan.first_gen + number, armed=sorted(armed))
+        for index, at in plan.disable.items():
+            if index in armed:
+                arm.records[index] = meas.MeasRecord(index, arm.gen, block, sample,
+                                                     reason=meas.REASON_DISABLE)
+        arms.append(arm)
+        if number == 0:
+            enabled += list(plan.late)
+    return arms
+
+
+def visit_bounds(start, threshold, dump_blocks, end):
+    """Visit boundaries of a lone channel whose visits start as soon as it is eligible."""
+    bounds = []
+    position = start
+    while position < end:
+        stop = position + min(threshold, 64)
+        dumps = [block for block in dump_blocks if position <= block < stop]
+        if dumps:
+            stop = dumps[0] + 1
+        bounds.append(stop)
+        position = stop
+    return bounds
+
+
+# -----------------------------------------------------------------------------
+# Host script
+# -----------------------------------------------------------------------------
+
+def arm_lines(script, arm):
+    script.comment(f"arm {arm.gen} at block {arm.block} sample {arm.sample}")
+    script.write(MEAS_BLK, arm.block)
+    script.write(MEAS_SAMPLE, arm.sample)
+    script.write(MEAS_CMD, MEAS_ARM)
+
+
+def record_lines(script, record):
+    for word, value in enumerate(record.words()):
+        script.read(record_address(record.channel, word), value)
+
+
+def after_arm(script, case, arm, channel_count):
+    """Status and records at once after an ARM, before any index is crossed."""
+    started = {index: record for index, record in arm.records.items()
+               if record.reason == meas.REASON_START}
+    status = meas.Arm(arm.block, arm.sample, arm.gen, armed=arm.armed, records=started).status()
+    script.read(MEAS_STATUS, status)
+    for index in range(channel_count):
+        if index in started:
+            record_lines(script, started[index])
+        else:
+            script.read(record_address(index), 0, 1)
+    if status & meas.STATUS_DONE:
+        return
+    script.write(MEAS_CMD, MEAS_ARM, error=True)
+    script.write(MEAS_BLK, arm.block + 100, error=True)
+    script.write(MEAS_SAMPLE, (arm.sample + 1) % 8, error=True)
+    script.read(MEAS_BLK, arm.block)
+    script.read(MEAS_SAMPLE, arm.sample, 0x7)
+
+
+def done_lines(script, arm, channel_count, timeout):
+    script.comment(f"arm {arm.gen} done")
+    script.poll(MEAS_STATUS, meas.STATUS_DONE, meas.STATUS_DONE, timeout)
+    script.read(MEAS_STATUS, arm.status())
+    script.read(regs.IRQ_STATUS, IRQ_MEAS, IRQ_MEAS)
+    script.command("WAIT_CLK", 4)
+    script.command("IRQ", "meas", 1)
+    for index in range(channel_count):
+        if index in arm.records:
+            record_lines(script, arm.records[index])
+        else:
+            script.read(record_address(index), 0, 1)
+    script.write(regs.IRQ_STATUS, IRQ_MEAS)
+    script.read(regs.IRQ_STATUS, 0, IRQ_MEAS)
+    script.command("WAIT_CLK", 4)
+    script.command("IRQ", "meas", 0)
+
+
+def refusal_lines(script, case):
+    """Register rules checked with no channel enabled and the head at zero."""
+    script.comment("measurement registers after reset")
+    script.read(MEAS_STATUS, 0)
+    script.read(MEAS_CMD, 0)
+    script.comment("index less than 8 blocks ahead, or 2^31 or more ahead")
+    script.write(MEAS_BLK, 7)
+    script.write(MEAS_SAMPLE, 0xFFFF_FFFF)
+    script.read(MEAS_SAMPLE, 7)
+    script.write(MEAS_CMD, MEAS_ARM, error=True)
+    script.write(MEAS_BLK, 0x8000_0000)
+    script.write(MEAS_CMD, MEAS_ARM, error=True)
+    script.read(MEAS_STATUS, 0)
+    script.comment("command values other than ARM")
+    for value in (0, 2, 3, 0x8000_0001):
+        script.write(MEAS_CMD, value, error=True)
+    script.read(MEAS_STATUS, 0)
+    script.comment("addresses outside the registers and records")
+    for address in (MEAS_BASE + 0x10, MEAS_BASE + 0xFFC, record_address(case.build.channels),
+                    MEAS_BASE + 0x3FFC):
+        script.read_error(address)
+        script.write(address, 0, error=True)
+    script.comment("read-only words ignore writes")
+    script.write(MEAS_STATUS, 0xFFFF_FFFF)
+    script.write(record_address(0, 1), 0x1234_5678)
+    script.read(MEAS_STATUS, 0)
+    script.comment("the furthest index, with no channel armed, is done at the ARM")
+    script.write(MEAS_BLK, 0x7FFF_FFFF)
+    script.write(MEAS_CMD, MEAS_ARM)
+    script.read(MEAS_STATUS, meas.Arm(0, 7, 1).status())
+    script.read(regs.IRQ_STATUS, IRQ_MEAS, IRQ_MEAS)
+    script.command("WAIT_CLK", 4)
+    script.command("IRQ", "meas", 1)
+    script.write(MEAS_BLK, 8)
+    script.write(MEAS_SAMPLE, 0)
+    script.write(MEAS_CMD, MEAS_ARM)
+    script.read(MEAS_STATUS, meas.Arm(8, 0, 2).status())
+    script.write(regs.IRQ_STATUS, IRQ_MEAS)
+    script.read(regs.IRQ_STATUS, 0, IRQ_MEAS)
+    script.command("WAIT_CLK", 4)
+    script.command("IRQ", "meas", 0)
+
+
+def commit_lines(script, channel):
+    for commit in channel.commits:
+        script.comment(f"channel {channel.index} commit at block {commit.target}")
+        shadow = {name: commit.shadow.get(name, 0) for name in regs.LAYOUTS["SHADOW"][1]}
+        shadow.update(commit_target=commit.target, commit_mask=0)
+        script.write_row(channel.index, "SHADOW", shadow)
+        script.write(regs.page(channel.index, "COMMIT"), commit.mask)
+        script.read(regs.page(channel.index, "STATUS"), cases.STATUS_COMMIT, cases.STATUS_COMMIT)
+
+
+def enable_lines(script, case, channel):
+    waiting = cases.STATUS_WAITING if channel.dyn["blk_pos"] > 0 else 0
+    cases.enable_channel(script, case, channel, cases.STATE_IDLE | waiting,
+                         cases.STATUS_CAUSE | cases.STATUS_STATE | cases.STATUS_WAITING
+                         | cases.STATUS_COMMIT)
+
+
+def final_lines(script, case, channel, records, state):
+    arms = case.build.arms
+    page = regs.page
+    script.read(page(channel.index, "STATUS"), 0, cases.STATUS_CAUSE | cases.STATUS_COMMIT)
+    names = list(cases.FINAL_FIELDS) + [f"acc_{arm}_{part}" for arm in arms for part in "iq"]
+    if channel.cfg["code_src"] == 0:
+        names += list(cases.LFSR_FIELDS)
+    script.read_row(channel.index, "DYN", state["dyn"], names, arms)
+    script.read_row(channel.index, "RATE", state["rate"], ["carr_freq", "code_rate", "band"])
+    for stream, page_name in (("T", "TRACK"), ("D", "DATA")):
+        own = [record for record in records
+               if record.channel == channel.index and record.stream == stream]
+        if not own:
+            continue
+        record = own[-1]
+        base = page(channel.index, page_name)
+        script.read(base, record.seq | (record.offset << 16), 0x7FFFF)
+        script.read(base + 4, record.blk)
+        for index, value in enumerate(record.values):
+            script.read(base + 8 + 4 * index, tlm.signed24(value))
+
+
+def meas_script(plan, case, directory, model_channels, records, final, levels, ram):
+    script = program.Script()
+    page = regs.page
+    count = len(model_channels)
+    block_cycles = 8 * cases.CYCLES_PER_SAMPLE
+    head_timeout = case.blocks * block_cycles + cases.POLL_MARGIN
+    arms = meas.measure(case.build, model_channels, levels, ram, plan_arms(case, plan, model_channels))
+    by_index = {channel.index: channel for channel in model_channels}
+    running = [channel for channel in model_channels if channel.index not in plan.disable]
+
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    if plan.refusals:
+        refusal_lines(script, case)
+    if case.memory:
+        script.comment("code RAM")
+        for address, word in sorted(cases.code_ram(case).items()):
+            script.write(regs.CODE_BASE + 4 * address, word)
+
+    for channel in model_channels:
+        if channel.index not in plan.late:
+            enable_lines(script, case, channel)
+    for channel in model_channels:
+        commit_lines(script, channel)
+    if plan.threshold:
+        script.write(regs.THRESHOLD, plan.threshold)
+
+    # first ARM before playback, so the head is zero
+    arm_lines(script, arms[0])
+    after_arm(script, case, arms[0], count)
+    for index in plan.late:
+        enable_lines(script, case, by_index[index])
+        unchanged = meas.STATUS_ARMED | (len(arms[0].armed) << 8) | (arms[0].gen << 24)
+        script.read(MEAS_STATUS, unchanged, 0xFF007F01)
+
+    script.comment("play the samples")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+
+    for index, block in sorted(plan.disable.items(), key=lambda item: item[1]):
+        script.comment(f"disable channel {index} at block {block}")
+        script.command("WAIT_BLOCK", block)
+        script.write(page(index, "CMD"), regs.CMD_DISABLE)
+        script.poll(page(index, "STATUS"), cases.STATE_INACTIVE,
+                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
+
+    for number, arm in enumerate(arms):
+        if number > 0:
+            arm_lines(script, arm)
+            after_arm(script, case, arm, count)
+        if number in plan.visit_ends:
+            index, bound = plan.visit_ends[number]
+            script.comment(f"channel {index}: a visit ends before block {bound}")
+            script.poll(page(index, "DYN"), bound, 0xFFFFFFFF, bound * block_cycles + cases.POLL_MARGIN)
+            record = arm.records[index]
+            latched = bound > arm.block
+            values = {"meas_code_valid": int(not latched),
+                      "meas_chip": 0 if latched else record.chip,
+                      "meas_frac": 0 if latched else record.frac,
+                      "meas_sec_idx": 0 if latched else record.sec}
+            names = ["meas_code_valid"] if latched else list(MEAS_FIELDS)
+            script.read_row(index, "DYN", values, names, case.build.arms)
+        if plan.halt:
+            continue
+        done_lines(script, arm, count, (arm.block + 64) * block_cycles + cases.POLL_MARGIN)
+
+    script.comment("end of playback")
+    script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF, head_timeout)
+    if case.build.bands > 1:
+        script.read(regs.HEAD_L5, case.blocks)
+    script.write(regs.THRESHOLD, 1)
+    if plan.halt:
+        script.poll(MEAS_STATUS, meas.STATUS_DONE, meas.STATUS_DONE, cases.POLL_MARGIN)
+    elif arms:
+        # a later ARM behind the head is refused
+        script.write(MEAS_BLK, arms[-1].block)
+        script.write(MEAS_CMD, MEAS_ARM, error=True)
+        script.read(MEAS_STATUS, arms[-1].status())
+
+    script.comment("drain, stop and check the final state")
+    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
+    for channel in running:
+        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
+                    0xFFFFFFFF, cases.POLL_MARGIN)
+    for channel in running:
+        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
+        script.poll(page(channel.index, "STATUS"), cases.STATE_INACTIVE,
+                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
+    script.read(regs.ACTIVE_LO, 0)
+    if case.build.channels > 32:
+        script.read(ACTIVE_HI, 0)
+    for channel in running:
+        final_lines(script, case, channel, records, final[channel.index])
+
+    # records stay readable after the channels stop
+    if arms and not plan.halt:
+        for index in arms[-1].armed:
+            script.read(record_address(index), arms[-1].records[index].words()[0])
+    script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR)
+    script.read(regs.BAND_STATUS, 0, 0xF)
+    script.command("END")
+
+    if plan.halt:
+        write_halt_expect(directory, arms[0], plan)
+    return script.text()
+
+
+def write_halt_expect(directory, arm, plan):
+    """Records of the channels that are neither halted nor disabled, for the halt test."""
+    lines = ["# A block sample gen / V channel words / X channel reason",
+             f"A {arm.block:08x} {arm.sample:x} {arm.gen:02x}"]
+    for index in arm.armed:
+        record = arm.records[index]
+        if record.missed:
+            lines.append(f"X {index} {record.reason}")
+        else:
+            lines.append(f"V {index} " + " ".join(f"{word:08x}" for word in record.words()))
+    (directory / "meas_expect.txt").write_text("\n".join(lines) + "\n")
+
+
+def with_plan(case, plan):
+    case.script = functools.partial(meas_script, plan)
+    return case
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def dump_epochs(case, channel):
+    return [8 * record.blk + record.offset for record in cases.model_records(case)
+            if record.channel == channel and record.stream == "T"]
+
+
+def memory_signal(band):
+    pilot = signal.Component(MEMORY_255, boc=True)
+    return signal.SignalType("mem255", band, 1.023e6, len(MEMORY_255), pilot)
+
+
+def meas_samples():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=1800.0,
+                       code_phase=20.3, cn0_dbhz=55.0, carrier_phase=0.3)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6, secondary=codes.SECONDARY["NH10"]),
+                       doppler_hz=-2600.0, code_phase=77.7, cn0_dbhz=55.0, carrier_phase=0.8)
+    sat_mem = Satellite(memory_signal(BAND_L1), doppler_hz=600.0, code_phase=130.4, cn0_dbhz=55.0)
+    blocks = 1300
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5, sat_mem], seed=61)
+    setups = [ChannelSetup(0, sat_l1, code=M7, track_len=1, el_spacing=4, vv_spacing=16),
+              ChannelSetup(1, sat_l5, code=M7, track_len=2, secondary=codes.SECONDARY["NH10"],
+                           el_spacing=2, vv_spacing=3),
+              ChannelSetup(2, sat_mem, track_slot=0, boc=True, track_len=1, el_spacing=3,
+                           vv_spacing=9),
+              ChannelSetup(3, sat_l1, code=M7, track_len=3, el_spacing=1, vv_spacing=1,
+                           code_offset=0.35)]
+    case = cases.Case("meas_samples", "measurement index on each sample, an epoch and a dump block",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_TWOS_COMP), blocks, scenario,
+                      setups, memory={0: MEMORY_255})
+
+    # one ARM per sample offset, then the epoch sample of a dump and the sample before it
+    arms = [(40 + 100 * offset, offset) for offset in range(8)]
+    epochs = [m for m in dump_epochs(case, 0) if m // 8 > 850 and m % 8 > 0]
+    epoch = epochs[0]
+    arms += [(epoch // 8, epoch % 8), (epochs[2] // 8, epochs[2] % 8 - 1)]
+    return with_plan(case, Plan(arms))
+
+
+def meas_visit():
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-1300.0,
+                    code_phase=50.8, cn0_dbhz=55.0, carrier_phase=0.55)
+    blocks = 420
+    threshold = 16
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
+    setups = [ChannelSetup(0, sat, code=M7, track_len=1, el_spacing=7, vv_spacing=16)]
+    case = cases.Case("meas_visit", "measurement index on the first and the last block of a visit",
+                      tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_OFFSET_BIN), blocks, scenario,
+                      setups)
+    case.script = functools.partial(visit_script, threshold)
+    return case
+
+
+def visit_script(threshold, case, directory, model_channels, records, final, levels, ram):
+    """Places the index on visit boundaries, which the lone channel's dumps and THRESHOLD fix."""
+    dumps = [record.blk for record in records if record.stream == "T"]
+    bounds = visit_bounds(0, threshold, dumps, case.blocks)
+    prompt = tlm.arm_delays(case.build, model_channels[0].cfg["el_spacing"],
+                            model_channels[0].cfg["vv_spacing"])["p"]
+
+    # first block of a visit with m - d_P in the visit before, then the last block of one
+    first = next(bound for bound in bounds if bound >= 40 and bound - 1 not in dumps)
+    sample = min(prompt - 1, 7)
+    last = next(bound for bound in bounds if bound >= first + 100)
+    plan = Plan([(first, sample), (last - 1, 7)], threshold=threshold,
+                visit_ends={0: (0, first), 1: (0, last)})
+    return meas_script(plan, case, directory, model_channels, records, final, levels, ram)
+
+
+def meas_rate_change():
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=2500.0,
+                    code_phase=3.1, cn0_dbhz=55.0, carrier_phase=0.15)
+    blocks = 700
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=63)
+    setups = [ChannelSetup(0, sat, code=M7, track_len=1, el_spacing=9, vv_spacing=16),
+              ChannelSetup(1, sat, code=M7, track_len=1, el_spacing=1, vv_spacing=2),
+              ChannelSetup(2, sat, code=M7, track_len=1, el_spacing=16, vv_spacing=16,
+                           code_offset=-0.5)]
+    case = cases.Case("meas_rate_change", "code and carrier rate commit at the dump before the index",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_SIGN_MAG), blocks, scenario,
+                      setups)
+    dumps = sorted({record.blk for record in cases.model_records(case)
+                    if record.channel == 0 and record.stream == "T"})
+    target = next(block for block in dumps if block >= 150)
+    carr_freq, code_rate = program.rate_words(setups[0], scenario.intermediate_hz[BAND_L1])
+    shadow = {"carr_freq": (carr_freq + 0x0123_4567) % (1 << 32), "code_rate": code_rate + 0x0040_0000}
+    for setup in setups:
+        setup.commits = [tlm.Commit(target, tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE, shadow)]
+
+    # With a prompt delay of 16 the code part comes from the old rate and the
+    # carrier from the new one. With a delay of 2 both come from the new rate.
+    later = next(block for block in dumps if block >= target + 150)
+    arms = [(target + 1, 3), (later + 1, 6)]
+    return with_plan(case, Plan(arms))
+
+
+def meas_future_start():
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-400.0,
+                    code_phase=99.9, cn0_dbhz=55.0, carrier_phase=0.45)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=700.0,
+                       code_phase=12.2, cn0_dbhz=55.0, carrier_phase=0.25)
+    blocks = 600
+    block = 300
+    scenario = Scenario(samples=8 * blocks, satellites=[sat, sat_l5], seed=64)
+    setups = [ChannelSetup(0, sat, code=M7, track_len=2),
+              ChannelSetup(1, sat, code=M7, track_len=1, start_block=block - 4, el_spacing=16,
+                           vv_spacing=16),
+              ChannelSetup(2, sat, code=M7, track_len=1, start_block=block - 3, el_spacing=1,
+                           vv_spacing=1),
+              ChannelSetup(3, sat_l5, code=M7, track_len=1, start_block=block + 60),
+              ChannelSetup(4, sat_l5, code=M7, track_len=2)]
+    case = cases.Case("meas_future_start", "start blocks around and after the index, late enable",
+                      tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_OFFSET_BIN), blocks, scenario,
+                      setups)
+    return with_plan(case, Plan([(block, 5)], late=(4,)))
+
+
+def meas_refusals():
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=300.0,
+                    code_phase=40.0, cn0_dbhz=55.0)
+    blocks = 300
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=65)
+    setups = [ChannelSetup(0, sat, code=M7, track_len=1)]
+    case = cases.Case("meas_refusals", "refused ARM and register writes, ARM with no channel",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_SIGN_MAG), blocks, scenario,
+                      setups)
+    # the refusal lines make two ARMs, so this one is the third
+    plan = Plan([(150, 4)], refusals=True, first_gen=3)
+    return with_plan(case, plan)
+
+
+def meas_halt():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=900.0,
+                       code_phase=60.6, cn0_dbhz=55.0, carrier_phase=0.35)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=-1900.0,
+                       code_phase=5.4, cn0_dbhz=55.0, carrier_phase=0.65)
+    blocks = 1100
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=66)
+    spacings = [(1, 1), (2, 3), (4, 8), (8, 16), (3, 7), (16, 16), (6, 12), (11, 16)]
+    setups = []
+    for index in range(64):
+        el, vv = spacings[index % 8]
+        sat = sat_l1 if index % 2 == 0 else sat_l5
+        setups.append(ChannelSetup(index, sat, code=M7, track_len=NO_DUMP if index == 0 else 2,
+                                   el_spacing=el, vv_spacing=vv,
+                                   code_offset=0.1 * (index % 8) + 0.013 * (index // 8)))
+    case = cases.Case("meas_halt", "disable and overrun halt before the index",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_TWOS_COMP), blocks, scenario,
+                      setups)
+    return with_plan(case, Plan([(300, 2)], disable={0: 40}, halt=True))
+
+
+def meas_64():
+    e1_type = signal.galileo_e1(pilot_seed=401, data_seed=402)
+    satellites = [
+        Satellite(signal.gps_ca(2), doppler_hz=-2800.0, code_phase=222.2, cn0_dbhz=47.0, data_seed=41),
+        Satellite(signal.gps_l5(3), doppler_hz=1500.0, code_phase=8000.6, cn0_dbhz=49.0, data_seed=42),
+        Satellite(signal.galileo_e5a(4), doppler_hz=-600.0, code_phase=1234.5, cn0_dbhz=48.0,
+                  data_seed=43),
+        Satellite(e1_type, doppler_hz=3300.0, code_phase=4000.2, cn0_dbhz=46.0, data_seed=44),
+    ]
+    blocks = 1000
+    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=67)
+    memory = {4: e1_type.pilot.chips, 5: e1_type.data.chips}
+    spacings = [(1, 1), (2, 3), (4, 8), (8, 16), (3, 7), (16, 16), (6, 12), (11, 16)]
+    setups = []
+    for index in range(64):
+        sat = satellites[index % 4]
+        el, vv = spacings[(index // 4) % 8]
+        options = dict(el_spacing=el, vv_spacing=vv, code_offset=0.37 * (index // 4),
+                       track_len=1 + index % 3)
+        name = sat.signal.name
+        if name == "gps_ca":
+            options.update(code=codes.gps_ca_code(2))
+        elif name == "gps_l5":
+            options.update(code=codes.gps_l5_code(3), secondary=codes.SECONDARY["NH20"], data_en=True)
+        elif name == "gal_e5a":
+            options.update(code=codes.galileo_e5a_code(4), secondary=codes.SECONDARY["CS20"],
+                           data_en=True)
+        else:
+            options.update(track_slot=4, data_slot=5, boc=True, secondary=codes.SECONDARY["CS25"],
+                           data_en=True)
+        setups.append(ChannelSetup(index, sat, **options))
+    case = cases.Case("meas_64", "64 channels on both bands, two measurements",
+                      tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_SIGN_MAG), blocks, scenario,
+                      setups, memory=memory)
+    return with_plan(case, Plan([(300, 5), (700, 1)]))
+
+
+CASES = {
+    "meas_samples": meas_samples,
+    "meas_visit": meas_visit,
+    "meas_rate_change": meas_rate_change,
+    "meas_future_start": meas_future_start,
+    "meas_refusals": meas_refusals,
+    "meas_halt": meas_halt,
+    "meas_64": meas_64,
+}

@@ -1,0 +1,122 @@
+// =============================================================================
+// wb_test_meas_halt.svh : missed records of halted and disabled channels
+// =============================================================================
+class wb_test_meas_halt extends wb_test_overrun;
+  bit [31:0] meas_block;
+  bit [ 2:0] meas_sample;
+  bit [ 7:0] meas_gen;
+  bit [31:0] valid_words[int]   [$];
+  int        missed_reason[int];
+
+  localparam int REC_WORDS = 8;
+  localparam int REASON_DISABLE = 1;
+  localparam int REASON_OVERRUN = 2;
+
+  function new(wb_tb_env env);
+    super.new(env);
+  endfunction
+
+  function automatic bit [31:0] meas_addr(bit [13:0] offset);
+    return 32'(MEAS_BASE) + 32'(offset);
+  endfunction
+
+  function automatic bit [31:0] record_addr(int channel, int word);
+    return meas_addr(MEAS_REC) + 32'(channel) * 32'(MEAS_REC_STRIDE) + 32'(4 * word);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model records: A block sample gen, V channel words, X channel reason
+  // ---------------------------------------------------------------------------
+  function automatic bit load_expect(string path);
+    int fd;
+    string line;
+    string tokens[$];
+    bit header;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      if (tokens[0] == "A" && tokens.size() == 4) begin
+        meas_block  = tokens[1].atohex();
+        meas_sample = 3'(tokens[2].atohex());
+        meas_gen    = 8'(tokens[3].atohex());
+        header      = 1'b1;
+      end else if (tokens[0] == "V" && tokens.size() == 2 + REC_WORDS) begin
+        for (int w = 0; w < REC_WORDS; w++)
+        valid_words[tokens[1].atoi()].push_back(tokens[2+w].atohex());
+      end else if (tokens[0] == "X" && tokens.size() == 3) begin
+        missed_reason[tokens[1].atoi()] = tokens[2].atoi();
+      end else begin
+        tb_error($sformatf("%s: cannot parse '%s'", path, line));
+        $fclose(fd);
+        return 0;
+      end
+    end
+    $fclose(fd);
+    if (!header) tb_error($sformatf("%s has no A line", path));
+    return header;
+  endfunction
+
+  function automatic void missed_words(int reason, ref bit [31:0] words[$]);
+    words.delete();
+    words.push_back(32'h3 | 32'(reason) << 2 | 32'(meas_gen) << 8);
+    repeat (5) words.push_back('0);
+    words.push_back(meas_block);
+    words.push_back(32'(meas_sample));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  virtual task run();
+    int armed;
+    int overrun;
+    int disabled;
+    int latched;
+    bit [31:0] status;
+    if (!load_expect({env.case_dir, "/meas_expect.txt"})) return;
+    super.run();
+
+    armed  = valid_words.size() + missed_reason.size();
+    status = 32'h3 | 32'(armed) << 8 | 32'(armed) << 16 | 32'(meas_gen) << 24;
+    expect_read(meas_addr(MEAS_STATUS), status, '1, "measurement status:");
+    expect_read(32'(REG_IRQ_STATUS), IRQ_MEAS, IRQ_MEAS, "measurement interrupt:");
+    if (env.vif.irq_meas !== 1'b1) tb_error("irq_meas is not raised");
+
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      bit [31:0] want[$];
+      string what;
+      if (missed_reason.exists(channel)) begin
+        missed_words(missed_reason[channel], want);
+        what = "disabled";
+        disabled++;
+      end else if (!valid_words.exists(channel)) begin
+        continue;
+      end else if (env.scoreboard.cut.exists(
+              channel
+          ) && env.scoreboard.cut[channel] <= meas_block) begin
+        missed_words(REASON_OVERRUN, want);
+        what = "halted";
+        overrun++;
+      end else begin
+        want = valid_words[channel];
+        what = "latched";
+        latched++;
+      end
+      for (int w = 0; w < REC_WORDS; w++)
+      expect_read(record_addr(channel, w), want[w], '1, $sformatf(
+                  "channel %0d %s record word %0d:", channel, what, w));
+    end
+    tb_note($sformatf("records: %0d latched, %0d halted, %0d disabled", latched, overrun, disabled
+            ));
+    if (overrun == 0) tb_error("no channel was halted before the measurement index");
+    if (disabled == 0) tb_error("no channel was disabled before the measurement index");
+    if (latched == 0) tb_error("no channel latched a record");
+  endtask
+endclass

@@ -14,8 +14,10 @@ The modules are listed in the table below.
 | `floatcorr.py` | floating-point prompt correlator and SNR estimator |
 | `regs.py` | register offsets and row packing read from the register header |
 | `tlm.py` | channel model, a plain block-by-block path and a vectorized path |
+| `meas.py` | measurement records, missed records and status |
 | `program.py` | channel rows for a satellite, host script writer |
 | `cases.py` | top-level test cases |
+| `cases_meas.py` | top-level measurement cases and their host scripts |
 | `gen.py` | command line |
 
 ## 2. Operation
@@ -61,6 +63,7 @@ The commands are listed in the table below.
 | `PLAY` | | start playback of the sample file, aligned to the capture start |
 | `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
 | `WAIT_CLK` | n | wait n core cycles |
+| `IRQ` | name level | check that pin `irq_<name>` (result, meas, acq or error) is at `level` now |
 | `END` | | end of the script, compare the collected records with `expect.txt` |
 
 A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
@@ -120,6 +123,13 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
+| `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, four channels with prompt delays 1 to 16 |
+| `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
+| `meas_rate_change` | no | code and carrier rate commit at the dump just before the index, VE/VL spacing 16 |
+| `meas_future_start` | no | start blocks at the last block that can latch, one block later and after the index, a channel enabled after ARM |
+| `meas_refusals` | no | refused ARM and register writes, ARMs with no channel, then one measurement |
+| `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
+| `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
 
 ## 7. Results
 
@@ -131,4 +141,14 @@ The self-tests check the code generators, ADC formats and sample file, hand-work
 | 127-chip code, 12.4 µs | 56 dB-Hz | 428 | 6.22 dB | 6.36 dB | 6.94 dB |
 | 255-chip memory code with BOC and CS25, 125 µs | 53 dB-Hz | 213 | 12.65 dB | 12.87 dB | 13.96 dB |
 
-Loop assist, measurement and acquisition are not modelled, because they are not part of this release of the specification.
+Loop assist and acquisition are not modelled, because they are not part of this release of the specification.
+
+## 8. Measurement
+
+`meas.measure` takes the channel rows and a list of ARMs and returns, for each ARM, the record of every armed channel. A channel whose start block is ahead of `MEAS_BLK` - 4 gets a missed START record. The others run on the channel model to the block that holds m - d_P, and the code phase, secondary index and carrier are stepped sample by sample from the rows in effect at the start of each block, so a shadow commit before the index is taken into account. Missed DISABLE and OVERRUN records are placed by the case, because they depend on the host's timing.
+
+A measurement case runs its host script as follows. The first ARM is written before playback, so the head is zero. Its status and the VALID clear are read at once, and the refused ARM and register writes are checked while it is armed. Each later ARM is written after the previous one is done. After DONE the script reads `MEAS_STATUS`, `IRQ_STATUS.MEAS` and the pin, every word of every record, clears the interrupt and checks the pin again. In `meas_visit` the script also polls the bank copy of the channel's `blk_pos` for the block at which a visit must end. The poll can succeed only if a visit ended there, and the row's `meas_code_valid` and latched code fields are read at that point.
+
+The `meas_halt` case is run by the test `meas_halt`, which is the overrun test with the records checked at the end. Its folder holds `meas_expect.txt`, with one `A` line (block, sample and GEN of the ARM), one `V` line per channel with the eight record words of a latched record and one `X` line per disabled channel with its reason. A halted channel whose stop position is at or before the block of the index must have a missed OVERRUN record, and any other channel the `V` record. The test fails unless at least one channel of each kind is seen.
+
+The self-tests in `tests/test_meas.py` check hand-worked records, the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
