@@ -27,6 +27,8 @@ REC_WORDS = 8
 # a track length that gives no dump within a case
 NO_DUMP = 255
 MEAS_FIELDS = ("meas_code_valid", "meas_chip", "meas_frac", "meas_sec_idx")
+# ARMs with no channel after the first two, so that GEN passes 255
+WRAP_ARMS = 255
 
 M7 = cases.M7
 MEMORY_255 = codes.memory_code(301, length=255)
@@ -44,6 +46,7 @@ class Plan:
     late: tuple = ()
     disable: dict = field(default_factory=dict)
     visit_ends: dict = field(default_factory=dict)
+    latched_disable: tuple = ()
     refusals: bool = False
     halt: bool = False
     first_gen: int = 1
@@ -58,11 +61,15 @@ def plan_arms(case, plan, model_channels):
     arms = []
     enabled = [channel.index for channel in model_channels if channel.index not in plan.late]
     for number, (block, sample) in enumerate(plan.arms):
-        armed = [index for index in enabled
-                 if index not in plan.disable or plan.disable[index] > block]
+        # the first ARM precedes playback and every DISABLE, the later ones follow them
+        stopped = list(plan.disable) + list(plan.latched_disable)
+        armed = [index for index in enabled if number == 0 or index not in stopped]
         arm = meas.Arm(block, sample, plan.first_gen + number, armed=sorted(armed))
         for index, at in plan.disable.items():
-            if index in armed:
+            if number == 0 and at + meas.ARM_MARGIN > block:
+                raise ValueError(f"channel {index} is disabled too close to the index")
+        for index in stopped:
+            if number == 0:
                 arm.records[index] = meas.MeasRecord(index, arm.gen, block, sample,
                                                      reason=meas.REASON_DISABLE)
         arms.append(arm)
@@ -180,6 +187,11 @@ def refusal_lines(script, case):
     script.read(regs.IRQ_STATUS, 0, IRQ_MEAS)
     script.command("WAIT_CLK", 4)
     script.command("IRQ", "meas", 0)
+    script.comment(f"GEN wraps after {WRAP_ARMS} more ARMs")
+    for _ in range(WRAP_ARMS):
+        script.write(MEAS_CMD, MEAS_ARM)
+    script.read(MEAS_STATUS, meas.Arm(8, 0, 2 + WRAP_ARMS).status())
+    script.write(regs.IRQ_STATUS, IRQ_MEAS)
 
 
 def commit_lines(script, channel):
@@ -229,7 +241,8 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
     head_timeout = case.blocks * block_cycles + cases.POLL_MARGIN
     arms = meas.measure(case.build, model_channels, levels, ram, plan_arms(case, plan, model_channels))
     by_index = {channel.index: channel for channel in model_channels}
-    running = [channel for channel in model_channels if channel.index not in plan.disable]
+    running = [channel for channel in model_channels
+               if channel.index not in plan.disable and channel.index not in plan.latched_disable]
 
     script.comment(f"{case.name}: {case.description}")
     script.read(regs.ID, regs.ID_VALUE)
@@ -278,6 +291,11 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
             script.comment(f"channel {index}: a visit ends before block {bound}")
             script.poll(page(index, "DYN"), bound, 0xFFFFFFFF, bound * block_cycles + cases.POLL_MARGIN)
             record = arm.records[index]
+            if record.missed:
+                # the code part is latched before the stop that misses the record
+                alone = meas.Arm(arm.block, arm.sample, arm.gen, armed=[index])
+                meas.measure(case.build, [by_index[index]], levels, ram, [alone])
+                record = alone.records[index]
             latched = bound > arm.block
             values = {"meas_code_valid": int(not latched),
                       "meas_chip": 0 if latched else record.chip,
@@ -285,6 +303,11 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
                       "meas_sec_idx": 0 if latched else record.sec}
             names = ["meas_code_valid"] if latched else list(MEAS_FIELDS)
             script.read_row(index, "DYN", values, names, case.build.arms)
+            if number == 0 and index in plan.latched_disable:
+                script.comment(f"disable channel {index} with its code part latched")
+                script.write(page(index, "CMD"), regs.CMD_DISABLE)
+                script.poll(page(index, "STATUS"), cases.STATE_INACTIVE,
+                            cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
         if plan.halt:
             continue
         done_lines(script, arm, count, (arm.block + 64) * block_cycles + cases.POLL_MARGIN)
@@ -376,7 +399,9 @@ def meas_samples():
               ChannelSetup(2, sat_mem, track_slot=0, boc=True, track_len=1, el_spacing=3,
                            vv_spacing=9),
               ChannelSetup(3, sat_l1, code=M7, track_len=3, el_spacing=1, vv_spacing=1,
-                           code_offset=0.35)]
+                           code_offset=0.35),
+              ChannelSetup(4, sat_l1, code=M7, track_len=2, el_spacing=5, vv_spacing=6,
+                           doppler_error_hz=-2.0 * scenario.intermediate_hz[BAND_L1])]
     case = cases.Case("meas_samples", "measurement index on each sample, an epoch and a dump block",
                       tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_TWOS_COMP), blocks, scenario,
                       setups, memory={0: MEMORY_255})
@@ -389,21 +414,26 @@ def meas_samples():
     return with_plan(case, Plan(arms))
 
 
-def meas_visit():
+def meas_visit(latched_disable=False):
     sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-1300.0,
                     code_phase=50.8, cn0_dbhz=55.0, carrier_phase=0.55)
     blocks = 420
     threshold = 16
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
-    setups = [ChannelSetup(0, sat, code=M7, track_len=1, el_spacing=7, vv_spacing=16)]
-    case = cases.Case("meas_visit", "measurement index on the first and the last block of a visit",
-                      tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_OFFSET_BIN), blocks, scenario,
-                      setups)
-    case.script = functools.partial(visit_script, threshold)
+    track_len = NO_DUMP if latched_disable else 1
+    setups = [ChannelSetup(0, sat, code=M7, track_len=track_len, el_spacing=7, vv_spacing=16)]
+    if latched_disable:
+        name, description = "meas_visit_disable", "disable between the code latch and the index"
+    else:
+        name, description = "meas_visit", "measurement index on the first and the last block of a visit"
+    case = cases.Case(name, description, tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_OFFSET_BIN),
+                      blocks, scenario, setups)
+    case.script = functools.partial(visit_script, threshold, latched_disable)
     return case
 
 
-def visit_script(threshold, case, directory, model_channels, records, final, levels, ram):
+def visit_script(threshold, latched_disable, case, directory, model_channels, records, final, levels,
+                 ram):
     """Places the index on visit boundaries, which the lone channel's dumps and THRESHOLD fix."""
     dumps = [record.blk for record in records if record.stream == "T"]
     bounds = visit_bounds(0, threshold, dumps, case.blocks)
@@ -413,9 +443,14 @@ def visit_script(threshold, case, directory, model_channels, records, final, lev
     # first block of a visit with m - d_P in the visit before, then the last block of one
     first = next(bound for bound in bounds if bound >= 40 and bound - 1 not in dumps)
     sample = min(prompt - 1, 7)
+    if (8 * first + sample - prompt) // 8 >= first:
+        raise AssertionError("m - d_P is not in the visit before the index")
     last = next(bound for bound in bounds if bound >= first + 100)
     plan = Plan([(first, sample), (last - 1, 7)], threshold=threshold,
                 visit_ends={0: (0, first), 1: (0, last)})
+    if latched_disable:
+        plan = Plan([(first, sample)], threshold=threshold, visit_ends={0: (0, first)},
+                    latched_disable=(0,))
     return meas_script(plan, case, directory, model_channels, records, final, levels, ram)
 
 
@@ -428,7 +463,7 @@ def meas_rate_change():
               ChannelSetup(1, sat, code=M7, track_len=1, el_spacing=1, vv_spacing=2),
               ChannelSetup(2, sat, code=M7, track_len=1, el_spacing=16, vv_spacing=16,
                            code_offset=-0.5)]
-    case = cases.Case("meas_rate_change", "code and carrier rate commit at the dump before the index",
+    case = cases.Case("meas_rate_change", "rate and epoch commits at the dump before the index",
                       tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_SIGN_MAG), blocks, scenario,
                       setups)
     dumps = sorted({record.blk for record in cases.model_records(case)
@@ -436,8 +471,10 @@ def meas_rate_change():
     target = next(block for block in dumps if block >= 150)
     carr_freq, code_rate = program.rate_words(setups[0], scenario.intermediate_hz[BAND_L1])
     shadow = {"carr_freq": (carr_freq + 0x0123_4567) % (1 << 32), "code_rate": code_rate + 0x0040_0000}
-    for setup in setups:
+    for setup in setups[:2]:
         setup.commits = [tlm.Commit(target, tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE, shadow)]
+    setups[2].commits = [tlm.Commit(target, tlm.GRP_CODE_RATE | tlm.GRP_EPOCH_ADJ,
+                                    dict(shadow, epoch_adj=0x7FF0))]
 
     # With a prompt delay of 16 the code part comes from the old rate and the
     # carrier from the new one. With a delay of 2 both come from the new rate.
@@ -476,8 +513,8 @@ def meas_refusals():
     case = cases.Case("meas_refusals", "refused ARM and register writes, ARM with no channel",
                       tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_SIGN_MAG), blocks, scenario,
                       setups)
-    # the refusal lines make two ARMs, so this one is the third
-    plan = Plan([(150, 4)], refusals=True, first_gen=3)
+    # the nearest index that an ARM at head zero accepts, then a later one
+    plan = Plan([(8, 0), (150, 4)], refusals=True, first_gen=3 + WRAP_ARMS)
     return with_plan(case, plan)
 
 
@@ -542,6 +579,7 @@ def meas_64():
 CASES = {
     "meas_samples": meas_samples,
     "meas_visit": meas_visit,
+    "meas_visit_disable": lambda: meas_visit(latched_disable=True),
     "meas_rate_change": meas_rate_change,
     "meas_future_start": meas_future_start,
     "meas_refusals": meas_refusals,

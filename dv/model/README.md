@@ -123,11 +123,12 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
-| `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, four channels with prompt delays 1 to 16 |
+| `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, five channels with prompt delays 1 to 16, one with a negative carrier word |
 | `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
-| `meas_rate_change` | no | code and carrier rate commit at the dump just before the index, VE/VL spacing 16 |
+| `meas_visit_disable` | no | as `meas_visit`, with the channel disabled after the visit that latched the code part and before the index |
+| `meas_rate_change` | no | code and carrier rate commit, and a code rate and epoch adjust commit, at the dump just before the index, VE/VL spacing 16 and 2 |
 | `meas_future_start` | no | start blocks at the last block that can latch, one block later and after the index, a channel enabled after ARM |
-| `meas_refusals` | no | refused ARM and register writes, ARMs with no channel, then one measurement |
+| `meas_refusals` | no | refused ARM and register writes, 257 ARMs with no channel so that GEN wraps, then the nearest legal index at head zero and a later one |
 | `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
 | `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
 
