@@ -241,6 +241,19 @@ class wb_tb_script;
           tb_error($sformatf(
                    "%s: irq_%s is %b, expected %s", where(number), tokens[1], level, tokens[2]));
       end
+      "RESET": begin
+        wb_tb_txn reset = new(wb_tb_txn::CORE_RESET);
+        bit collecting = collector.enabled;
+        if (tokens.size() != 2) begin
+          bad(number, go_on);
+          return;
+        end
+        collector.enabled  = 1'b0;
+        reset.reset_cycles = tokens[1].atoi();
+        master.queue.push_back(reset);
+        while (!reset.done) #(CLK_PS);
+        collector.enabled = collecting;
+      end
       "DRAIN": drain(tokens.size() > 1 ? tokens[1].atoi() : 1_000_000, number);
       "CHECK": begin
         scoreboard.evaluate(0);

@@ -12,16 +12,18 @@ from wbmodel import cases, tlm
 SCRIPT_LINE = re.compile(
     r"(#.*|W [0-9a-f]{5} [0-9a-f]{8}|WE [0-9a-f]{5} [0-9a-f]{8}|R [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
     r"|RE [0-9a-f]{5}|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+"
-    r"|IRQ (?:result|meas|acq|error) [01]|END)")
+    r"|IRQ (?:result|meas|acq|error) [01]|RESET \d+|END)")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
+# measurement cases whose channels stop before a dump, so that no record is cut
+NO_DUMP_CASES = ("meas_visit_disable", "meas_reset")
 
 
 def check_folder(test, folder, build):
     script = (folder / "host.txt").read_text().splitlines()
     for number, line in enumerate(script, 1):
         test.assertRegex(line, SCRIPT_LINE, f"{folder.name} host.txt:{number}")
-        if line[:2] in ("W ", "R ", "WE", "RE", "PO"):
+        if line.split()[0] in ("W", "R", "WE", "RE", "POLL"):
             address = int(line.split()[1], 16)
             test.assertEqual(address % 4, 0)
     test.assertEqual(script[-1], "END")
@@ -49,7 +51,7 @@ class CaseTest(unittest.TestCase):
             for name, make in cases.CASES.items():
                 case = make()
                 records = cases.write_case(case, Path(temp) / name)
-                self.assertTrue(records, name)
+                self.assertTrue(records or name in NO_DUMP_CASES, name)
                 check_folder(self, Path(temp) / name, case.build)
 
     def test_small_build_variant(self):

@@ -518,6 +518,77 @@ def meas_refusals():
     return with_plan(case, plan)
 
 
+def meas_reset():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-2100.0,
+                       code_phase=88.8, cn0_dbhz=55.0, carrier_phase=0.7)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=1100.0,
+                       code_phase=33.3, cn0_dbhz=55.0, carrier_phase=0.2)
+    blocks = 300
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=68)
+    setups = [ChannelSetup(0, sat_l1, code=M7, track_len=NO_DUMP, el_spacing=4, vv_spacing=10),
+              ChannelSetup(1, sat_l5, code=M7, track_len=NO_DUMP, el_spacing=3, vv_spacing=3)]
+    case = cases.Case("meas_reset", "core reset while a measurement is armed",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_OFFSET_BIN), blocks, scenario,
+                      setups)
+    case.script = functools.partial(reset_script, [(20, 3), (200, 6)], 120)
+    return case
+
+
+def reset_script(positions, reset_block, case, directory, model_channels, records, final, levels,
+                 ram):
+    """One measurement done, a second armed, then a core reset before its index."""
+    if records:
+        raise AssertionError("the reset case expects no dump record")
+    script = program.Script()
+    count = len(model_channels)
+    block_cycles = 8 * cases.CYCLES_PER_SAMPLE
+    plan = Plan(positions)
+    first, second = meas.measure(case.build, model_channels, levels, ram,
+                                 plan_arms(case, plan, model_channels))
+
+    script.comment(f"{case.name}: {case.description}")
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    for channel in model_channels:
+        enable_lines(script, case, channel)
+    arm_lines(script, first)
+    after_arm(script, case, first, count)
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    done_lines(script, first, count, (first.block + 64) * block_cycles + cases.POLL_MARGIN)
+    arm_lines(script, second)
+    after_arm(script, case, second, count)
+
+    script.comment(f"core reset at block {reset_block}, before the index")
+    script.command("WAIT_BLOCK", reset_block)
+    script.command("RESET", 16)
+    script.read(MEAS_STATUS, 0)
+    script.read(MEAS_BLK, 0)
+    script.read(MEAS_SAMPLE, 0)
+    script.read(regs.IRQ_STATUS, 0)
+    script.read(regs.ACTIVE_LO, 0)
+    script.read(regs.HEAD_L1, 0)
+    script.command("IRQ", "meas", 0)
+
+    # the record RAM keeps the first measurement, with VALID cleared by the second ARM
+    for index in range(count):
+        words = first.records[index].words()
+        words[0] &= ~1
+        for word, value in enumerate(words):
+            script.read(record_address(index, word), value)
+
+    script.comment("GEN restarts at the first ARM after the reset")
+    script.write(regs.IRQ_MASK, IRQ_MEAS)
+    script.write(MEAS_BLK, 8)
+    script.write(MEAS_CMD, MEAS_ARM)
+    script.read(MEAS_STATUS, meas.Arm(8, 0, 1).status())
+    script.read(regs.IRQ_STATUS, IRQ_MEAS, IRQ_MEAS)
+    script.command("WAIT_CLK", 4)
+    script.command("IRQ", "meas", 1)
+    script.command("END")
+    return script.text()
+
+
 def meas_halt():
     sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=900.0,
                        code_phase=60.6, cn0_dbhz=55.0, carrier_phase=0.35)
@@ -583,6 +654,7 @@ CASES = {
     "meas_rate_change": meas_rate_change,
     "meas_future_start": meas_future_start,
     "meas_refusals": meas_refusals,
+    "meas_reset": meas_reset,
     "meas_halt": meas_halt,
     "meas_64": meas_64,
 }

@@ -64,6 +64,7 @@ The commands are listed in the table below.
 | `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
 | `WAIT_CLK` | n | wait n core cycles |
 | `IRQ` | name level | check that pin `irq_<name>` (result, meas, acq or error) is at `level` now |
+| `RESET` | n | hold `rst_n` low for n core cycles, with record collection paused |
 | `END` | | end of the script, compare the collected records with `expect.txt` |
 
 A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
@@ -129,6 +130,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_rate_change` | no | code and carrier rate commit, and a code rate and epoch adjust commit, at the dump just before the index, VE/VL spacing 16 and 2 |
 | `meas_future_start` | no | start blocks at the last block that can latch, one block later and after the index, a channel enabled after ARM |
 | `meas_refusals` | no | refused ARM and register writes, 257 ARMs with no channel so that GEN wraps, then the nearest legal index at head zero and a later one |
+| `meas_reset` | no | a measurement done, a second one armed, then a core reset before its index; status, records and GEN after the reset |
 | `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
 | `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
 
