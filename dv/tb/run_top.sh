@@ -16,14 +16,18 @@ mkdir -p "$out" "$cases"
 # -----------------------------------------------------------------------------
 # Wait-state bounds from the specification, where it gives them
 # -----------------------------------------------------------------------------
+# the columns are cut at the table ruler, because a name may fill its column
 bound_table=$(awk '
   /Wait-state bounds/ { on = 1; next }
   on && /^12\./ { on = 0 }
-  on && /^   [a-zA-Z]/ {
-    line = $0
-    sub(/^ +/, "", line)
-    split(line, field, /  +/)
-    print field[1] "|" field[2]
+  on && !split_at && match($0, /^ *=+ /) { split_at = RLENGTH; indent = index($0, "=") }
+  on && split_at && /^   [a-zA-Z]/ {
+    access = substr($0, indent, split_at - indent)
+    value = substr($0, split_at + 1)
+    sub(/ +$/, "", access)
+    sub(/^ +/, "", value)
+    sub(/ +$/, "", value)
+    print access "|" value
   }
 ' doc/interface.rst)
 
@@ -42,6 +46,11 @@ bounds_for() {
       "row word write")        name=row_write ;;
       "code RAM word")         name=code_ram ;;
       "CMD ENABLE")            name=cmd_enable ;;
+      "measurement register read")  name=meas_read ;;
+      "measurement register write") name=meas_write ;;
+      "MEAS_CMD ARM")          name=meas_arm ;;
+      "MEAS_STATUS read")      name=meas_status ;;
+      "MEAS_REC word read")    name=meas_record ;;
       *) continue ;;
     esac
     value=${value//NUM_CHANNELS/$channels}

@@ -45,6 +45,12 @@ class wb_tb_ahb_master;
       return "record";
     end
     if (a >= 18'h2_0000 && a < 18'h3_0000) return "code_ram";
+    if (a >= 18'(MEAS_BASE) && a < 18'h3_4000) begin
+      if (!write && a == 18'(MEAS_BASE) + 18'(MEAS_STATUS)) return "meas_status";
+      if (write && a == 18'(MEAS_BASE) + 18'(MEAS_CMD) && wdata == MEAS_ARM) return "meas_arm";
+      if (!write && a >= 18'(MEAS_BASE) + 18'(MEAS_REC)) return "meas_record";
+      return write ? "meas_write" : "meas_read";
+    end
     return "other";
   endfunction
 

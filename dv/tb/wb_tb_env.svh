@@ -26,11 +26,11 @@ class wb_tb_env;
     void'($value$plusargs("idle_max=%d", master.idle_max));
     if ($value$plusargs("only_channel=%d", script.only_channel))
       scoreboard.only_channel = script.only_channel;
-    for (int i = 0; i < NUM_WAIT_CLASSES; i++) begin
+    for (int i = 0; i < NUM_WAIT_CLASSES + NUM_MEAS_WAIT_CLASSES; i++) begin
       int bound;
-      if ($value$plusargs({"ws_", wait_class(i), "=%d"}, bound))
-        master.bound[wait_class(i)] = bound;
-      else master.bound[wait_class(i)] = -1;
+      string cls = i < NUM_WAIT_CLASSES ? wait_class(i) : meas_wait_class(i - NUM_WAIT_CLASSES);
+      if ($value$plusargs({"ws_", cls, "=%d"}, bound)) master.bound[cls] = bound;
+      else master.bound[cls] = -1;
     end
   endfunction
 
@@ -107,7 +107,8 @@ class wb_tb_env;
   endtask
 
   // Accesses over the bound fail the wait-state test only, so that one
-  // slow register does not hide every other result.
+  // slow register does not hide every other result. Measurement accesses
+  // are the exception, because only the measurement tests make them.
   function automatic void report_waits();
     if (master.over_bound.size() > 0)
       tb_note($sformatf(
@@ -115,6 +116,13 @@ class wb_tb_env;
               master.over_bound.size(),
               master.over_bound[0]
               ));
+    foreach (master.over_bound[i])
+    if (master.over_bound[i].substr(0, 4) == "meas_") tb_error(master.over_bound[i]);
+    for (int i = 0; i < NUM_MEAS_WAIT_CLASSES; i++) begin
+      string cls = meas_wait_class(i);
+      if (master.accesses.exists(cls) && master.bound[cls] < 0)
+        tb_error($sformatf("%s: accesses measured, no bound in the specification", cls));
+    end
     foreach (master.max_waits[cls])
     tb_note($sformatf(
             "wait states %-10s max %0d over %0d accesses",

@@ -58,6 +58,20 @@ package wb_tb_pkg;
     return names[index];
   endfunction
 
+  // measurement accesses, whose bounds every test that makes them checks
+  localparam int NUM_MEAS_WAIT_CLASSES = 5;
+
+  function automatic string meas_wait_class(int index);
+    string names[NUM_MEAS_WAIT_CLASSES] = '{
+        "meas_read",
+        "meas_write",
+        "meas_arm",
+        "meas_status",
+        "meas_record"
+    };
+    return names[index];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Text
   // ---------------------------------------------------------------------------
