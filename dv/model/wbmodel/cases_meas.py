@@ -2,11 +2,8 @@
 # cases_meas.py : top-level cases of the measurement unit
 # =============================================================================
 
-import dataclasses
 import functools
 from dataclasses import dataclass, field
-
-import numpy as np
 
 from . import cases, codes, meas, program, regs, samples, signal, tlm
 from .program import ChannelSetup
