@@ -81,6 +81,7 @@ module tb_top;
       "illegal":       test = wb_test_illegal::new(env);
       "enable_checks": test = wb_test_enable_checks::new(env);
       "meas_halt":     test = wb_test_meas_halt::new(env);
+      "meas_race":     test = wb_test_meas_race::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

@@ -7,6 +7,7 @@ class wb_test_meas_halt extends wb_test_overrun;
   bit [ 7:0] meas_gen;
   bit [31:0] valid_words[int]   [$];
   int        missed_reason[int];
+  int        race_line[int];
 
   localparam int REC_WORDS = 8;
   localparam int REASON_DISABLE = 1;
@@ -25,7 +26,8 @@ class wb_test_meas_halt extends wb_test_overrun;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Model records: A block sample gen, V channel words, X channel reason
+  // Model records: A block sample gen, V channel words, X channel reason,
+  // D channel line (a DISABLE once that sample line has been driven)
   // ---------------------------------------------------------------------------
   function automatic bit load_expect(string path);
     int fd;
@@ -52,6 +54,8 @@ class wb_test_meas_halt extends wb_test_overrun;
         valid_words[tokens[1].atoi()].push_back(tokens[2+w].atohex());
       end else if (tokens[0] == "X" && tokens.size() == 3) begin
         missed_reason[tokens[1].atoi()] = tokens[2].atoi();
+      end else if (tokens[0] == "D" && tokens.size() == 3) begin
+        race_line[tokens[1].atoi()] = tokens[2].atoi();
       end else begin
         tb_error($sformatf("%s: cannot parse '%s'", path, line));
         $fclose(fd);
@@ -71,36 +75,43 @@ class wb_test_meas_halt extends wb_test_overrun;
     words.push_back(32'(meas_sample));
   endfunction
 
+  task automatic check_done();
+    int armed = valid_words.size() + missed_reason.size();
+    bit [31:0] status = 32'h3 | 32'(armed) << 8 | 32'(armed) << 16 | 32'(meas_gen) << 24;
+    expect_read(meas_addr(MEAS_STATUS), status, '1, "measurement status:");
+    expect_read(32'(REG_IRQ_STATUS), IRQ_MEAS, IRQ_MEAS, "measurement interrupt:");
+    if (env.vif.irq_meas !== 1'b1) tb_error("irq_meas is not raised");
+  endtask
+
+  task automatic check_record(int channel, bit [31:0] want[$], string what);
+    for (int w = 0; w < REC_WORDS; w++)
+      expect_read(record_addr(channel, w), want[w], '1, $sformatf(
+                  "channel %0d %s record word %0d:", channel, what, w));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   virtual task run();
-    int armed;
     int overrun;
     int disabled;
     int latched;
-    bit [31:0] status;
     if (!load_expect({env.case_dir, "/meas_expect.txt"})) return;
     super.run();
-
-    armed  = valid_words.size() + missed_reason.size();
-    status = 32'h3 | 32'(armed) << 8 | 32'(armed) << 16 | 32'(meas_gen) << 24;
-    expect_read(meas_addr(MEAS_STATUS), status, '1, "measurement status:");
-    expect_read(32'(REG_IRQ_STATUS), IRQ_MEAS, IRQ_MEAS, "measurement interrupt:");
-    if (env.vif.irq_meas !== 1'b1) tb_error("irq_meas is not raised");
+    check_done();
 
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       bit [31:0] want[$];
+      bit halted;
       string what;
+      halted = env.scoreboard.cut.exists(channel) && env.scoreboard.cut[channel] <= meas_block;
       if (missed_reason.exists(channel)) begin
         missed_words(missed_reason[channel], want);
         what = "disabled";
         disabled++;
       end else if (!valid_words.exists(channel)) begin
         continue;
-      end else if (env.scoreboard.cut.exists(
-              channel
-          ) && env.scoreboard.cut[channel] <= meas_block) begin
+      end else if (halted) begin
         missed_words(REASON_OVERRUN, want);
         what = "halted";
         overrun++;
@@ -109,14 +120,71 @@ class wb_test_meas_halt extends wb_test_overrun;
         what = "latched";
         latched++;
       end
-      for (int w = 0; w < REC_WORDS; w++)
-      expect_read(record_addr(channel, w), want[w], '1, $sformatf(
-                  "channel %0d %s record word %0d:", channel, what, w));
+      check_record(channel, want, what);
     end
     tb_note($sformatf("records: %0d latched, %0d halted, %0d disabled", latched, overrun, disabled
             ));
     if (overrun == 0) tb_error("no channel was halted before the measurement index");
     if (disabled == 0) tb_error("no channel was disabled before the measurement index");
     if (latched == 0) tb_error("no channel latched a record");
+  endtask
+endclass
+
+
+// =============================================================================
+// Disables around the block that holds the index
+// =============================================================================
+class wb_test_meas_race extends wb_test_meas_halt;
+  function new(wb_tb_env env);
+    super.new(env);
+  endfunction
+
+  // The stop position decides the record: a channel that issued the block
+  // holding m has latched, and any other gets a missed DISABLE record.
+  virtual task run();
+    bit [31:0] stop[int];
+    int latched;
+    int disabled;
+    if (!load_expect({env.case_dir, "/meas_expect.txt"})) return;
+    if (!env.load_case()) return;
+    if (race_line.size() == 0) begin
+      tb_error("meas_expect.txt has no D line");
+      return;
+    end
+    fork
+      env.script.run();
+    join_none
+    #(CLK_PS);
+
+    foreach (race_line[channel]) begin
+      wait_lines(race_line[channel]);
+      env.script.skip[channel] = 1'b1;
+      env.master.wr(chan_addr(channel, PAGE_CMD), CMD_DISABLE);
+    end
+    foreach (race_line[channel]) begin
+      wait_inactive(channel, 20_000);
+      env.master.rd(chan_addr(channel, PAGE_DYN), stop[channel]);
+      env.scoreboard.cut[channel] = stop[channel];
+      tb_note($sformatf("channel %0d stopped at block %0d", channel, stop[channel]));
+    end
+    while (env.script.running) #(CLK_PS);
+    if (!env.script.ended) tb_error("host script stopped before END");
+
+    check_done();
+    foreach (valid_words[channel]) begin
+      bit [31:0] want[$];
+      if (!stop.exists(channel)) begin
+        check_record(channel, valid_words[channel], "running");
+      end else if (stop[channel] > meas_block) begin
+        check_record(channel, valid_words[channel], "latched");
+        latched++;
+      end else begin
+        missed_words(REASON_DISABLE, want);
+        check_record(channel, want, "disabled");
+        disabled++;
+      end
+    end
+    tb_note($sformatf("records: %0d latched before the stop, %0d disabled", latched, disabled));
+    if (latched == 0 || disabled == 0) tb_error("the disables do not straddle the index");
   endtask
 endclass

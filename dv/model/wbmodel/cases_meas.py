@@ -46,6 +46,7 @@ class Plan:
     latched_disable: tuple = ()
     refusals: bool = False
     halt: bool = False
+    race: dict = field(default_factory=dict)
     first_gen: int = 1
 
 
@@ -352,7 +353,7 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
 
 def write_halt_expect(directory, arm, plan):
     """Records of the channels that are neither halted nor disabled, for the halt test."""
-    lines = ["# A block sample gen / V channel words / X channel reason",
+    lines = ["# A block sample gen / V channel words / X channel reason / D channel line",
              f"A {arm.block:08x} {arm.sample:x} {arm.gen:02x}"]
     for index in arm.armed:
         record = arm.records[index]
@@ -360,6 +361,8 @@ def write_halt_expect(directory, arm, plan):
             lines.append(f"X {index} {record.reason}")
         else:
             lines.append(f"V {index} " + " ".join(f"{word:08x}" for word in record.words()))
+    for index, line in sorted(plan.race.items()):
+        lines.append(f"D {index} {line}")
     (directory / "meas_expect.txt").write_text("\n".join(lines) + "\n")
 
 
@@ -607,6 +610,28 @@ def meas_halt():
     return with_plan(case, Plan([(300, 2)], disable={0: 40}, halt=True))
 
 
+def meas_race():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-700.0,
+                       code_phase=14.1, cn0_dbhz=55.0, carrier_phase=0.05)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=2300.0,
+                       code_phase=101.6, cn0_dbhz=55.0, carrier_phase=0.95)
+    blocks = 400
+    block, sample = 200, 4
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=69)
+    spacings = [(1, 1), (2, 3), (4, 8), (8, 16), (3, 7), (16, 16), (6, 12), (11, 16)]
+    setups = []
+    for index, (el, vv) in enumerate(spacings):
+        sat = sat_l1 if index % 2 == 0 else sat_l5
+        setups.append(ChannelSetup(index, sat, code=M7, track_len=1, el_spacing=el, vv_spacing=vv))
+    case = cases.Case("meas_race", "disables around the block that holds the index",
+                      tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_SIGN_MAG), blocks, scenario,
+                      setups)
+
+    # DISABLE of channel c once sample line 8 k - 12 + 4 c has been driven
+    race = {index: 8 * block - 12 + 4 * index for index in range(len(setups))}
+    return with_plan(case, Plan([(block, sample)], threshold=1, halt=True, race=race))
+
+
 def meas_64():
     e1_type = signal.galileo_e1(pilot_seed=401, data_seed=402)
     satellites = [
@@ -653,5 +678,6 @@ CASES = {
     "meas_refusals": meas_refusals,
     "meas_reset": meas_reset,
     "meas_halt": meas_halt,
+    "meas_race": meas_race,
     "meas_64": meas_64,
 }

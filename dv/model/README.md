@@ -132,6 +132,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_refusals` | no | refused ARM and register writes, 257 ARMs with no channel so that GEN wraps, then the nearest legal index at head zero and a later one |
 | `meas_reset` | no | a measurement done, a second one armed, then a core reset before its index; status, records and GEN after the reset |
 | `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
+| `meas_race` | no | THRESHOLD 1 and eight channels, each disabled at its own sample line between 12 before and 16 after the block of the index |
 | `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
 
 ## 7. Results
@@ -153,5 +154,7 @@ Loop assist and acquisition are not modelled, because they are not part of this 
 A measurement case runs its host script as follows. The first ARM is written before playback, so the head is zero. Its status and the VALID clear are read at once, and the refused ARM and register writes are checked while it is armed. Each later ARM is written after the previous one is done. After DONE the script reads `MEAS_STATUS`, `IRQ_STATUS.MEAS` and the pin, every word of every record, clears the interrupt and checks the pin again. In `meas_visit` the script also polls the bank copy of the channel's `blk_pos` for the block at which a visit must end. The poll can succeed only if a visit ended there, and the row's `meas_code_valid` and latched code fields are read at that point.
 
 The `meas_halt` case is run by the test `meas_halt`, which is the overrun test with the records checked at the end. Its folder holds `meas_expect.txt`, with one `A` line (block, sample and GEN of the ARM), one `V` line per channel with the eight record words of a latched record and one `X` line per disabled channel with its reason. A halted channel whose stop position is at or before the block of the index must have a missed OVERRUN record, and any other channel the `V` record. The test fails unless at least one channel of each kind is seen.
+
+The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur.
 
 The self-tests in `tests/test_meas.py` check hand-worked records, the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
