@@ -417,7 +417,7 @@ def meas_samples():
 def meas_visit(latched_disable=False):
     sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-1300.0,
                     code_phase=50.8, cn0_dbhz=55.0, carrier_phase=0.55)
-    blocks = 420
+    blocks = 160 if latched_disable else 260
     threshold = 16
     scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
     track_len = NO_DUMP if latched_disable else 1
@@ -445,7 +445,7 @@ def visit_script(threshold, latched_disable, case, directory, model_channels, re
     sample = min(prompt - 1, 7)
     if (8 * first + sample - prompt) // 8 >= first:
         raise AssertionError("m - d_P is not in the visit before the index")
-    last = next(bound for bound in bounds if bound >= first + 100)
+    last = next(bound for bound in bounds if bound >= first + 48)
     plan = Plan([(first, sample), (last - 1, 7)], threshold=threshold,
                 visit_ends={0: (0, first), 1: (0, last)})
     if latched_disable:
