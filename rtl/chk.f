@@ -8,9 +8,11 @@ rtl/chk/wb_dump_stream_chk.sv
 rtl/chk/wb_engine_chk.sv
 rtl/chk/wb_host_chk.sv
 rtl/chk/wb_ingest_chk.sv
+rtl/chk/wb_meas_chk.sv
 rtl/chk/wb_sched_chk.sv
 rtl/chk/wb_dump_bind.sv
 rtl/chk/wb_engine_bind.sv
 rtl/chk/wb_host_bind.sv
 rtl/chk/wb_ingest_bind.sv
+rtl/chk/wb_meas_bind.sv
 rtl/chk/wb_sched_bind.sv

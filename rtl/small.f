@@ -13,7 +13,9 @@ rtl/if/wb_dump_if.sv
 rtl/if/wb_final_if.sv
 rtl/if/wb_issue_if.sv
 rtl/if/wb_loop_req_if.sv
+rtl/if/wb_latch_if.sv
 rtl/if/wb_marker_if.sv
+rtl/if/wb_meas_if.sv
 rtl/if/wb_mix_if.sv
 rtl/if/wb_phase_if.sv
 rtl/if/wb_psum_if.sv
@@ -48,12 +50,14 @@ rtl/engine/wb_code_ram.sv
 rtl/engine/wb_code_window.sv
 rtl/engine/wb_correlator.sv
 rtl/engine/wb_engine.sv
+rtl/engine/wb_meas_latch.sv
 rtl/engine/wb_mixer.sv
 rtl/engine/wb_split_tree.sv
 rtl/engine/wb_visit_end.sv
 rtl/engine/wb_visit_setup.sv
 rtl/dump/wb_dump_results.sv
 rtl/dump/wb_dump_stream.sv
+rtl/meas/wb_meas.sv
 rtl/host/wb_ahb_slave.sv
 rtl/host/wb_host.sv
 rtl/host/wb_host_regs.sv

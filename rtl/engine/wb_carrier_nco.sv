@@ -10,11 +10,14 @@ module wb_carrier_nco
           wb_setup_if.unit    setup,
           wb_issue_if.unit    issue,
           wb_phase_if.carrier phase_out,
+          wb_latch_if.carrier latch,
           wb_final_if.carrier final_state
 );
 
   localparam int LUT_W = 3;
   localparam int DELTA_W = 4;
+  localparam int MEAS_STEP_W = PHASE_W + LUT_W;
+  localparam int MEAS_SUM_W = PHASE_W + DELTA_W;
 
   // ===========================================================================
   // B0: phase recurrence
@@ -48,6 +51,39 @@ module wb_carrier_nco
   end
 
   // ===========================================================================
+  // B0: phase at the sample of m
+  // ===========================================================================
+  // The step s w of the measurement sample is kept to 35 bits, so the sum
+  // with the phase carries the cycle count change of -4 to +4.
+  logic [MEAS_STEP_W-1:0] meas_step;
+  logic [MEAS_STEP_W-1:0] meas_step_d;
+  logic [MEAS_STEP_W-1:0] freq_ext;
+  logic [ MEAS_SUM_W-1:0] meas_sum;
+
+  assign freq_ext = {{LUT_W{setup.rate.carr_freq[FREQ_W-1]}}, setup.rate.carr_freq};
+
+  always_comb begin
+    case (latch.set_sample)
+      3'd0:    meas_step_d = '0;
+      3'd1:    meas_step_d = freq_ext;
+      3'd2:    meas_step_d = freq_ext << 1;
+      3'd3:    meas_step_d = freq_ext + (freq_ext << 1);
+      3'd4:    meas_step_d = freq_ext << 2;
+      3'd5:    meas_step_d = freq_ext + (freq_ext << 2);
+      3'd6:    meas_step_d = (freq_ext << 1) + (freq_ext << 2);
+      default: meas_step_d = (freq_ext << 3) - freq_ext;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup.load) begin
+      meas_step <= meas_step_d;
+    end
+  end
+
+  assign meas_sum = {{DELTA_W{1'b0}}, phase} + {meas_step[MEAS_STEP_W-1], meas_step};
+
+  // ===========================================================================
   // B0 -> B1: table index of every sample
   // ===========================================================================
   logic                                b1_valid;
@@ -57,6 +93,8 @@ module wb_carrier_nco
   logic [      DELTA_W-1:0]            b1_delta;
   logic [BLOCK_SAMPLES-1:0][LUT_W-1:0] b1_phase;
   logic [BLOCK_SAMPLES-1:0][LUT_W-1:0] sample_top;
+  logic [      PHASE_W-1:0]            b1_meas_phase;
+  logic [      DELTA_W-1:0]            b1_meas_carry;
 
   // only the top three bits of each sum index the table
   // verilator lint_off UNUSEDSIGNAL
@@ -82,9 +120,11 @@ module wb_carrier_nco
     if (issue.tok_valid) begin
       b1_block <= issue.tok_block;
       b1_first <= issue.tok_first;
-      b1_tag   <= issue.tok_tag;
+      b1_tag <= issue.tok_tag;
       b1_delta <= delta;
       b1_phase <= sample_top;
+      b1_meas_phase <= meas_sum[PHASE_W-1:0];
+      b1_meas_carry <= meas_sum[PHASE_W+:DELTA_W];
     end
   end
 
@@ -112,10 +152,14 @@ module wb_carrier_nco
     end
   end
 
+  assign latch.b1_phase = b1_meas_phase;
+  assign latch.b1_cycles = cycles_base
+                           + {{(CYCLE_W - DELTA_W) {b1_meas_carry[DELTA_W-1]}}, b1_meas_carry};
+
   // ===========================================================================
   // Visit end
   // ===========================================================================
-  assign final_state.carr_phase  = issue.tok_block ? phase_sum[PHASE_W-1:0] : phase;
+  assign final_state.carr_phase = issue.tok_block ? phase_sum[PHASE_W-1:0] : phase;
   assign final_state.carr_cycles = cycles;
 
 endmodule

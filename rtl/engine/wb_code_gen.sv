@@ -12,6 +12,7 @@ module wb_code_gen
           wb_marker_if.gen     marker,
           wb_coderam_if.client code,
           wb_replica_if.gen    replica,
+          wb_latch_if.gen      latch,
           wb_final_if.gen      final_state
 );
 
@@ -200,6 +201,26 @@ module wb_code_gen
       sec_idx <= sec_idx_upd;
     end
   end
+
+  // index at the code offset of the measurement, block at issue
+  logic [BLOCK_SAMPLES-1:1] meas_epoch_mask;
+  logic [BLOCK_SAMPLES-1:1] meas_epoch_mask_d;
+  logic                     meas_sec_step;
+
+  always_comb begin
+    for (int i = 1; i < BLOCK_SAMPLES; i++) begin
+      meas_epoch_mask_d[i] = (SAMPLE_OFS_W'(i) <= latch.set_code_ofs);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup.load) begin
+      meas_epoch_mask <= meas_epoch_mask_d;
+    end
+  end
+
+  assign meas_sec_step      = sec_en && (|(marker.epoch[BLOCK_SAMPLES-1:1] & meas_epoch_mask));
+  assign latch.cand_sec_idx = meas_sec_step ? sec_inc : sec_idx;
 
   // ===========================================================================
   // Memory code windows and their code RAM reads

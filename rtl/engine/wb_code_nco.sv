@@ -11,6 +11,7 @@ module wb_code_nco
           wb_setup_if.unit setup,
           wb_issue_if.nco  issue,
           wb_marker_if.nco marker,
+          wb_latch_if.nco  latch,
           wb_final_if.nco  final_state
 );
 
@@ -36,6 +37,29 @@ module wb_code_nco
       track_last <= setup.cfg.track_len - INTEG_W'(1);
       data_last <= setup.cfg.data_len - INTEG_W'(1);
       data_en <= setup.cfg.data_en && (NUM_ARMS > 3);
+    end
+  end
+
+  // measurement: rate multiple of the code offset, prompt epochs up to m
+  logic [  CODE_MULT_W-1:0] meas_mult;
+  logic [  CODE_MULT_W-1:0] meas_mult_d;
+  logic [BLOCK_SAMPLES-1:0] meas_mask;
+  logic [BLOCK_SAMPLES-1:0] meas_mask_d;
+
+  always_comb begin
+    meas_mult_d = '0;
+    for (int i = 1; i < BLOCK_SAMPLES; i++) begin
+      if (latch.set_code_ofs == SAMPLE_OFS_W'(i)) meas_mult_d = setup.code_mult[i];
+    end
+    for (int i = 0; i < BLOCK_SAMPLES; i++) begin
+      meas_mask_d[i] = (SAMPLE_OFS_W'(i) <= latch.set_sample);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup.load) begin
+      meas_mult <= meas_mult_d;
+      meas_mask <= meas_mask_d;
     end
   end
 
@@ -100,6 +124,20 @@ module wb_code_nco
 
   assign advance = issue.prime || issue.tok_block;
 
+  // code phase at the code offset, in parallel with the block sums
+  logic [CODE_MULT_W-1:0] cand_sum;
+  logic [     CHIP_W-1:0] cand_chip_new;
+
+  assign cand_sum = CODE_MULT_W'(nxt_frac) + meas_mult;
+
+  always_comb begin
+    case (cand_sum[FRAC_W+:ADV_W])
+      2'd0:    cand_chip_new = nxt_chip;
+      2'd1:    cand_chip_new = chip_plus1;
+      default: cand_chip_new = chip_plus2;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (setup.load) begin
       nxt_frac  <= setup.dyn.code_frac;
@@ -120,6 +158,8 @@ module wb_code_nco
   logic [BLOCK_SAMPLES-1:0]            mk_boc;
   logic                                mk_last;
   logic                                mk_second_last;
+  logic [       CHIP_W-1:0]            mk_cand_chip;
+  logic [       FRAC_W-1:0]            mk_cand_frac;
 
   always_ff @(posedge clk) begin
     if (advance && !setup.load) begin
@@ -131,6 +171,8 @@ module wb_code_nco
       mk_boc         <= boc_new;
       mk_last        <= last_new;
       mk_second_last <= second_last_new;
+      mk_cand_chip   <= cand_chip_new;
+      mk_cand_frac   <= cand_sum[FRAC_W-1:0];
     end
   end
 
@@ -173,6 +215,11 @@ module wb_code_nco
   assign dump_data = pe_valid && data_due;
 
   assign issue.dump_track_now = dump_track;
+
+  // prompt epochs of the block at issue up to and including the sample of m
+  logic meas_epoch;
+
+  assign meas_epoch = |(prompt_vec & meas_mask);
 
   logic [ DLINE_LEN-1:0] edline_upd;
   logic [PRIM_CNT_W-1:0] prim_cnt_upd;
@@ -235,6 +282,10 @@ module wb_code_nco
   assign marker.dump_data        = dump_data;
   assign marker.track_seq        = track_seq;
   assign marker.data_seq         = data_seq;
+
+  assign latch.cand_chip         = mk_cand_chip;
+  assign latch.cand_frac         = mk_cand_frac;
+  assign latch.cand_prim_cnt     = prim_cnt + PRIM_CNT_W'(meas_epoch);
 
   // state after the last issued block, for the visit end
   assign final_state.code_frac   = issue.tok_block ? nxt_frac : cur_frac;

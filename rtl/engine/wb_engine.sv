@@ -14,7 +14,8 @@ module wb_engine
           wb_visit_if.engine   visit,
           wb_ring_rd_if.engine ring,
           wb_coderam_if.client code,
-          wb_dump_if.engine    dump
+          wb_dump_if.engine    dump,
+          wb_meas_if.engine    meas
 );
 
   // ===========================================================================
@@ -44,6 +45,7 @@ module wb_engine
   wb_replica_if replica_bus ();
   wb_psum_if #(.NUM_ARMS(NUM_ARMS)) psum_bus ();
   wb_final_if #(.NUM_ARMS(NUM_ARMS)) final_bus ();
+  wb_latch_if latch_bus ();
 
   // ===========================================================================
   // Setup and issue
@@ -85,6 +87,7 @@ module wb_engine
       .setup      (setup_bus),
       .issue      (issue_bus),
       .marker     (marker_bus),
+      .latch      (latch_bus),
       .final_state(final_bus)
   );
 
@@ -96,6 +99,7 @@ module wb_engine
       .marker     (marker_bus),
       .code       (code),
       .replica    (replica_bus),
+      .latch      (latch_bus),
       .final_state(final_bus)
   );
 
@@ -108,6 +112,7 @@ module wb_engine
       .setup      (setup_bus),
       .issue      (issue_bus),
       .phase_out  (phase_bus),
+      .latch      (latch_bus),
       .final_state(final_bus)
   );
 
@@ -143,6 +148,22 @@ module wb_engine
       .psum       (psum_bus),
       .dump       (dump),
       .final_state(final_bus)
+  );
+
+  // ===========================================================================
+  // Measurement latch
+  // ===========================================================================
+  wb_meas_latch #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS)
+  ) u_meas_latch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .setup      (setup_bus),
+      .issue      (issue_bus),
+      .latch      (latch_bus),
+      .final_state(final_bus),
+      .meas       (meas)
   );
 
   // ===========================================================================

@@ -47,32 +47,36 @@ module wb_visit_end
   logic [PTR_W-1:0] wr_ptr;
 
   always_comb begin
-    entry_in                 = '0;
-    entry_in.ch              = final_state.ch;
-    entry_in.nblk            = final_state.nblk;
-    entry_in.stopped         = final_state.stopped;
-    entry_in.track_dump      = final_state.track_dump;
-    entry_in.dump_blk        = final_state.dump_blk;
-    entry_in.dyn.blk_pos     = final_state.blk_pos;
-    entry_in.dyn.carr_phase  = final_state.carr_phase;
-    entry_in.dyn.code_frac   = final_state.code_frac;
-    entry_in.dyn.code_chip   = final_state.code_chip;
-    entry_in.dyn.epoch_next  = final_state.epoch_next;
-    entry_in.dyn.sec_idx     = final_state.sec_idx;
-    entry_in.dyn.track_cnt   = final_state.track_cnt;
-    entry_in.dyn.data_cnt    = final_state.data_cnt;
-    entry_in.dyn.prim_cnt    = final_state.prim_cnt;
-    entry_in.dyn.track_seq   = final_state.track_seq;
-    entry_in.dyn.data_seq    = final_state.data_seq;
-    entry_in.dyn.lfsr_a      = final_state.lfsr_a;
-    entry_in.dyn.lfsr_b      = final_state.lfsr_b;
-    entry_in.dyn.lfsr_b2     = final_state.lfsr_b2;
-    entry_in.dyn.cnt_a       = final_state.cnt_a;
-    entry_in.dyn.cnt_b       = final_state.cnt_b;
-    entry_in.dyn.dline_epoch = final_state.dline_epoch;
-    entry_in.dyn.buf_valid   = final_state.buf_valid;
-    entry_in.dyn.buf_track   = final_state.buf_track;
-    entry_in.dyn.buf_data    = final_state.buf_data;
+    entry_in                     = '0;
+    entry_in.ch                  = final_state.ch;
+    entry_in.nblk                = final_state.nblk;
+    entry_in.stopped             = final_state.stopped;
+    entry_in.track_dump          = final_state.track_dump;
+    entry_in.dump_blk            = final_state.dump_blk;
+    entry_in.dyn.blk_pos         = final_state.blk_pos;
+    entry_in.dyn.carr_phase      = final_state.carr_phase;
+    entry_in.dyn.code_frac       = final_state.code_frac;
+    entry_in.dyn.code_chip       = final_state.code_chip;
+    entry_in.dyn.epoch_next      = final_state.epoch_next;
+    entry_in.dyn.sec_idx         = final_state.sec_idx;
+    entry_in.dyn.track_cnt       = final_state.track_cnt;
+    entry_in.dyn.data_cnt        = final_state.data_cnt;
+    entry_in.dyn.prim_cnt        = final_state.prim_cnt;
+    entry_in.dyn.track_seq       = final_state.track_seq;
+    entry_in.dyn.data_seq        = final_state.data_seq;
+    entry_in.dyn.lfsr_a          = final_state.lfsr_a;
+    entry_in.dyn.lfsr_b          = final_state.lfsr_b;
+    entry_in.dyn.lfsr_b2         = final_state.lfsr_b2;
+    entry_in.dyn.cnt_a           = final_state.cnt_a;
+    entry_in.dyn.cnt_b           = final_state.cnt_b;
+    entry_in.dyn.dline_epoch     = final_state.dline_epoch;
+    entry_in.dyn.buf_valid       = final_state.buf_valid;
+    entry_in.dyn.buf_track       = final_state.buf_track;
+    entry_in.dyn.buf_data        = final_state.buf_data;
+    entry_in.dyn.meas_code_valid = final_state.meas_code_valid;
+    entry_in.dyn.meas_chip       = final_state.meas_chip;
+    entry_in.dyn.meas_frac       = final_state.meas_frac;
+    entry_in.dyn.meas_sec_idx    = final_state.meas_sec_idx;
   end
 
   always_ff @(posedge clk) begin

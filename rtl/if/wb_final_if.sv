@@ -39,6 +39,12 @@ interface wb_final_if #(
   logic [2*CODE_WORD_W-1:0] buf_data;
   logic                     buf_valid;
 
+  // measurement code part, valid with end_now
+  logic                     meas_code_valid;
+  logic [       CHIP_W-1:0] meas_chip;
+  logic [       FRAC_W-1:0] meas_frac;
+  logic [    SEC_IDX_W-1:0] meas_sec_idx;
+
   // carrier, phase with end_now, cycle count held until the next visit's token
   logic [      PHASE_W-1:0] carr_phase;
   logic [      CYCLE_W-1:0] carr_cycles;
@@ -80,6 +86,7 @@ interface wb_final_if #(
       output buf_valid
   );
   modport carrier(output carr_phase, output carr_cycles);
+  modport latch(output meas_code_valid, output meas_chip, output meas_frac, output meas_sec_idx);
   modport corr(output dline_track, output dline_data);
   modport accum(output acc);
   modport collect(
@@ -108,6 +115,10 @@ interface wb_final_if #(
       input buf_track,
       input buf_data,
       input buf_valid,
+      input meas_code_valid,
+      input meas_chip,
+      input meas_frac,
+      input meas_sec_idx,
       input carr_phase,
       input carr_cycles,
       input dline_track,

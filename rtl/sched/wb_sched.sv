@@ -21,7 +21,8 @@ module wb_sched
           wb_csr_if.sched   csr,
           wb_reg_if.slave   regs,
           wb_bank_if.bank   loop_rate,
-          wb_bank_if.bank   loop_row
+          wb_bank_if.bank   loop_row,
+          wb_meas_if.sched  meas
 );
 
   localparam int DYN_ACC_W = DYN_ROW_W + acc_row_w(NUM_ARMS);
@@ -134,6 +135,13 @@ module wb_sched
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_active
     assign csr.active[c] = (own[c] != OWN_INACTIVE);
+  end
+
+  // status seen by the measurement unit
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_meas
+    assign meas.active[c]  = (own[c] != OWN_INACTIVE);
+    assign meas.overrun[c] = (cause[c] == CAUSE_OVERRUN);
+    assign meas.pos[c]     = POS_W'(pos[c]);
   end
 
   // ---------------------------------------------------------------------------

@@ -55,6 +55,8 @@ module wb_gnss_top
 
   wb_dump_if #(.NUM_ARMS(NUM_ARMS)) dump ();
 
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas ();
+
   wb_reg_if chan_regs ();
   wb_reg_if result_regs ();
   wb_reg_if code_regs ();
@@ -99,7 +101,8 @@ module wb_gnss_top
       .csr      (csr.sched),
       .regs     (chan_regs.slave),
       .loop_rate(loop_rate.bank),
-      .loop_row (loop_row.bank)
+      .loop_row (loop_row.bank),
+      .meas     (meas.sched)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,7 +119,8 @@ module wb_gnss_top
       .visit(visit.engine),
       .ring (ring.engine),
       .code (code_engine.client),
-      .dump (dump.engine)
+      .dump (dump.engine),
+      .meas (meas.engine)
   );
 
   wb_code_ram #(
@@ -198,12 +202,18 @@ module wb_gnss_top
   assign unused_loop = ^csr.if_word;
 
   // ---------------------------------------------------------------------------
-  // Measurement, not in this release
+  // Measurement
   // ---------------------------------------------------------------------------
-  assign meas_regs.done  = meas_regs.req;
-  assign meas_regs.err   = 1'b1;
-  assign meas_regs.rdata = '0;
-  assign csr.ev_meas     = 1'b0;
+  wb_meas #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_BANDS   (NUM_BANDS)
+  ) u_meas (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .regs (meas_regs.slave),
+      .csr  (csr.meas),
+      .meas (meas.meas)
+  );
 
   // ---------------------------------------------------------------------------
   // Acquisition, not in this release

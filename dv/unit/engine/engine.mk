@@ -30,6 +30,8 @@ ENGINE_RTL := \
 	$(ROOT)/rtl/if/wb_replica_if.sv \
 	$(ROOT)/rtl/if/wb_psum_if.sv \
 	$(ROOT)/rtl/if/wb_final_if.sv \
+	$(ROOT)/rtl/if/wb_latch_if.sv \
+	$(ROOT)/rtl/if/wb_meas_if.sv \
 	$(ROOT)/rtl/engine/wb_split_tree.sv \
 	$(ROOT)/rtl/engine/wb_code_window.sv \
 	$(ROOT)/rtl/engine/wb_visit_setup.sv \
@@ -40,6 +42,7 @@ ENGINE_RTL := \
 	$(ROOT)/rtl/engine/wb_correlator.sv \
 	$(ROOT)/rtl/engine/wb_accum.sv \
 	$(ROOT)/rtl/engine/wb_visit_end.sv \
+	$(ROOT)/rtl/engine/wb_meas_latch.sv \
 	$(ROOT)/rtl/engine/wb_engine.sv \
 	$(ROOT)/rtl/chk/wb_engine_chk.sv \
 	$(ROOT)/rtl/chk/wb_engine_bind.sv

@@ -56,6 +56,11 @@ struct Record {
   int32_t vals[6][2];
 };
 
+struct MeasRecord {
+  uint32_t chip, frac, sec, prim, cycles, phase;
+  bool code_valid;
+};
+
 struct Coverage {
   uint32_t pe_ofs_dump[8] = {};
   uint32_t lead_epoch_ofs[9] = {};
@@ -64,6 +69,9 @@ struct Coverage {
   uint32_t short_a = 0, short_b = 0, code_wraps = 0;
   uint32_t slot_cross = 0, last_word_chips = 0, skip_blocks = 0;
   uint32_t track_dumps = 0, data_dumps = 0;
+  uint32_t meas_code_ofs[8] = {}, meas_rec_ofs[8] = {};
+  uint32_t meas_split = 0, meas_same_block = 0, meas_rec_first = 0, meas_rec_last = 0;
+  uint32_t meas_rec_dump = 0, meas_rec_epoch = 0, meas_dump_between = 0, meas_stale_dropped = 0;
   uint64_t last_dump_sample = 0;
   bool have_last_dump = false;
 };
@@ -76,6 +84,13 @@ struct Channel {
   uint32_t track_seq = 0, data_seq = 0, lfsr_a = 0, lfsr_b = 0, lfsr_b2 = 0, cnt_a = 0, cnt_b = 0;
   uint32_t dline_track = 0, dline_data = 0, dline_epoch = 0;
   int32_t acc[6][2] = {};
+  uint32_t meas_code_valid = 0, meas_chip = 0, meas_frac = 0, meas_sec_idx = 0;
+  // measurement armed for this channel: code part at block code_blk, sample
+  // code_ofs, carrier part at block meas_blk, sample meas_sample
+  bool meas_armed = false;
+  uint32_t meas_blk = 0, meas_sample = 0, code_blk = 0, code_ofs = 0;
+  bool meas_dumped = false;
+  std::deque<MeasRecord> meas_recs;
   // results of the last run
   std::deque<Record> recs[2];
   int run_dump_blocks = 0;
@@ -182,6 +197,7 @@ void run_block(Channel& ch) {
 
   int epoch = int(ch.epoch_next);
   bool dumped = false;
+  const uint32_t prim_at_start = ch.prim_cnt;
   uint32_t chip_at_start = ch.code_chip;
   for (int i = 0; i < 8; i++) {
     // leading replica of sample i
@@ -194,6 +210,16 @@ void run_block(Channel& ch) {
     if (c.code_src) {
       uint32_t last_word = (c.code_len - 1) / 32;
       if (ch.code_chip / 32 == last_word) ch.cov.last_word_chips++;
+    }
+
+    // code part of a measurement at the leading sample m - d_P
+    if (ch.meas_armed && k == ch.code_blk && uint32_t(i) == ch.code_ofs) {
+      ch.meas_code_valid = 1;
+      ch.meas_chip = ch.code_chip;
+      ch.meas_frac = ch.code_frac;
+      ch.meas_sec_idx = ch.sec_idx;
+      ch.meas_dumped = false;
+      ch.cov.meas_code_ofs[i]++;
     }
 
     // mixer
@@ -221,6 +247,7 @@ void run_block(Channel& ch) {
         ch.track_seq = (ch.track_seq + 1) & 0xffff;
         ch.track_cnt = 0;
         dumped = true;
+        if (ch.meas_armed && ch.meas_code_valid) ch.meas_dumped = true;
         ch.cov.track_dumps++;
         ch.cov.pe_ofs_dump[i]++;
         if (ch.cov.have_last_dump) ch.cov.interval[uint32_t(abs_sample - ch.cov.last_dump_sample)]++;
@@ -248,6 +275,26 @@ void run_block(Channel& ch) {
           ch.data_cnt = (ch.data_cnt + 1) & 0xff;
         }
       }
+    }
+
+    // carrier part and primary count at m (interface specification, section 13.1)
+    if (ch.meas_armed && k == ch.meas_blk && uint32_t(i) == ch.meas_sample) {
+      int64_t total = int64_t(ch.carr_phase) + int64_t(i) * int64_t(int32_t(c.carr_freq));
+      MeasRecord r{};
+      r.code_valid = ch.meas_code_valid != 0;
+      r.chip = ch.meas_chip;
+      r.frac = ch.meas_frac;
+      r.sec = ch.meas_sec_idx;
+      r.prim = ch.prim_cnt;
+      r.phase = uint32_t(total);
+      r.cycles = uint32_t(int64_t(ch.carr_cycles) + (total >> 32));
+      ch.meas_recs.push_back(r);
+      ch.meas_code_valid = 0;
+      ch.meas_armed = false;
+      ch.cov.meas_rec_ofs[i]++;
+      if (ch.code_blk == k) ch.cov.meas_same_block++;
+      if (ch.prim_cnt != prim_at_start) ch.cov.meas_rec_epoch++;
+      if (ch.meas_dumped) ch.cov.meas_dump_between++;
     }
 
     // products of every arm
@@ -341,7 +388,8 @@ static uint32_t* dyn_field(Channel& ch, int field) {
   uint32_t* f[] = {&ch.blk_pos,   &ch.carr_phase, &ch.carr_cycles, &ch.code_frac, &ch.code_chip,
                    &ch.epoch_next, &ch.sec_idx,   &ch.track_cnt,   &ch.data_cnt,  &ch.prim_cnt,
                    &ch.track_seq, &ch.data_seq,   &ch.lfsr_a,      &ch.lfsr_b,    &ch.lfsr_b2,
-                   &ch.cnt_a,     &ch.cnt_b,      &ch.dline_track, &ch.dline_data, &ch.dline_epoch};
+                   &ch.cnt_a,     &ch.cnt_b,      &ch.dline_track, &ch.dline_data, &ch.dline_epoch,
+                   &ch.meas_code_valid, &ch.meas_chip, &ch.meas_frac, &ch.meas_sec_idx};
   if (field < 0 || field >= int(sizeof(f) / sizeof(f[0]))) {
     std::fprintf(stderr, "engine_model: bad field %d\n", field);
     std::abort();
@@ -354,15 +402,71 @@ int m_dyn(int id, int field) { return int(*dyn_field(chan(id), field)); }
 void m_set_acc(int id, int arm, int comp, int value) { chan(id).acc[arm][comp] = wrap24(value); }
 int m_acc(int id, int arm, int comp) { return chan(id).acc[arm][comp] & 0xffffff; }
 
+// A visit of a channel that is not armed drops a code part left in its row.
 void m_run(int id, int nblk) {
   Channel& ch = chan(id);
   ch.run_dump_blocks = 0;
   ch.last_block_dump = 0;
-  for (int n = 0; n < nblk; n++) run_block(ch);
+  if (!ch.meas_armed && ch.meas_code_valid) {
+    ch.meas_code_valid = 0;
+    ch.cov.meas_stale_dropped++;
+  }
+  const bool code_before = ch.meas_code_valid != 0;
+  for (int n = 0; n < nblk; n++) {
+    const size_t before = ch.meas_recs.size();
+    run_block(ch);
+    if (ch.meas_recs.size() > before) {
+      if (n == 0) ch.cov.meas_rec_first++;
+      if (n == nblk - 1) ch.cov.meas_rec_last++;
+      if (code_before) ch.cov.meas_split++;
+      if (ch.last_block_dump) ch.cov.meas_rec_dump++;
+    }
+  }
 }
 
 int m_run_dump_blocks(int id) { return chan(id).run_dump_blocks; }
 int m_last_block_dump(int id) { return chan(id).last_block_dump; }
+
+void m_meas_arm(int id, int blk, int sample) {
+  Channel& ch = chan(id);
+  const int back = int(sample) - prompt_delay(ch.cfg);
+  ch.meas_armed = true;
+  ch.meas_blk = uint32_t(blk);
+  ch.meas_sample = uint32_t(sample);
+  ch.code_blk = uint32_t(blk) + uint32_t(back >> 3);
+  ch.code_ofs = uint32_t(back & 7);
+}
+
+// block of the next prompt epoch within max_blocks of the channel position, or
+// the position itself when there is none
+int m_next_prompt_block(int id, int max_blocks) {
+  Channel copy = chan(id);
+  for (int n = 0; n < max_blocks; n++) {
+    const uint32_t blk = copy.blk_pos;
+    const uint32_t prim = copy.prim_cnt;
+    run_block(copy);
+    if (copy.prim_cnt != prim) return int(blk);
+  }
+  return int(chan(id).blk_pos);
+}
+
+int m_meas_armed(int id) { return chan(id).meas_armed ? 1 : 0; }
+int m_meas_count(int id) { return int(chan(id).meas_recs.size()); }
+
+int m_meas_field(int id, int field) {
+  const MeasRecord& r = chan(id).meas_recs.front();
+  switch (field) {
+    case 0: return int(r.chip);
+    case 1: return int(r.frac);
+    case 2: return int(r.sec);
+    case 3: return int(r.prim);
+    case 4: return int(r.cycles);
+    case 5: return int(r.phase);
+    default: return r.code_valid ? 1 : 0;
+  }
+}
+
+void m_meas_pop(int id) { chan(id).meas_recs.pop_front(); }
 
 int m_rec_count(int id, int stream) { return int(chan(id).recs[stream].size()); }
 
@@ -380,11 +484,16 @@ void m_rec_pop(int id, int stream) { chan(id).recs[stream].pop_front(); }
 // coverage: 0..7 dumps at prompt offset, 8..15 leading epochs at offset,
 // 16 interval count of 256 samples, 17 of 257, 18 wraps, 19 short A, 20 short B,
 // 21 code wraps, 22 slot crossings, 23 last word chips, 24 skips, 25 track dumps,
-// 26 data dumps
+// 26 data dumps, 27..34 code parts at offset, 35..42 records at offset, 43 code
+// part and record in different visits, 44 in one block, 45 record in the first
+// block of a visit, 46 in the last, 47 on a dump block, 48 after a prompt epoch of its block,
+// 49 dump between code part and record, 50 stale code part dropped
 int m_cov(int id, int item) {
   Coverage& c = chan(id).cov;
   if (item < 8) return int(c.pe_ofs_dump[item]);
   if (item < 16) return int(c.lead_epoch_ofs[item - 8]);
+  if (item >= 27 && item < 35) return int(c.meas_code_ofs[item - 27]);
+  if (item >= 35 && item < 43) return int(c.meas_rec_ofs[item - 35]);
   switch (item) {
     case 16: return int(c.interval[256]);
     case 17: return int(c.interval[257]);
@@ -397,6 +506,14 @@ int m_cov(int id, int item) {
     case 24: return int(c.skip_blocks);
     case 25: return int(c.track_dumps);
     case 26: return int(c.data_dumps);
+    case 43: return int(c.meas_split);
+    case 44: return int(c.meas_same_block);
+    case 45: return int(c.meas_rec_first);
+    case 46: return int(c.meas_rec_last);
+    case 47: return int(c.meas_rec_dump);
+    case 48: return int(c.meas_rec_epoch);
+    case 49: return int(c.meas_dump_between);
+    case 50: return int(c.meas_stale_dropped);
     default: return 0;
   }
 }

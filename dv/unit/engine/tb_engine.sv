@@ -69,6 +69,22 @@ module tb_engine;
     input int id,
     input int stream
   );
+  import "DPI-C" function void m_meas_arm(
+    input int id,
+    input int blk,
+    input int sample
+  );
+  import "DPI-C" function int m_meas_armed(input int id);
+  import "DPI-C" function int m_next_prompt_block(
+    input int id,
+    input int max_blocks
+  );
+  import "DPI-C" function int m_meas_count(input int id);
+  import "DPI-C" function int m_meas_field(
+    input int id,
+    input int field
+  );
+  import "DPI-C" function void m_meas_pop(input int id);
   import "DPI-C" function int m_cov(
     input int id,
     input int item
@@ -93,6 +109,7 @@ module tb_engine;
   wb_ring_rd_if #(.NUM_BANDS(NUM_BANDS)) ring ();
   wb_coderam_if code ();
   wb_dump_if #(.NUM_ARMS(NUM_ARMS)) dump ();
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas ();
 
   wb_engine #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -105,7 +122,8 @@ module tb_engine;
       .visit(visit),
       .ring (ring),
       .code (code),
-      .dump (dump)
+      .dump (dump),
+      .meas (meas.engine)
   );
 
   tb_engine_ring #(
@@ -138,6 +156,7 @@ module tb_engine;
   rec_t                     job_pending [    MAX_JOBS] [$];
   rec_t                     job_history [    MAX_JOBS] [$];
   int                       chan_job    [NUM_CHANNELS];
+  bit                       job_stale   [    MAX_JOBS];
 
   function automatic int unsigned rnd();
     return sched.rnd();
@@ -148,11 +167,32 @@ module tb_engine;
   endfunction
 
   // ===========================================================================
+  // Measurements: one index m at a time, several channels armed for it
+  // ===========================================================================
+  typedef struct {
+    logic                  code_valid;
+    logic [CHIP_W-1:0]     chip;
+    logic [FRAC_W-1:0]     frac;
+    logic [SEC_IDX_W-1:0]  sec_idx;
+    logic [PRIM_CNT_W-1:0] prim_cnt;
+    logic [CYCLE_W-1:0]    cycles;
+    logic [PHASE_W-1:0]    phase;
+  } meas_t;
+
+  meas_t                     job_meas            [MAX_JOBS][$];
+  tb_rng                     meas_rng;
+  logic   [NUM_CHANNELS-1:0] pending;
+  int                        n_meas_armed;
+  int                        n_meas_rounds;
+  int                        n_meas_records;
+  int                        n_meas_rate_changes;
+
+  // ===========================================================================
   // Checks and counters
   // ===========================================================================
-  int    errors;
-  int    checks;
-  longint cycle;
+  int                        errors;
+  int                        checks;
+  longint                    cycle;
 
   function automatic void fail(input string msg);
     errors++;
@@ -208,20 +248,10 @@ module tb_engine;
     return int'(head - job_dyn[jid].blk_pos);
   endfunction
 
-  task automatic start_job(input int jid, input int ch);
+  task automatic send_cfg(input int jid);
     job_t j;
     bit [27:0][31:0] f;
-    j                = jobs[jid];
-    job_ch[jid]      = ch;
-    chan_job[ch]     = jid;
-    job_started[jid] = 1'b1;
-    job_dyn[jid]     = j.dyn;
-    job_acc[jid]     = j.acc;
-    if (j.twin >= 0 && job_started[j.twin]) begin
-      job_dyn[jid].blk_pos = job_dyn[j.twin].blk_pos - BLK_IDX_W'(job_done[j.twin]);
-    end else begin
-      job_dyn[jid].blk_pos = head - BLK_IDX_W'(j.lag);
-    end
+    j = jobs[jid];
     f = '0;
     f[0] = 32'(j.cfg.code_len);
     f[1] = 32'(j.cfg.code_src);
@@ -252,6 +282,31 @@ module tb_engine;
     f[26] = j.sec.sec_chips[95:64];
     f[27] = j.sec.sec_chips[127:96];
     m_chan_cfg(jid, f);
+  endtask
+
+  task automatic start_job(input int jid, input int ch);
+    job_t j;
+    j                = jobs[jid];
+    job_ch[jid]      = ch;
+    chan_job[ch]     = jid;
+    job_started[jid] = 1'b1;
+    job_dyn[jid]     = j.dyn;
+    job_acc[jid]     = j.acc;
+    if (j.twin >= 0 && job_started[j.twin]) begin
+      job_dyn[jid].blk_pos = job_dyn[j.twin].blk_pos - BLK_IDX_W'(job_done[j.twin]);
+    end else begin
+      job_dyn[jid].blk_pos = head - BLK_IDX_W'(j.lag);
+    end
+
+    // A few jobs start with a code part left in the row and are never armed,
+    // so their first visit must drop it.
+    job_stale[jid]               = (meas_rng.rnd() % 6 == 0);
+    job_dyn[jid].meas_code_valid = job_stale[jid];
+    job_dyn[jid].meas_chip       = CHIP_W'(meas_rng.rnd());
+    job_dyn[jid].meas_frac       = meas_rng.rnd();
+    job_dyn[jid].meas_sec_idx    = SEC_IDX_W'(meas_rng.rnd());
+
+    send_cfg(jid);
     for (int n = 0; n < NUM_FIELDS; n++) begin
       m_set_dyn(jid, n, int'(dyn_field(job_dyn[jid], n)));
     end
@@ -358,6 +413,34 @@ module tb_engine;
       while (m_rec_count(jid, s) > 0) m_rec_pop(jid, s);
     end
 
+    // measurement records of the visit
+    expect_eq($sformatf("job %s measurement record count", jobs[jid].name),
+              longint'(job_meas[jid].size()), longint'(m_meas_count(jid)));
+    while (job_meas[jid].size() > 0 && m_meas_count(
+        jid
+    ) > 0) begin
+      meas_t r;
+      r = job_meas[jid].pop_front();
+      expect_eq($sformatf("job %s meas code valid", jobs[jid].name), longint'(r.code_valid),
+                longint'(m_meas_field(jid, 6)));
+      expect_eq($sformatf("job %s meas chip", jobs[jid].name), longint'(r.chip),
+                longint'(unsigned'(m_meas_field(jid, 0))));
+      expect_eq($sformatf("job %s meas frac", jobs[jid].name), longint'(r.frac),
+                longint'(unsigned'(m_meas_field(jid, 1))));
+      expect_eq($sformatf("job %s meas sec_idx", jobs[jid].name), longint'(r.sec_idx),
+                longint'(unsigned'(m_meas_field(jid, 2))));
+      expect_eq($sformatf("job %s meas prim_cnt", jobs[jid].name), longint'(r.prim_cnt),
+                longint'(unsigned'(m_meas_field(jid, 3))));
+      expect_eq($sformatf("job %s meas cycles", jobs[jid].name), longint'(r.cycles),
+                longint'(unsigned'(m_meas_field(jid, 4))));
+      expect_eq($sformatf("job %s meas phase", jobs[jid].name), longint'(r.phase),
+                longint'(unsigned'(m_meas_field(jid, 5))));
+      n_meas_records++;
+      m_meas_pop(jid);
+    end
+    job_meas[jid].delete();
+    while (m_meas_count(jid) > 0) m_meas_pop(jid);
+
     // final dynamic row and accumulators
     for (int n = 0; n < NUM_FIELDS; n++) begin
       expect_eq($sformatf("job %s %s", jobs[jid].name, field_name(n)), longint'(dyn_field(d, n)),
@@ -375,6 +458,68 @@ module tb_engine;
     job_acc[jid] = visit.end_acc;
     job_done[jid] += nblk;
     job_inflight[jid] = 1'b0;
+
+    // The rate changes at a dump that falls between the code part and the
+    // record, so the code part must keep the rate of the visit that took it.
+    if (visit.end_track_dump && m_meas_armed(jid) != 0 && d.meas_code_valid && !has_twin(jid)) begin
+      jobs[jid].rate.carr_freq = meas_rng.rnd();
+      jobs[jid].rate.code_rate = jobs[jid].rate.code_rate ^ (meas_rng.rnd() & 32'h0000_FFFF);
+      if (jobs[jid].rate.code_rate > CODE_RATE_MAX) jobs[jid].rate.code_rate = CODE_RATE_MAX;
+      send_cfg(jid);
+      n_meas_rate_changes++;
+    end
+  endtask
+
+  function automatic bit has_twin(input int jid);
+    if (jobs[jid].twin >= 0) return 1'b1;
+    foreach (jobs[other]) if (jobs[other].twin == jid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Arming: a new index m once no channel is pending
+  // ===========================================================================
+  task automatic arm_meas();
+    int                   cand   [$];
+    int                   pick;
+    logic [BLK_IDX_W-1:0] blk;
+    logic [          2:0] sample;
+    if (pending != '0 || meas_rng.rnd() % 8 != 0) return;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      int jid;
+      jid = chan_job[ch];
+      if (jid >= 0 && !job_inflight[jid] && !job_stale[jid] && job_done[jid] < jobs[jid].blocks) begin
+        cand.push_back(ch);
+      end
+    end
+    if (cand.size() == 0) return;
+    pick   = cand[meas_rng.rnd_range(0, cand.size() - 1)];
+    blk    = job_dyn[chan_job[pick]].blk_pos + BLK_IDX_W'(meas_rng.rnd_range(4, 24));
+    sample = 3'(n_meas_rounds);
+    n_meas_rounds++;
+    // now and then m is the last sample of a block that holds a prompt epoch
+    if (meas_rng.rnd() % 3 == 0) begin
+      logic [BLK_IDX_W-1:0] epoch_blk;
+      epoch_blk = BLK_IDX_W'(m_next_prompt_block(chan_job[pick], 80));
+      if (int'(epoch_blk - job_dyn[chan_job[pick]].blk_pos) >= 4) begin
+        blk    = epoch_blk;
+        sample = 3'd7;
+      end
+    end
+    meas.blk    = blk;
+    meas.sample = sample;
+    foreach (cand[n]) begin
+      int jid;
+      int ahead;
+      jid   = chan_job[cand[n]];
+      ahead = int'(blk - job_dyn[jid].blk_pos);
+      if (ahead >= 4 && ahead <= 80 && job_done[jid] + ahead + 1 <= jobs[jid].blocks) begin
+        pending[cand[n]] = 1'b1;
+        m_meas_arm(jid, int'(blk), int'(sample));
+        n_meas_armed++;
+      end
+    end
+    meas.pending = pending;
   endtask
 
   // ===========================================================================
@@ -467,6 +612,33 @@ module tb_engine;
           job_history[jid].push_back(r);
         end
       end
+    end
+
+    // measurement events
+    if (meas.code_valid) begin
+      checks++;
+      if (!pending[meas.code_ch])
+        fail($sformatf("code part latched for channel %0d without pending", meas.code_ch));
+    end
+    if (meas.rec_valid) begin
+      int    jid;
+      meas_t r;
+      jid = chan_job[meas.rec_ch];
+      checks++;
+      if (!pending[meas.rec_ch] || jid < 0) begin
+        fail($sformatf("measurement record of channel %0d without pending", meas.rec_ch));
+      end else begin
+        r.code_valid = meas.rec_code_valid;
+        r.chip       = meas.rec_chip;
+        r.frac       = meas.rec_frac;
+        r.sec_idx    = meas.rec_sec_idx;
+        r.prim_cnt   = meas.rec_prim_cnt;
+        r.cycles     = meas.rec_cycles;
+        r.phase      = meas.rec_phase;
+        job_meas[jid].push_back(r);
+      end
+      pending[meas.rec_ch] = 1'b0;
+      meas.pending = pending;
     end
 
     // visit ends, in order
@@ -658,6 +830,26 @@ module tb_engine;
     cover_check("visits ended by a stop", n_stopped_visits > 5);
     cover_check("visits stopped before their first block", n_zero_visits > 2);
     cover_check("memory code buffers reloaded", n_reload_visits > 5);
+
+    // measurement latch
+    $display("  measurements armed %0d, records %0d, rate changes between the parts %0d",
+             n_meas_armed, n_meas_records, n_meas_rate_changes);
+    expect_eq("measurement records of every armed channel", longint'(n_meas_records),
+              longint'(n_meas_armed));
+    expect_eq("pending flags left at the end", longint'(pending != '0), 0);
+    for (int i = 0; i < 8; i++) begin
+      cover_check($sformatf("code part at leading offset %0d", i), cov_sum("", 27 + i) > 0);
+      cover_check($sformatf("record at sample %0d", i), cov_sum("", 35 + i) > 0);
+    end
+    cover_check("code part and record in different visits", cov_sum("", 43) > 5);
+    cover_check("code part and record in one block", cov_sum("", 44) > 5);
+    cover_check("record in the first block of a visit", cov_sum("", 45) > 5);
+    cover_check("record in the last block of a visit", cov_sum("", 46) > 5);
+    cover_check("record on a dump block", cov_sum("", 47) > 0);
+    cover_check("record after a prompt epoch of its block", cov_sum("", 48) > 0);
+    cover_check("dump between code part and record", cov_sum("", 49) > 0);
+    cover_check("rate change between code part and record", n_meas_rate_changes > 0);
+    cover_check("stale code part dropped", cov_sum("", 50) > 0);
   endtask
 
   // ===========================================================================
@@ -665,8 +857,17 @@ module tb_engine;
   // ===========================================================================
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    sched   = new(seed, 64'hC2B2_AE3D_27D4_EB4F);
+    sched = new(seed, 64'hC2B2_AE3D_27D4_EB4F);
     builder = new(seed);
+    meas_rng = new(seed, 64'h5851_F42D_4C95_7F2D);
+    pending = '0;
+    meas.blk = '0;
+    meas.sample = '0;
+    meas.pending = '0;
+    n_meas_armed = 0;
+    n_meas_rounds = 0;
+    n_meas_records = 0;
+    n_meas_rate_changes = 0;
     m_init(seed, CODE_SLOTS * SLOT_WORDS, NUM_ARMS);
     errors         = 0;
     checks         = 0;
@@ -713,6 +914,7 @@ module tb_engine;
       observe();
       advance_head();
       schedule();
+      arm_meas();
       if (next_job >= jobs.size()) begin
         bit all_done;
         all_done = 1'b1;

@@ -8,7 +8,7 @@ package tb_engine_pkg;
   localparam int ACC_ROW_W = NUM_ARMS * 2 * ACC_W;
   localparam int TRACK_ARMS = (NUM_ARMS > 3) ? NUM_ARMS - 1 : NUM_ARMS;
   localparam int TRACK_W = TRACK_ARMS * 2 * ACC_W;
-  localparam int NUM_FIELDS = 20;
+  localparam int NUM_FIELDS = 24;
 
   // ===========================================================================
   // Jobs: one channel configuration run for a number of blocks
@@ -362,7 +362,11 @@ package tb_engine_pkg;
       16:      return 32'(d.cnt_b);
       17:      return d.dline_track;
       18:      return d.dline_data;
-      default: return d.dline_epoch;
+      19:      return d.dline_epoch;
+      20:      return 32'(d.meas_code_valid);
+      21:      return 32'(d.meas_chip);
+      22:      return d.meas_frac;
+      default: return 32'(d.meas_sec_idx);
     endcase
   endfunction
 
@@ -387,7 +391,11 @@ package tb_engine_pkg;
         "cnt_b",
         "dline_track",
         "dline_data",
-        "dline_epoch"
+        "dline_epoch",
+        "meas_code_valid",
+        "meas_chip",
+        "meas_frac",
+        "meas_sec_idx"
     };
     return names[f];
   endfunction

@@ -47,6 +47,22 @@ module wb_engine_lint_top
     output dump_hdr_t                                                          data_hdr,
     output logic      [                                           2*ACC_W-1:0] data_vals,
 
+    // measurement
+    input  logic [   BLK_IDX_W-1:0] meas_blk,
+    input  logic [SAMPLE_OFS_W-1:0] meas_sample,
+    input  logic [NUM_CHANNELS-1:0] meas_pending,
+    output logic                    meas_code_valid,
+    output logic [        CH_W-1:0] meas_code_ch,
+    output logic                    meas_rec_valid,
+    output logic [        CH_W-1:0] meas_rec_ch,
+    output logic                    meas_rec_code_valid,
+    output logic [      CHIP_W-1:0] meas_rec_chip,
+    output logic [      FRAC_W-1:0] meas_rec_frac,
+    output logic [   SEC_IDX_W-1:0] meas_rec_sec_idx,
+    output logic [  PRIM_CNT_W-1:0] meas_rec_prim_cnt,
+    output logic [     CYCLE_W-1:0] meas_rec_cycles,
+    output logic [     PHASE_W-1:0] meas_rec_phase,
+
     // code RAM host window and acquisition port
     input  logic                   host_req,
     input  logic                   host_we,
@@ -125,6 +141,23 @@ module wb_engine_lint_top
   assign acq_rvalid        = acq.rvalid;
   assign acq_rdata         = acq.rdata;
 
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas ();
+
+  assign meas.blk            = meas_blk;
+  assign meas.sample         = meas_sample;
+  assign meas.pending        = meas_pending;
+  assign meas_code_valid     = meas.code_valid;
+  assign meas_code_ch        = meas.code_ch;
+  assign meas_rec_valid      = meas.rec_valid;
+  assign meas_rec_ch         = meas.rec_ch;
+  assign meas_rec_code_valid = meas.rec_code_valid;
+  assign meas_rec_chip       = meas.rec_chip;
+  assign meas_rec_frac       = meas.rec_frac;
+  assign meas_rec_sec_idx    = meas.rec_sec_idx;
+  assign meas_rec_prim_cnt   = meas.rec_prim_cnt;
+  assign meas_rec_cycles     = meas.rec_cycles;
+  assign meas_rec_phase      = meas.rec_phase;
+
   wb_engine #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ARMS    (NUM_ARMS),
@@ -136,7 +169,8 @@ module wb_engine_lint_top
       .visit(visit),
       .ring (ring),
       .code (code),
-      .dump (dump)
+      .dump (dump),
+      .meas (meas.engine)
   );
 
   wb_code_ram #(

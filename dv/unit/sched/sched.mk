@@ -14,7 +14,7 @@ SCHED_SEEDS := 1
 SCHED_RUNS  := 12
 endif
 SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
-               rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_reg_if.sv \
+               rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_meas_if.sv rtl/if/wb_reg_if.sv \
                rtl/if/wb_bank_if.sv rtl/if/wb_bank_word_if.sv \
                rtl/common/wb_ram_sp.sv dv/unit/ingest/wb_macro_models.sv \
                rtl/sched/wb_sched_status.sv rtl/sched/wb_sched_select.sv \

@@ -77,6 +77,8 @@ module tb_sched;
   wb_bank_if #(.WIDTH(RATE_ROW_W)) loop_rate ();
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_row ();
 
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas_status ();
+
   wb_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ARMS    (NUM_ARMS),
@@ -89,7 +91,8 @@ module tb_sched;
       .csr      (csr.sched),
       .regs     (regs.slave),
       .loop_rate(loop_rate.bank),
-      .loop_row (loop_row.bank)
+      .loop_row (loop_row.bank),
+      .meas     (meas_status.sched)
   );
 
   always #(CORE_HALF_PS) clk = !clk;

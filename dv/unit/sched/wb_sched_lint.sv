@@ -155,6 +155,8 @@ module wb_sched_lint
   // ---------------------------------------------------------------------------
   // Scheduler
   // ---------------------------------------------------------------------------
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas_status ();
+
   wb_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ARMS    (NUM_ARMS),
@@ -167,7 +169,8 @@ module wb_sched_lint
       .csr      (csr.sched),
       .regs     (regs.slave),
       .loop_rate(loop_rate.bank),
-      .loop_row (loop_row.bank)
+      .loop_row (loop_row.bank),
+      .meas     (meas_status.sched)
   );
 
 endmodule

@@ -1,0 +1,502 @@
+// =============================================================================
+// tb_meas.sv : measurement unit testbench
+// =============================================================================
+module tb_meas;
+  import wb_pkg::*;
+  import wb_regs_pkg::*;
+
+  parameter int NUM_CHANNELS = 16;
+  parameter int NUM_BANDS = 1;
+
+  localparam int MAX_CYCLES = 200000;
+  localparam int ARM_WAIT_MAX = 3;
+  localparam int STATUS_WAIT_MAX = 4;
+  localparam int REC_WAIT_MAX = 3 + NUM_CHANNELS;
+  localparam int REG_READ_WAIT_MAX = 1;
+  localparam int REG_WRITE_WAIT_MAX = 2;
+  localparam logic [HADDR_W-1:0] BASE = MEAS_BASE;
+
+  // ===========================================================================
+  // Clock, reset and the unit under test
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle++;
+
+  wb_reg_if regs ();
+  wb_csr_if #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_BANDS   (NUM_BANDS)
+  ) csr ();
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas ();
+
+  wb_meas #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_BANDS   (NUM_BANDS)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .regs (regs.slave),
+      .csr  (csr.meas),
+      .meas (meas.meas)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  int errors;
+  int case_errors;
+  int ev_count;
+
+  always @(posedge clk) if (rst_n && csr.ev_meas) ev_count++;
+
+  function automatic void fail(input string msg);
+    errors++;
+    case_errors++;
+    if (case_errors <= 10) $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  function automatic void expect_eq(input string what, input longint got, input longint want);
+    if (got != want) fail($sformatf("%s: got %0h, expected %0h", what, got, want));
+  endfunction
+
+  task automatic begin_case();
+    case_errors = 0;
+  endtask
+
+  task automatic end_case(input string name);
+    $display("%s %s", (case_errors == 0) ? "PASS" : "FAIL", name);
+  endtask
+
+  // ===========================================================================
+  // Register access, counting the cycles from request to done
+  // ===========================================================================
+  task automatic access (input logic write, input logic [13:0] ofs, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output logic err, output int cycles);
+    @(negedge clk);
+    regs.req   = 1'b1;
+    regs.we    = write;
+    regs.addr  = BASE | HADDR_W'(ofs);
+    regs.wdata = wdata;
+    cycles     = 0;
+    forever begin
+      #0.5;
+      cycles++;
+      if (regs.done) break;
+      if (cycles > 1000) begin
+        fail("register access never completed");
+        break;
+      end
+      @(negedge clk);
+    end
+    rdata = regs.rdata;
+    err   = regs.err;
+    @(negedge clk);
+    regs.req = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [13:0] ofs, input logic [31:0] wdata, input logic want_err,
+                           input int max_wait);
+    logic [31:0] rdata;
+    logic        err;
+    int          cycles;
+    access (1'b1, ofs, wdata, rdata, err, cycles);
+    expect_eq($sformatf("error of write to %0h", ofs), err, want_err);
+    // the write data phase adds one wait state ahead of the request
+    if (cycles + 1 > max_wait)
+      fail($sformatf("write to %0h took %0d wait states", ofs, cycles + 1));
+  endtask
+
+  task automatic reg_read(input logic [13:0] ofs, output logic [31:0] rdata, input logic want_err,
+                          input int max_wait);
+    logic err;
+    int   cycles;
+    access (1'b0, ofs, '0, rdata, err, cycles);
+    expect_eq($sformatf("error of read of %0h", ofs), err, want_err);
+    if (cycles > max_wait) fail($sformatf("read of %0h took %0d wait states", ofs, cycles));
+  endtask
+
+  function automatic logic [13:0] rec_ofs(input int ch, input int word);
+    return 14'(MEAS_REC + ch * MEAS_REC_STRIDE + 4 * word);
+  endfunction
+
+  // ===========================================================================
+  // Channels and the reference records
+  // ===========================================================================
+  typedef struct {
+    logic        valid;
+    logic        missed;
+    logic [1:0]  reason;
+    logic [7:0]  gen;
+    logic [31:0] words[1:7];
+  } rec_t;
+
+  rec_t                 expected    [NUM_CHANNELS];
+  logic [BLK_IDX_W-1:0] head;
+  logic [BLK_IDX_W-1:0] meas_blk;
+  logic [          2:0] meas_sample;
+  int                   gen;
+  int                   armed_cnt;
+  int                   written_cnt;
+
+  task automatic set_head(input logic [BLK_IDX_W-1:0] value);
+    head = value;
+    for (int b = 0; b < NUM_BANDS; b++) csr.head[b] = value;
+  endtask
+
+  task automatic set_channel(input int ch, input logic active, input logic overrun,
+                             input logic [POS_W-1:0] pos);
+    meas.active[ch]  = active;
+    meas.overrun[ch] = overrun;
+    meas.pos[ch]     = pos;
+  endtask
+
+  // engine record for one channel, driven for a single cycle
+  task automatic engine_record(input int ch, output rec_t r);
+    @(negedge clk);
+    meas.code_valid = 1'b1;
+    meas.code_ch    = CH_W'(ch);
+    @(negedge clk);
+    meas.code_valid     = 1'b0;
+    meas.rec_valid      = 1'b1;
+    meas.rec_ch         = CH_W'(ch);
+    meas.rec_code_valid = 1'b1;
+    meas.rec_chip       = CHIP_W'($urandom);
+    meas.rec_frac       = $urandom;
+    meas.rec_sec_idx    = SEC_IDX_W'($urandom);
+    meas.rec_prim_cnt   = PRIM_CNT_W'($urandom);
+    meas.rec_cycles     = $urandom;
+    meas.rec_phase      = $urandom;
+    r.valid             = 1'b1;
+    r.missed            = 1'b0;
+    r.reason            = 2'd0;
+    r.gen               = 8'(gen);
+    r.words[1]          = 32'(meas.rec_chip);
+    r.words[2]          = meas.rec_frac;
+    r.words[3]          = {9'd0, meas.rec_sec_idx, meas.rec_prim_cnt};
+    r.words[4]          = meas.rec_cycles;
+    r.words[5]          = meas.rec_phase;
+    r.words[6]          = meas_blk;
+    r.words[7]          = 32'(meas_sample);
+    @(negedge clk);
+    meas.rec_valid = 1'b0;
+  endtask
+
+  function automatic rec_t missed_record(input logic [1:0] reason);
+    rec_t r;
+    r.valid  = 1'b1;
+    r.missed = 1'b1;
+    r.reason = reason;
+    r.gen    = 8'(gen);
+    for (int w = 1; w <= 5; w++) r.words[w] = '0;
+    r.words[6] = meas_blk;
+    r.words[7] = 32'(meas_sample);
+    return r;
+  endfunction
+
+  task automatic check_record(input int ch);
+    logic [31:0] word;
+    reg_read(rec_ofs(ch, 0), word, 1'b0, REC_WAIT_MAX);
+    expect_eq($sformatf("ch %0d VALID", ch), word[0], expected[ch].valid);
+    expect_eq($sformatf("ch %0d MISSED", ch), word[1], expected[ch].missed);
+    expect_eq($sformatf("ch %0d reason", ch), word[3:2], expected[ch].reason);
+    expect_eq($sformatf("ch %0d GEN", ch), word[15:8], expected[ch].gen);
+    expect_eq($sformatf("ch %0d word 0 spare bits", ch), {word[31:16], word[7:4]}, 0);
+    for (int w = 1; w <= 7; w++) begin
+      reg_read(rec_ofs(ch, w), word, 1'b0, REC_WAIT_MAX);
+      expect_eq($sformatf("ch %0d word %0d", ch, w), word, expected[ch].words[w]);
+    end
+  endtask
+
+  // read back every record once, so later cases can check unchanged bits
+  task automatic learn_records();
+    logic [31:0] word;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      reg_read(rec_ofs(ch, 0), word, 1'b0, REC_WAIT_MAX);
+      expected[ch].valid  = word[0];
+      expected[ch].missed = word[1];
+      expected[ch].reason = word[3:2];
+      expected[ch].gen    = word[15:8];
+      for (int w = 1; w <= 7; w++) begin
+        reg_read(rec_ofs(ch, w), expected[ch].words[w], 1'b0, REC_WAIT_MAX);
+      end
+    end
+  endtask
+
+  task automatic check_status(input logic done, input int max_wait);
+    logic [31:0] word;
+    reg_read(MEAS_STATUS, word, 1'b0, max_wait);
+    expect_eq("status ARMED", word[0], 1);
+    expect_eq("status DONE", word[1], done);
+    expect_eq("status armed", word[14:8], armed_cnt);
+    expect_eq("status written", word[22:16], written_cnt);
+    expect_eq("status GEN", word[31:24], gen % 256);
+  endtask
+
+  // program m and ARM; every record that is not rewritten keeps its bits
+  task automatic arm(input logic [BLK_IDX_W-1:0] blk, input logic [2:0] sample, input int armed,
+                     input int starts);
+    meas_blk    = blk;
+    meas_sample = sample;
+    reg_write(MEAS_BLK, blk, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_SAMPLE, 32'(sample), 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b0, ARM_WAIT_MAX);
+    gen++;
+    armed_cnt   = armed;
+    written_cnt = starts;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) expected[ch].valid = 1'b0;
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+  task automatic case_refusals();
+    logic [31:0] word;
+    begin_case();
+    set_head(32'h1234_0000);
+    reg_write(MEAS_BLK, head + 7, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    reg_write(MEAS_BLK, head + 32'h8000_0000, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    reg_write(MEAS_BLK, head - 1, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    reg_write(MEAS_CMD, 32'd2, 1'b1, REG_WRITE_WAIT_MAX);
+    reg_read(MEAS_CMD, word, 1'b0, REG_READ_WAIT_MAX);
+    expect_eq("MEAS_CMD reads zero", word, 0);
+    reg_read(14'h0010, word, 1'b1, REG_READ_WAIT_MAX);
+    reg_read(14'h0FFC, word, 1'b1, REG_READ_WAIT_MAX);
+    reg_read(rec_ofs(NUM_CHANNELS, 0), word, 1'b1, REC_WAIT_MAX);
+    reg_read(14'h2000, word, 1'b1, REG_READ_WAIT_MAX);
+    reg_write(MEAS_STATUS, '1, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(rec_ofs(0, 1), '1, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_read(MEAS_STATUS, word, 1'b0, STATUS_WAIT_MAX);
+    expect_eq("status after reset and refusals", word, 0);
+    expect_eq("GEN unchanged by refusals", word[31:24], 0);
+    end_case("meas_refusals");
+  endtask
+
+  task automatic case_no_channel();
+    int events;
+    begin_case();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+    events = ev_count;
+    arm(head + 8, 3'd5, 0, 0);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    wait_cycles(4);
+    expect_eq("one event for an ARM without channels", ev_count - events, 1);
+    // an ARM right after, while the scan of the first still runs
+    arm(head + 9, 3'd1, 0, 0);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    learn_records();
+    end_case("meas_no_channel");
+  endtask
+
+  task automatic case_records();
+    int events;
+    rec_t r;
+    logic [31:0] word;
+    int late;
+    int stopped_early;
+    int stopped_late;
+    int overrun_ch;
+    begin_case();
+    learn_records();
+
+    // channel 1 and 2 start late, 3 stops before the scan reaches it, the
+    // rest are latched by the engine or stop later
+    late          = 1;
+    stopped_early = 3;
+    stopped_late  = 4;
+    overrun_ch    = NUM_CHANNELS - 1;
+    meas_blk      = head + 40;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      logic [POS_W-1:0] pos;
+      pos = POS_W'(head - 32'(ch));
+      if (ch == 1) pos = POS_W'(meas_blk - 3);
+      if (ch == 2) pos = POS_W'(meas_blk + 100);
+      if (ch == 5) pos = POS_W'(meas_blk - 4);
+      set_channel(ch, (ch != 6), 1'b0, pos);
+    end
+    events = ev_count;
+    arm(meas_blk, 3'd6, NUM_CHANNELS - 1, 2);
+    set_channel(stopped_early, 1'b0, 1'b0, '0);
+    check_status(1'b0, STATUS_WAIT_MAX);
+    expected[1] = missed_record(MISS_START);
+    expected[2] = missed_record(MISS_START);
+    expected[stopped_early] = missed_record(MISS_DISABLE);
+    written_cnt++;
+
+    // record reads right after the ARM wait for the scan
+    check_record(1);
+    check_record(6);
+    check_record(stopped_early);
+    expect_eq("pending of a START channel", dut.pending_q[1], 0);
+    expect_eq("pending of a channel not armed", dut.pending_q[6], 0);
+    expect_eq("pending of a latched channel", dut.pending_q[0], 1);
+
+    // a disable and an overrun halt after the scan
+    set_channel(stopped_late, 1'b0, 1'b0, '0);
+    set_channel(overrun_ch, 1'b0, 1'b1, '0);
+    wait_cycles(3);
+    expected[stopped_late] = missed_record(MISS_DISABLE);
+    expected[overrun_ch]   = missed_record(MISS_OVERRUN);
+    written_cnt += 2;
+    check_record(stopped_late);
+    check_record(overrun_ch);
+
+    // a channel enabled after the ARM is not armed
+    set_channel(6, 1'b1, 1'b0, '0);
+    expect_eq("pending of a channel enabled later", dut.pending_q[6], 0);
+
+    // the engine latches the others
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (ch inside {1, 2, 6, stopped_early, stopped_late, overrun_ch}) continue;
+      check_status(1'b0, STATUS_WAIT_MAX);
+      engine_record(ch, r);
+      expected[ch] = r;
+      written_cnt++;
+    end
+    wait_cycles(3);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    expect_eq("one event per measurement", ev_count - events, 1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+
+    // a later disable keeps the record
+    set_channel(0, 1'b0, 1'b0, '0);
+    wait_cycles(3);
+    check_record(0);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    end_case("meas_records");
+
+    // the next ARM clears VALID and keeps every other bit
+    begin_case();
+    reg_write(MEAS_BLK, meas_blk + 100, 1'b0, REG_WRITE_WAIT_MAX);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+    set_channel(7, 1'b1, 1'b0, POS_W'(head));
+    set_head(head + 60);
+    arm(meas_blk + 100, 3'd0, 1, 0);
+    check_status(1'b0, STATUS_WAIT_MAX);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    reg_write(MEAS_BLK, meas_blk, 1'b1, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_SAMPLE, 32'd3, 1'b1, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    engine_record(7, r);
+    expected[7] = r;
+    written_cnt++;
+    wait_cycles(3);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    check_record(7);
+    reg_read(MEAS_BLK, word, 1'b0, REG_READ_WAIT_MAX);
+    expect_eq("MEAS_BLK of the measurement", word, meas_blk);
+    end_case("meas_rearm_keeps_bits");
+  endtask
+
+  // every channel stops in the same cycle after the scan
+  task automatic case_burst();
+    int events;
+    begin_case();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+    set_head(head + 70);
+    events = ev_count;
+    arm(head + 20, 3'd2, NUM_CHANNELS, 0);
+    check_status(1'b0, STATUS_WAIT_MAX);
+    wait_cycles(NUM_CHANNELS + 4);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      set_channel(ch, 1'b0, ch[0], '0);
+      expected[ch] = missed_record(ch[0] ? MISS_OVERRUN : MISS_DISABLE);
+    end
+    written_cnt = NUM_CHANNELS;
+    wait_cycles(NUM_CHANNELS + 4);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    expect_eq("one event", ev_count - events, 1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end_case("meas_missed_burst");
+  endtask
+
+  // every armed channel starts late, so the ARM completes the measurement
+  task automatic case_all_start();
+    int events;
+    begin_case();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      set_channel(ch, ch < 3, 1'b0, POS_W'(head + 500));
+    end
+    events = ev_count;
+    arm(head + 10, 3'd7, 3, 3);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    for (int ch = 0; ch < 3; ch++) expected[ch] = missed_record(MISS_START);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    expect_eq("one event", ev_count - events, 1);
+    end_case("meas_all_start");
+  endtask
+
+  // a core reset clears the status and keeps the records
+  task automatic case_reset();
+    logic [31:0] word;
+    begin_case();
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    gen   = 0;
+    reg_read(MEAS_STATUS, word, 1'b0, STATUS_WAIT_MAX);
+    expect_eq("status after a core reset", word, 0);
+    reg_read(MEAS_BLK, word, 1'b0, REG_READ_WAIT_MAX);
+    expect_eq("MEAS_BLK after a core reset", word, 0);
+    for (int ch = 0; ch < 3; ch++) check_record(ch);
+    end_case("meas_reset");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors          = 0;
+    ev_count        = 0;
+    gen             = 0;
+    regs.req        = 1'b0;
+    regs.we         = 1'b0;
+    regs.addr       = '0;
+    regs.wdata      = '0;
+    meas.rec_valid  = 1'b0;
+    meas.code_valid = 1'b0;
+    meas.active     = '0;
+    meas.overrun    = '0;
+    meas.pos        = '0;
+    set_head('0);
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+
+    case_refusals();
+    case_no_channel();
+    case_records();
+    case_burst();
+    case_all_start();
+    case_reset();
+
+    $display("%0d errors", errors);
+    if (errors != 0) $fatal(1, "unit_meas failed");
+    $finish;
+  end
+
+  initial begin
+    #(2 * MAX_CYCLES);
+    $display("FAIL meas_watchdog");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+// =============================================================================
+// wb_meas_chk.sv : measurement unit assertions
+// =============================================================================
+module wb_meas_chk
+  import wb_pkg::*;
+#(
+    parameter int NUM_CHANNELS = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // measurement state
+    input logic                    arm_accept,
+    input logic                    armed,
+    input logic                    done,
+    input logic                    settled,
+    input logic [             6:0] armed_cnt,
+    input logic [             6:0] written,
+    input logic [NUM_CHANNELS-1:0] pending,
+    input logic                    scan_busy,
+    input logic                    ev_meas,
+
+    // row writes, and the records counted when written
+    input logic            row_write,
+    input logic            row_valid,
+    input logic [CH_W-1:0] row,
+    input logic            rec_write,
+
+    // engine and scheduler
+    input logic                    code_valid,
+    input logic [        CH_W-1:0] code_ch,
+    input logic                    rec_valid,
+    input logic [        CH_W-1:0] rec_ch,
+    input logic                    rec_code_valid,
+    input logic [NUM_CHANNELS-1:0] active,
+
+    // register bus
+    input logic               req,
+    input logic               we,
+    input logic [HADDR_W-1:0] addr,
+    input logic [       31:0] wdata,
+    input logic               done_bus
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ---------------------------------------------------------------------------
+  // Reference sets of the current ARM
+  // ---------------------------------------------------------------------------
+  // kept at the full channel width so that channel numbers index them directly
+  logic [MAX_CHANNELS-1:0] armed_set;
+  logic [MAX_CHANNELS-1:0] recorded;
+  logic [MAX_CHANNELS-1:0] code_seen;
+  logic [MAX_CHANNELS-1:0] pending_all;
+
+  assign pending_all = MAX_CHANNELS'(pending);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_set <= '0;
+      recorded  <= '0;
+      code_seen <= '0;
+    end else if (arm_accept) begin
+      armed_set <= MAX_CHANNELS'(active);
+      recorded  <= '0;
+      code_seen <= '0;
+    end else begin
+      if (row_write && row_valid) recorded[row] <= 1'b1;
+      if (code_valid) code_seen[code_ch] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  a_write_armed :
+  assert property (disable iff (!rst_n) row_write && row_valid |-> armed)
+  else $error("record written while no measurement is armed");
+
+  a_record_once :
+  assert property (disable iff (!rst_n) row_write && row_valid |-> armed_set[row] && !recorded[row])
+  else $error("record of a channel that is not armed or already has one");
+
+  a_counted_record :
+  assert property (disable iff (!rst_n) rec_write |-> row_write && row_valid)
+  else $error("record counted without a row write");
+
+  a_pending_set_at_arm :
+  assert property (disable iff (!rst_n) !arm_accept |=> (pending_all & ~$past(pending_all)) == '0)
+  else $error("pending flag set outside an ARM");
+
+  a_pending_armed :
+  assert property (disable iff (!rst_n) !arm_accept |-> (pending_all & ~armed_set) == '0)
+  else $error("pending flag of a channel that was not armed");
+
+  // ---------------------------------------------------------------------------
+  // Engine latch
+  // ---------------------------------------------------------------------------
+  a_latch_pending :
+  assert property (disable iff (!rst_n) code_valid |-> pending_all[code_ch])
+  else $error("code part latched for a channel without a pending flag");
+
+  a_record_event_pending :
+  assert property (disable iff (!rst_n) rec_valid |-> pending_all[rec_ch])
+  else $error("carrier part latched for a channel without a pending flag");
+
+  a_code_first :
+  assert property (disable iff (!rst_n) rec_valid |-> rec_code_valid && code_seen[rec_ch])
+  else $error("carrier part latched before the code part");
+
+  a_no_record_in_scan :
+  assert property (disable iff (!rst_n) rec_valid |-> !scan_busy)
+  else $error("engine record during the scan after an ARM");
+
+  // ---------------------------------------------------------------------------
+  // Completion
+  // ---------------------------------------------------------------------------
+  a_written_bound :
+  assert property (disable iff (!rst_n) armed && settled |-> written <= armed_cnt)
+  else $error("more records than armed channels");
+
+  a_done_count :
+  assert property (disable iff (!rst_n) done |-> armed && (written == armed_cnt))
+  else $error("done before every armed channel has its record");
+
+  // START records may still be stored by the scan when DONE is set
+  a_done_records :
+  assert property (disable iff (!rst_n) done && !scan_busy |-> (recorded == armed_set)
+                   && (pending_all == '0))
+  else $error("done but an armed channel has no record");
+
+  a_done_set :
+  assert property (disable iff (!rst_n) armed && settled && !arm_accept
+                   && (written == armed_cnt) |=> done)
+  else $error("every record written but done not set");
+
+  a_event :
+  assert property (disable iff (!rst_n) ev_meas == (done && !$past(done)))
+  else $error("measurement event does not follow done");
+
+  // ---------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------
+  a_request_hold :
+  assert property (disable iff (!rst_n) req && !done_bus |=> req && $stable(
+      we
+  ) && $stable(
+      addr
+  ) && $stable(
+      wdata
+  ))
+  else $error("register request changed before done");
+
+  a_done_with_req :
+  assert property (disable iff (!rst_n) done_bus |-> req)
+  else $error("done without a request");
+
+  a_single_done :
+  assert property (disable iff (!rst_n) done_bus |=> !done_bus)
+  else $error("two done pulses for one request");
+
+endmodule
