@@ -689,6 +689,23 @@ the package by ``sw/gen_regs.py``.
                                   the channel is INACTIVE
    two dumps of one stream within the record of the first is overwritten in
    a short host read              the hidden half only after a second flip
+   ARM and a measurement record   cannot meet, because an ARM is accepted only
+   write                          when every record of the previous ARM has been
+                                  counted. An ARM during the scan of the previous
+                                  ARM restarts the scan, and START records that the
+                                  old scan had not stored are not stored
+   disable and a measurement      the record is written when the block that holds
+   latch                          m was issued before the stop, because it reaches
+                                  the measurement unit before the write-back that
+                                  makes the channel INACTIVE. Otherwise the
+                                  channel gets a missed record with reason DISABLE
+   host record read and the scan  the read waits until the scan has ended
+   after an ARM
+   host record read and a         the read returns the record as it was before
+   measurement record write       the write
+   ENABLE and a missed record not the host must not enable an armed channel that
+   yet written                    has become INACTIVE before its record reads
+                                  VALID, or the record can be lost
    ============================== =================================================
 
 11. Timing
@@ -717,13 +734,20 @@ wait states.
    COMMIT                     33
    STATUS read                2
    CMD DISABLE                3
+   measurement register read  1
+   measurement register write 2
+   MEAS_CMD ARM               3
+   MEAS_STATUS read           4
+   MEAS_REC word read         3 + NUM_CHANNELS
    ========================== =========================================
 
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
 that the engine leaves free. A row word write is a read and a write of the
 row, and ENABLE reads the config, rate, dynamic and secondary rows. A record read waits while dumps of the same stream are written into the half
 being read, because dump writes go first. A channel cannot dump twice in one
-unbroken run of such writes, which gives the bound.
+unbroken run of such writes, which gives the bound. A measurement record read
+waits for the scan after an ARM (section 13.1), and the ARM itself takes a
+fixed number of cycles whatever the channel count.
 
 12. Loop assist
 ===============
@@ -922,7 +946,8 @@ An accepted ARM clears the VALID bit of every record, increments
 ``MEAS_STATUS.GEN``, and arms every channel that is not INACTIVE at that
 moment. A channel enabled later is not armed and gets no record. An armed
 channel whose start block is after (m - 32) / 8, because it has not yet been
-reached, gets a missed record with reason START at once.
+reached, gets a missed record with reason START at once. It is counted in
+``MEAS_STATUS`` at the ARM and latches nothing.
 
 Each other armed channel latches at sample m of its band:
 
@@ -952,6 +977,25 @@ record RAM is not cleared.
 
 The latch costs no engine cycle: the comparison and the latch run in the
 pipeline stages of the block.
+
+Each armed channel holds one pending flag from the ARM until its record is
+written. A visit latches only when the flag of its channel is set as the visit
+starts, and a code part found in the dynamic row of a channel without the flag
+is dropped, so ``meas_code_valid`` is written back as zero. The record is sent
+to the measurement unit two cycles after the engine issues the block that
+holds m, and it is written into the record RAM in the cycle it arrives.
+
+After an accepted ARM a background scan visits one record per cycle for
+NUM_CHANNELS + 1 cycles. It rewrites each record with VALID clear and its
+other bits unchanged, stores the START records, and writes the missed record
+of an armed channel that became INACTIVE since the ARM. Missed records of
+channels that become INACTIVE later are written one per cycle, lowest channel
+first. The 8-block margin of the ARM lasts at least 128 core cycles, because
+``adc_clk`` runs at no more than half the ``clk`` frequency, so the scan ends
+before any armed channel can process sample m - 32. A record read waits until
+the scan has ended, and a ``MEAS_STATUS`` read waits until the counts of the
+ARM are loaded, three cycles after it, so every access after the ARM sees the
+state that section 13.3 describes.
 
 13.2 Registers
 --------------
@@ -1010,8 +1054,8 @@ comparison of section 4.2. A STOPPING channel is not INACTIVE, so an ARM arms
 it, and it gets a missed record with reason DISABLE when it becomes
 INACTIVE.
 
-The VALID clear, the START records and the new ``MEAS_STATUS`` are in place
-when the ARM write completes, so the next access sees them. A channel whose
+The VALID clear, the START records and the new ``MEAS_STATUS`` are seen by
+every access after the ARM write completes (section 13.1). A channel whose
 record has been written keeps it when it is later disabled or halted.
 
 The status fields behave as follows.
