@@ -990,9 +990,11 @@ NUM_CHANNELS + 1 cycles. It rewrites each record with VALID clear and its
 other bits unchanged, stores the START records, and writes the missed record
 of an armed channel that became INACTIVE since the ARM. Missed records of
 channels that become INACTIVE later are written one per cycle, lowest channel
-first. The 8-block margin of the ARM lasts at least 128 core cycles, because
-``adc_clk`` runs at no more than half the ``clk`` frequency, so the scan ends
-before any armed channel can process sample m - 32. A record read waits until
+first. A channel with a START record can be visited only once the head has
+passed its start block, at least six blocks after the ARM check, and no
+record can arrive before the head has passed ``MEAS_BLK``. Six blocks take
+more than 80 core cycles because ``adc_clk`` runs at no more than half the
+``clk`` frequency, so the scan has ended by then. A record read waits until
 the scan has ended, and a ``MEAS_STATUS`` read waits until the counts of the
 ARM are loaded, three cycles after it, so every access after the ARM sees the
 state that section 13.3 describes.

@@ -20,7 +20,7 @@ module wb_meas
   localparam int GEN_W = 8;
   localparam int WORD_SEL_W = 3;
   localparam int OFS_W = 14;
-  localparam int PART_W = 8;
+  localparam int PART_W = 16;
   localparam int PARTS = (NUM_CHANNELS + PART_W - 1) / PART_W;
   localparam int PART_CNT_W = $clog2(PART_W + 1);
   localparam int SETTLE = 3;
