@@ -20,7 +20,6 @@ MEAS_ARM = regs.VALUES["MEAS_ARM"]
 IRQ_MEAS = regs.VALUES["IRQ_MEAS"]
 ACTIVE_HI = regs.VALUES["ACTIVE_HI"]
 
-REC_WORDS = 8
 # a track length that gives no dump within a case
 NO_DUMP = 255
 MEAS_FIELDS = ("meas_code_valid", "meas_chip", "meas_frac", "meas_sec_idx")
