@@ -256,10 +256,10 @@ module wb_meas
   logic                    sel_live;
   logic                    sel_write;
 
-  logic [NUM_CHANNELS-1:0] pending_clr;
+  logic [NUM_CHANNELS-1:0] sel_clr;
 
-  // flags cleared in this cycle are left out, so a record is never selected twice
-  assign stopped = pending_q & ~pending_clr & ~meas.active;
+  // the record written in this cycle is left out, so it is not selected twice
+  assign stopped = pending_q & ~sel_clr & ~meas.active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -362,6 +362,13 @@ module wb_meas
   // ===========================================================================
   // Pending flags
   // ===========================================================================
+  logic [NUM_CHANNELS-1:0] pending_clr;
+
+  always_comb begin
+    sel_clr = '0;
+    if (sel_write) sel_clr[sel_row_q] = 1'b1;
+  end
+
   always_comb begin
     pending_clr = '0;
     if (scan_run_q && (scan_kind != SCAN_CLEAR)) pending_clr[scan_row_q] = 1'b1;
