@@ -56,6 +56,7 @@ class Case:
     committed: bool = False
     refused: list = field(default_factory=list)
     mirror: bool = False
+    script: object = None
 
 
 @dataclass
@@ -575,7 +576,11 @@ def write_case(case, directory):
     records, final = tlm.run_channels(case.build, model_channels, levels, ram, case.blocks)
     records.sort(key=lambda record: (record.channel, record.stream, record.seq))
 
-    (directory / "host.txt").write_text(host_script(case, model_channels, records, final))
+    if case.script:
+        text = case.script(case, directory, model_channels, records, final, levels, ram)
+    else:
+        text = host_script(case, model_channels, records, final)
+    (directory / "host.txt").write_text(text)
 
     lines = [f"# {case.name}: {case.description}",
              "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
@@ -597,3 +602,8 @@ def write_case(case, directory):
 
 # the loop cases build on the helpers above and add themselves to CASES
 from . import cases_loop  # noqa: E402,F401
+
+# measurement cases register themselves here, after the helpers they use
+from . import cases_meas  # noqa: E402
+
+CASES.update(cases_meas.CASES)

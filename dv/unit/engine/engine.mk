@@ -34,6 +34,8 @@ ENGINE_RTL := \
 	$(ENGINE_SRC)/rtl/if/wb_replica_if.sv \
 	$(ENGINE_SRC)/rtl/if/wb_psum_if.sv \
 	$(ENGINE_SRC)/rtl/if/wb_final_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_latch_if.sv \
+	$(ENGINE_SRC)/rtl/if/wb_meas_if.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_split_tree.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_code_window.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_visit_setup.sv \
@@ -44,6 +46,7 @@ ENGINE_RTL := \
 	$(ENGINE_SRC)/rtl/engine/wb_correlator.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_accum.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_visit_end.sv \
+	$(ENGINE_SRC)/rtl/engine/wb_meas_latch.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_engine.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_engine_chk.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_engine_bind.sv

@@ -78,6 +78,8 @@ module tb_sched;
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_row ();
   wb_loop_req_if #(.NUM_CHANNELS(NUM_CHANNELS)) loop_req ();
 
+  wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas_status ();
+
   wb_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ARMS    (NUM_ARMS),
@@ -91,7 +93,8 @@ module tb_sched;
       .regs     (regs.slave),
       .loop_rate(loop_rate.bank),
       .loop_row (loop_row.bank),
-      .loop_req (loop_req.sched)
+      .loop_req (loop_req.sched),
+      .meas     (meas_status.sched)
   );
 
   always #(CORE_HALF_PS) clk = !clk;

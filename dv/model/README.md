@@ -14,12 +14,14 @@ The modules are listed in the table below.
 | `floatcorr.py` | floating-point prompt correlator and SNR estimator |
 | `regs.py` | register offsets and row packing read from the register header |
 | `tlm.py` | channel model, a plain block-by-block path and a vectorized path |
+| `meas.py` | measurement records, missed records and status |
 | `program.py` | channel rows for a satellite, host script writer |
 | `loop.py` | loop assist update: CORDIC, divider, discriminators, filters with saturation, aiding, shadow re-seeding, loop row outputs; loop gains from bandwidths |
 | `loopvec.py` | loop assist unit test vectors |
 | `cases.py` | top-level test cases |
 | `cases_loop.py` | top-level cases of the hardware loop |
 | `jitter.py` | closed-loop PLL jitter against the thermal-noise figure |
+| `cases_meas.py` | top-level measurement cases and their host scripts |
 | `gen.py` | command line |
 
 ## 2. Operation
@@ -66,6 +68,8 @@ The commands are listed in the table below.
 | `PLAY` | | start playback of the sample file, aligned to the capture start |
 | `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
 | `WAIT_CLK` | n | wait n core cycles |
+| `IRQ` | name level | check that pin `irq_<name>` (result, meas, acq or error) is at `level` now |
+| `RESET` | n | hold `rst_n` low for n core cycles, with record collection paused |
 | `END` | | end of the script, compare the collected records with `expect.txt` |
 
 A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
@@ -142,6 +146,16 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `loop_simultaneous` | no | two hardware-loop channels dumping in one block, `THRESHOLD` 1 |
 
 A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
+| `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, five channels with prompt delays 1 to 16, one with a negative carrier word |
+| `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
+| `meas_visit_disable` | no | as `meas_visit`, with the channel disabled after the visit that latched the code part and before the index |
+| `meas_rate_change` | no | code and carrier rate commit, and a code rate and epoch adjust commit, at the dump just before the index, VE/VL spacing 16 and 2 |
+| `meas_future_start` | no | start blocks at the last block that can latch, one block later and after the index, a channel enabled after ARM |
+| `meas_refusals` | no | refused ARM and register writes, 257 ARMs with no channel so that GEN wraps, then the nearest legal index at head zero and a later one |
+| `meas_reset` | no | a measurement done, a second one armed, then a core reset before its index; status, records and GEN after the reset |
+| `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
+| `meas_race` | no | THRESHOLD 1 and eight channels, each disabled at its own sample line between 12 before and 16 after the block of the index |
+| `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
 
 ## 7. Results
 
@@ -160,8 +174,6 @@ The loop self-tests check the angle table, the CORDIC against atan2, the divider
 | L1 C/A, 45 dB-Hz, 1 ms | Costas PLL, 10 Hz, second order | 5,700 | 1.106° | 1.027° | 1.077 |
 
 The measured figure is the standard deviation of the true carrier phase error at the block after each dump, folded for the half-cycle ambiguity of the Costas loop. It includes the losses of two-bit quantization and of the three-bit carrier table, which the thermal-noise expression does not.
-
-Measurement and acquisition are not modelled, because they are not part of this release of the model.
 
 ## 8. Loop unit vectors
 
@@ -183,3 +195,14 @@ Each line holds one loop request and the model's answer, with fields separated b
 | exp_rate_row, exp_loop_row | hex of the rows written, or the input rows when nothing is written |
 
 Directed vectors come first and are written whatever the count: CORDIC inputs on both axes and in every octant at the 24-bit extremes and at zero, early and late magnitudes at the extremes and at zero, FLL products with the previous prompt at the extremes and not valid, side peaks, every integrator and output clamping in both directions, the code rate word clamping, sticky bits, every mode, shadow re-seeding of either word and of both, and the software-loop mode. Random rows and records follow.
+## 9. Measurement
+
+`meas.measure` takes the channel rows and a list of ARMs and returns, for each ARM, the record of every armed channel. A channel whose start block is ahead of `MEAS_BLK` - 4 gets a missed START record. The others run on the channel model to the block that holds m - d_P, and the code phase, secondary index and carrier are stepped sample by sample from the rows in effect at the start of each block, so a shadow commit before the index is taken into account. Missed DISABLE and OVERRUN records are placed by the case, because they depend on the host's timing.
+
+A measurement case runs its host script as follows. The first ARM is written before playback, so the head is zero. Its status and the VALID clear are read at once, and the refused ARM and register writes are checked while it is armed. Each later ARM is written after the previous one is done. After DONE the script reads `MEAS_STATUS`, `IRQ_STATUS.MEAS` and the pin, every word of every record, clears the interrupt and checks the pin again. In `meas_visit` the script also polls the bank copy of the channel's `blk_pos` for the block at which a visit must end. The poll can succeed only if a visit ended there, and the row's `meas_code_valid` and latched code fields are read at that point.
+
+The `meas_halt` case is run by the test `meas_halt`, which is the overrun test with the records checked at the end. Its folder holds `meas_expect.txt`, with one `A` line (block, sample and GEN of the ARM), one `V` line per channel with the eight record words of a latched record and one `X` line per disabled channel with its reason. A halted channel whose stop position is at or before the block of the index must have a missed OVERRUN record, and any other channel the `V` record. The test fails unless at least one channel of each kind is seen.
+
+The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur.
+
+The self-tests in `tests/test_meas.py` check hand-worked records, the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
