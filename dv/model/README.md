@@ -2,7 +2,7 @@
 
 ## 1. Design
 
-The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them. It is written from the interface specification (doc/interface.rst, sections 4 to 8) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
+The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them. It is written from the interface specification (doc/interface.rst, sections 4 to 8 and 14) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
 
 The modules are listed in the table below.
 
@@ -16,6 +16,8 @@ The modules are listed in the table below.
 | `tlm.py` | channel model, a plain block-by-block path and a vectorized path |
 | `program.py` | channel rows for a satellite, host script writer |
 | `cases.py` | top-level test cases |
+| `acq.py` | acquisition search, peak rule and START checks |
+| `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
 
 ## 2. Operation
@@ -131,4 +133,49 @@ The self-tests check the code generators, ADC formats and sample file, hand-work
 | 127-chip code, 12.4 µs | 56 dB-Hz | 428 | 6.22 dB | 6.36 dB | 6.94 dB |
 | 255-chip memory code with BOC and CS25, 125 µs | 53 dB-Hz | 213 | 12.65 dB | 12.87 dB | 13.96 dB |
 
-Loop assist, measurement and acquisition are not modelled, because they are not part of this release of the specification.
+The loop assist and the measurement unit are not modelled.
+
+## 8. Acquisition
+
+`acq.search` computes every cell power of section 14.2 on NumPy integers. The coherent sums of one bin are formed for all hypotheses at once by an FFT correlation in float64 and rounded, which is exact because every sum is below 2^19 and the rounding error is checked on every call. `correlate_direct` forms the same sums by matrix products, and a self-test also compares single cells with a sample-by-sample loop written from the rules. The peak and second peak follow the ordered rule of section 14.3, the power sum is kept modulo 2^56, and `start_refusals` lists the START checks of section 14.4 that a configuration fails.
+
+### 8.1 Unit vectors
+
+Unit vectors are written with the command below, one folder per case. The full L1 C/A grid (2,046 hypotheses, 21 bins, N = 5,625) has its own flag and is written alone.
+
+```
+PYTHONPATH=dv/model python3 -m wbmodel.acqvec --build large|small --out DIR [--full] [case ...]
+```
+
+The files of a case folder are listed in the table below. Every value is hexadecimal.
+
+| file | contents |
+|---|---|
+| `regs.txt` | `offset value` per line, register offsets within the acquisition region, written in order before START (the six `ACQ_CODE` words in config-row layout) |
+| `snap.hex` | one 8-digit word per block from block `first` on: bits [15:0] band L1, [31:16] band L5, sample i at bits 2i+1:2i as {neg, mag3} |
+| `case.txt` | `first`, `head` (the head shown when START is written) and `expect_start ok` or `expect_start error` |
+| `coderam.hex` | `word_address value` per line, memory codes only (slot S starts at word 128 S) |
+| `expect.txt` | `offset value` per line: peak power lo and hi, bin, hypothesis, the same for the second peak, then the sum lo and hi; absent when START is refused |
+
+`snap.hex` holds the blocks from the head up to the capture start, the 5,625 snapshot blocks and four further blocks. A refused case holds 64 blocks of noise in place of the first part.
+
+The unit cases are listed in the table below. Every case with a signal checks at generation time that the model peak sits on the signal's code delay and bin.
+
+| case | contents |
+|---|---|
+| `peak_first_hyp`, `peak_last_hyp` | 127-chip LFSR code, peak on hypothesis 0 and on hypothesis H - 1 |
+| `code_wrap` | hypotheses running past the code period, capture start across the 2^32 wrap of the head |
+| `peak_first_bin`, `peak_last_bin` | peak on bin 0 and on bin B - 1 |
+| `two_satellites` | two signals of one code, the second peak on the weaker one |
+| `midway` | signal midway between two hypotheses, second peak outside the window |
+| `noise_only` | no signal |
+| `max_power` | full-scale samples matching one hypothesis, N = 5,625, K = 1, three identical bins (ties) |
+| `max_sum` | constant code and full-scale samples, 1,024 cells of the largest power, sum above 2^46 |
+| `memory_code`, `memory_longest` | memory codes of 5,000 chips (slots 3 and 4) and 10,240 chips (slots 33 to 35, large build) |
+| `lfsr_short_cycle` | GPS L5 code with the XA short cycle |
+| `boc`, `boc_lfsr_short_segments` | BOC(1,1) on a memory code, and on the LFSR code with N = 32, K = 175 |
+| `data_lfsr`, `data_memory` | data component (B2, `data_slot`) with the tracking code of another delay in the snapshot |
+| `search_l5` | both bands captured, search on L5 (large build) |
+| `bounds_step_ahead` | step 64, N = 32, capture start 2,048 blocks ahead |
+| `refuse_*` | one refused START per check of section 14.4 |
+| `full_l1ca` | GPS L1 C/A PRN 6 at 45 dB-Hz on the full grid (`--full`) |
