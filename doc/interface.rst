@@ -1042,6 +1042,8 @@ rate word r (``ACQ_CODE_RATE``):
 * Bin j (0 to B - 1) has the frequency word w_j = ``ACQ_DOPP_START`` + j
   ``ACQ_DOPP_STEP`` (mod 2^32). Its carrier phase at sample n is n w_j mod
   2^32, and the mixer output (I, Q) is that of section 6.1 for this phase.
+  The word is the whole carrier frequency, so ``ACQ_DOPP_START`` includes
+  the intermediate frequency and ``IF_L1`` and ``IF_L5`` are not added.
 * Coherent segment k (0 to K - 1) covers samples 8 N k to 8 N (k + 1) - 1,
   with N = ``ACQ_COH_LEN`` blocks and K = ``ACQ_NONCOH``. I_(h,j,k) and
   Q_(h,j,k) are the sums of I and Q times the replica over the segment.
@@ -1053,7 +1055,8 @@ a GNSS signal moves the code by under 0.01 chip.
 A coherent sum is at most 48 N in magnitude, under 2^19, and is held in 20
 bits. The cell power is at most 2 x 48^2 x N^2 x K <= 2 x 48^2 x 5,625^2,
 under 2^38, and is held in 38 bits unsigned. The power sum over every cell is
-held in 56 bits. Nothing wraps.
+held in 56 bits and wraps modulo 2^56. It cannot wrap in a grid of up to 2^18
+cells, which covers every search of a real signal.
 
 14.3 Peak and second peak
 -------------------------
@@ -1074,7 +1077,13 @@ P, in order:
   power, the cell becomes the second peak.
 
 A new peak inside the old peak's window therefore leaves the second peak as
-it was. The sum of all cell powers is kept for a noise estimate.
+it was. A peak or second peak that stays empty reads as power 0, bin 0 and
+hypothesis 0. The sum of all cell powers is kept for a noise estimate.
+
+The code distance uses the delays p_h as they are, without reducing them
+modulo T. T only enters the distance, so a code whose period exceeds 65,535
+samples (a 4 ms E1 code) is searched with T = 65,535 over hypotheses that
+span less than half of it.
 
 14.4 Configuration checks and errors
 ------------------------------------
@@ -1096,15 +1105,22 @@ or searching, or when any check below fails.
    L5 in the small build
    a capture is selected and (``ACQ_START_BLK`` - head) mod 2^32 is not in
    [1, 2048]
-   no capture is selected and the search band holds no complete snapshot
-   since the last core reset
+   the search band is not captured and holds no complete snapshot since
+   the last core reset
    ========================================================================
+
+The slot check applies to the slot of the selected component only
+(``data_slot`` when ``ACQ_CTRL.DATA`` is set, ``track_slot`` otherwise). A
+capture that leaves out the search band is allowed, and the search then runs
+on the snapshot that band already holds. A capture that is aborted or ends in
+ERROR leaves its bands without a complete snapshot.
 
 ABORT ends a capture or a search at once. The state becomes IDLE, no
 interrupt is raised and the results are undefined. A sample gap or FIFO
 overflow of a captured band during the capture ends the search with state
-ERROR and the cause in ``ACQ_STATUS``, and raises ``IRQ_STATUS.ERROR``. A
-core reset returns the unit to IDLE.
+ERROR and the cause in ``ACQ_STATUS``, and raises ``IRQ_STATUS.ERROR``.
+``IRQ_STATUS.ACQ`` is set only at DONE. A core reset returns the unit to
+IDLE.
 
 14.5 Registers
 --------------
@@ -1152,4 +1168,5 @@ configuration register while the unit is capturing or searching.
 A full L1 C/A search (H = 2,046 at a step of 22 samples, B = 21, N = 5,625,
 K = 1) makes 128 x 21 = 2,688 passes of at most 5,641 cycles, about 15.2
 million cycles or 25.3 ms at 600 MHz, after a code fill of at most 10,240
-cycles.
+cycles. For a search without capture, ``ACQ_CYCLES`` is therefore at most
+10,240 + P (K N + 16), where P = ceil(H / 16) B is the number of passes.
