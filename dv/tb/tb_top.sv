@@ -80,6 +80,7 @@ module tb_top;
       "wait_states":   test = wb_test_wait_states::new(env);
       "illegal":       test = wb_test_illegal::new(env);
       "enable_checks": test = wb_test_enable_checks::new(env);
+      "acq_gap":       test = wb_test_acq_gap::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

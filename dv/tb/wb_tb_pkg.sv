@@ -185,4 +185,5 @@ package wb_tb_pkg;
   `include "wb_test_wait_states.svh"
   `include "wb_test_illegal.svh"
   `include "wb_test_enable_checks.svh"
+  `include "wb_test_acq_gap.svh"
 endpackage

@@ -65,9 +65,9 @@ module wb_tb_port_chk
   // Units of a later release
   // ---------------------------------------------------------------------------
   property p_later_units;
-    @(posedge clk) disable iff (!rst_n || !reset_seen) !irq_meas && !irq_acq;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) !irq_meas;
   endproperty
   a_later_units :
   assert property (p_later_units)
-  else tb_error("irq_meas or irq_acq raised");
+  else tb_error("irq_meas raised");
 endmodule

@@ -261,5 +261,20 @@ class VectorFileTest(unittest.TestCase):
                 self.assertEqual(expect, result.registers(), name)
 
 
+class TopCaseTest(unittest.TestCase):
+
+    def test_cases_write_and_hit_the_truth(self):
+        from wbmodel import cases
+        with tempfile.TemporaryDirectory() as folder:
+            for name in ("acq_l1ca", "acq_e1", "acq_l5"):
+                case = cases.CASES[name]()
+                cases.write_case(case, Path(folder) / name)
+                script = (Path(folder) / name / "host.txt").read_text().splitlines()
+                polls = [line for line in script if line.startswith("POLL 34004 00000003")]
+                self.assertEqual(len(polls), len(case.searches), name)
+                reads = [line for line in script if line.startswith("R 34080 ")]
+                self.assertEqual(len(reads), len(case.searches), name)
+
+
 if __name__ == "__main__":
     unittest.main()

@@ -562,6 +562,8 @@ def snr_summary(case, levels, records):
 
 
 def write_case(case, directory):
+    if hasattr(case, "write"):
+        return case.write(directory)
     directory = Path(directory)
     directory.mkdir(parents=True, exist_ok=True)
     encoded, levels = file_levels(case, case_levels(case))
@@ -590,3 +592,11 @@ def write_case(case, directory):
             "prompt_snr": snr_summary(case, levels, records)}
     (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
     return records
+
+
+# acquisition cases, which write their own folders; looked up at call time
+# because cases_acq imports this module
+from . import cases_acq  # noqa: E402
+
+for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track"):
+    CASES[_name] = lambda name=_name: cases_acq.CASES[name]()

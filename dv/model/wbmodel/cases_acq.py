@@ -1,0 +1,369 @@
+# =============================================================================
+# cases_acq.py : top-level acquisition cases
+# =============================================================================
+
+import json
+from dataclasses import dataclass, field, replace
+from pathlib import Path
+
+import numpy as np
+
+from . import acq, cases, codes, program, regs, samples, signal, tlm
+from .signal import BAND_L1, BAND_L5, Satellite, Scenario
+
+SAMPLE_RATE = signal.SAMPLE_RATE
+TWO32 = 1 << 32
+TAIL_BLOCKS = 64
+SEARCH_MARGIN = 20000
+STATUS_STATE = 0x7
+STATUS_CAUSE = 0xF0
+IRQ_ACQ = regs.VALUES["IRQ_ACQ"]
+
+
+def address(name):
+    return acq.BASE + acq.OFFSET[name]
+
+
+@dataclass
+class Search:
+    """One START and the results the model expects from it."""
+    config: acq.AcqConfig
+    truth: tuple = None
+    check_cycles: bool = False
+
+
+@dataclass
+class AcqCase:
+    name: str
+    description: str
+    formats: tuple
+    scenario: Scenario
+    searches: list
+    memory: dict = field(default_factory=dict)
+    blocks: int = 0
+    committed: bool = False
+    build: tlm.Build = tlm.LARGE
+    mirror: bool = False
+    setups: list = field(default_factory=list)
+
+    def write(self, directory):
+        return write_case(self, directory)
+
+
+# -----------------------------------------------------------------------------
+# Grids around the truth
+# -----------------------------------------------------------------------------
+
+def truth_delay(satellite, start_blk):
+    """Code delay in samples of the signal's chip 0 from the snapshot start."""
+    chips_per_sample = satellite.chip_rate / SAMPLE_RATE
+    phase = satellite.code_phase_at(8 * start_blk)
+    return ((-phase) % satellite.signal.length) / chips_per_sample
+
+
+def grid(satellite, intermediate_hz, start_blk, code, step, count, period, bin_hz, bins,
+         coh_len=acq.SNAPSHOT_BLOCKS, noncoh=1, **changes):
+    """A grid of `count` hypotheses and `bins` bins with the truth near its middle."""
+    delay = truth_delay(satellite, start_blk)
+    first = (int(round(delay)) - step * (count // 2) + step // 3) % period
+    frequency = intermediate_hz + satellite.doppler_hz
+    dopp_start = acq.frequency_word(frequency - 0.05 * bin_hz - bin_hz * (bins // 2))
+    config = acq.AcqConfig(code=code, code_rate=acq.rate_word(satellite.chip_rate / SAMPLE_RATE),
+                           hyp_start=first, hyp_step=step, hyp_count=count,
+                           dopp_start=dopp_start, dopp_step=acq.frequency_word(bin_hz),
+                           dopp_count=bins, coh_len=coh_len, noncoh=noncoh,
+                           window_code=2 * step, window_bins=1, period=period,
+                           start_blk=start_blk)
+    config = replace(config, **changes)
+    return config, (delay, frequency)
+
+
+def check_truth(name, config, result, truth):
+    """The model peak must sit on the signal, or the case is badly built."""
+    delay, frequency = truth
+    peak_delay = config.hyp_start + config.hyp_step * result.peak.hyp
+    distance = abs(peak_delay - delay) % config.period
+    distance = min(distance, config.period - distance)
+    # half a chip, a quarter with BOC, as a tracking loop pulls in from there
+    chip = TWO32 / config.code_rate / (4 if config.code["boc_en"] else 2)
+    if distance > max(config.hyp_step, chip):
+        raise AssertionError(f"{name}: peak at delay {peak_delay}, signal at {delay:.1f}")
+    word = int(config.words[result.peak.bin])
+    signed = (word - acq.frequency_word(frequency) + TWO32 // 2) % TWO32 - TWO32 // 2
+    step = config.dopp_step if config.dopp_step < TWO32 // 2 else config.dopp_step - TWO32
+    if abs(signed) > abs(step) // 2 + 1:
+        raise AssertionError(f"{name}: peak in bin {result.peak.bin}, {signed} words off")
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def acq_l1ca():
+    sat = Satellite(signal.gps_ca(4), doppler_hz=2340.0, code_phase=512.3, cn0_dbhz=44.0,
+                    carrier_phase=0.35, data_seed=4)
+    start = 24
+    blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=61)
+    intermediate = scenario.intermediate_hz[BAND_L1]
+    code = acq.code_config(codes.gps_ca_code(4))
+    first, truth = grid(sat, intermediate, start, code, 11, 32, 45000, 500.0, 5)
+    # the held snapshot again, finer and with five coherent segments
+    second, _ = grid(sat, intermediate, start, code, 3, 20, 45000, 2500.0, 3, coh_len=1125,
+                     noncoh=5, capture=0)
+    return AcqCase("acq_l1ca", "GPS L1 C/A PRN 4 at 44 dB-Hz, then a search of the held snapshot",
+                   (samples.FMT_OFFSET_BIN, samples.FMT_SIGN_MAG), scenario,
+                   [Search(first, truth), Search(second, truth, check_cycles=True)],
+                   blocks=blocks)
+
+
+def first_equal_symbols(seed):
+    while True:
+        symbols = Satellite(signal.gps_ca(1), data_seed=seed).data_symbols()
+        if symbols[0] == symbols[1]:
+            return seed
+        seed += 1
+
+
+def acq_e1():
+    # chip 0 falls inside the snapshot, where CS25 and the data symbol hold
+    kind = signal.galileo_e1(pilot_seed=401, data_seed=402)
+    chips_per_sample = 1.023e6 / SAMPLE_RATE
+    start = 40
+    code_phase = kind.length - 30000.0 * chips_per_sample - 8 * start * chips_per_sample
+    sat = Satellite(kind, doppler_hz=-1730.0, code_phase=code_phase, cn0_dbhz=45.0,
+                    carrier_phase=0.6, data_seed=first_equal_symbols(5))
+    blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
+    intermediate = scenario.intermediate_hz[BAND_L1]
+    code = acq.code_config(None, kind.length, boc=True, track_slot=4, data_slot=5)
+    pilot, truth = grid(sat, intermediate, start, code, 8, 32, 65535, 500.0, 5)
+    data, _ = grid(sat, intermediate, start, code, 8, 16, 65535, 500.0, 3, capture=0, data=True)
+    return AcqCase("acq_e1", "Galileo E1 pilot with BOC(1,1) from memory codes, then the data code",
+                   (samples.FMT_TWOS_COMP, samples.FMT_TWOS_COMP), scenario,
+                   [Search(pilot, truth), Search(data, truth, check_cycles=True)],
+                   memory={4: kind.pilot.chips, 5: kind.data.chips}, blocks=blocks)
+
+
+def acq_l5():
+    l5 = Satellite(signal.gps_l5(3), doppler_hz=-2870.0, code_phase=5000.7, cn0_dbhz=45.0,
+                   carrier_phase=0.1, data_seed=8)
+    ca = Satellite(signal.gps_ca(9), doppler_hz=1260.0, code_phase=77.8, cn0_dbhz=44.0,
+                   carrier_phase=0.8, data_seed=9)
+    start = 2000
+    blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
+    scenario = Scenario(samples=8 * blocks, satellites=[l5, ca], seed=64)
+    code = acq.code_config(codes.gps_l5_code(3))
+    pilot, truth = grid(l5, scenario.intermediate_hz[BAND_L5], start, code, 2, 32, 45000, 500.0,
+                        5, capture=acq.CAPTURE_L1 | acq.CAPTURE_L5, band=BAND_L5)
+    # the L1 snapshot captured with it
+    l1, l1_truth = grid(ca, scenario.intermediate_hz[BAND_L1], start,
+                        acq.code_config(codes.gps_ca_code(9)), 22, 16, 45000, 500.0, 3,
+                        capture=0, band=BAND_L1)
+    return AcqCase("acq_l5", "GPS L5 Q5 at 45 dB-Hz with both bands captured, then C/A on L1",
+                   (samples.FMT_SIGN_MAG, samples.FMT_OFFSET_BIN), scenario,
+                   [Search(pilot, truth), Search(l1, l1_truth, check_cycles=True)],
+                   blocks=blocks)
+
+
+def acq_track():
+    """The eight-channel case with a search of its first satellite alongside."""
+    base = cases.multi(8)
+    sat = base.setups[0].satellite
+    code = acq.code_config(codes.gps_ca_code(1))
+    config, truth = grid(sat, base.scenario.intermediate_hz[BAND_L1], 16, code, 11, 32, 45000,
+                         500.0, 5)
+    return replace(base, name="acq_track", description="eight channels tracking while "
+                   "the first satellite is searched"), [Search(config, truth)]
+
+
+# -----------------------------------------------------------------------------
+# Host script
+# -----------------------------------------------------------------------------
+
+def search_lines(case_name, searches, levels, ram, build, capture_cycles):
+    """Script lines for each search and its results, with the model results."""
+    script = program.Script()
+    held = [False, False]
+    results = []
+    for index, search in enumerate(searches):
+        config = search.config
+        if acq.start_refusals(config, build, 0, held):
+            raise AssertionError(f"{case_name}: search {index} would be refused")
+        snapshot = levels[config.band][8 * searches[0].config.start_blk:]
+        snapshot = snapshot[: acq.SNAPSHOT_SAMPLES]
+        result = acq.search(config, snapshot, ram)
+        if search.truth is not None:
+            check_truth(case_name, config, result, search.truth)
+        results.append(result)
+
+        script.comment(f"search {index}: {config.hyp_count} hypotheses, {config.dopp_count} bins")
+        for offset, value in config.registers():
+            script.write(acq.BASE + offset, value)
+        script.write(address("CMD"), acq.CMD_START)
+        if config.capture:
+            script.read(address("STATUS"), acq.STATE_CAPTURING, STATUS_STATE)
+            script.write(address("CMD"), acq.CMD_START, error=True)
+            script.write(address("HYP_COUNT"), config.hyp_count, error=True)
+            for band in range(2):
+                if config.capture & (1 << band):
+                    held[band] = True
+        yield_point = len(script.lines)
+        search_cycles = acq.cycles_bound(config) + SEARCH_MARGIN
+        timeout = search_cycles + (capture_cycles if config.capture else 0)
+        script.poll(address("STATUS"), acq.STATE_DONE, STATUS_STATE | STATUS_CAUSE, timeout)
+        for offset, value in result.registers():
+            script.read(acq.BASE + offset, value)
+        if search.check_cycles:
+            low = config.passes * config.noncoh * config.coh_len
+            script.command("RANGE", f"{address('CYCLES'):05x}", f"{low:08x}",
+                           f"{acq.cycles_bound(config):08x}")
+        script.read(regs.IRQ_STATUS, IRQ_ACQ, IRQ_ACQ)
+        script.command("IRQ", "acq", 1)
+        script.write(regs.IRQ_STATUS, IRQ_ACQ)
+        script.command("WAIT_CLK", 2)
+        script.command("IRQ", "acq", 0)
+        script.read(regs.IRQ_STATUS, 0, IRQ_ACQ)
+        yield (script.lines[:yield_point], script.lines[yield_point:], result)
+        script.lines = []
+
+
+def refusal_lines(searches):
+    """A START refused for a zero coherent count, then IDLE."""
+    script = program.Script()
+    bad = replace(searches[0].config, noncoh=0)
+    script.comment("refused START")
+    for offset, value in bad.registers():
+        script.write(acq.BASE + offset, value)
+    script.write(address("CMD"), acq.CMD_START, error=True)
+    script.read(address("STATUS"), acq.STATE_IDLE, STATUS_STATE)
+    return script.lines
+
+
+def capture_cycles(searches):
+    blocks = searches[0].config.start_blk + acq.SNAPSHOT_BLOCKS
+    return blocks * 8 * cases.CYCLES_PER_SAMPLE + cases.POLL_MARGIN
+
+
+def acq_script(case, levels, ram):
+    script = program.Script()
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    # a one-band build keeps no L5 format
+    ctrl = case.formats[0] << 1 | (case.formats[1] << 3 if case.build.bands > 1 else 0)
+    script.write(regs.CTRL, ctrl)
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_ACQ)
+    script.read(address("STATUS"), acq.STATE_IDLE, STATUS_STATE)
+    if ram:
+        script.comment("code RAM")
+        for word_address, word in sorted(ram.items()):
+            script.write(regs.CODE_BASE + 4 * word_address, word)
+    script.lines += refusal_lines(case.searches)
+
+    parts = list(search_lines(case.name, case.searches, levels, ram, case.build,
+                              capture_cycles(case.searches)))
+    results = []
+    for index, (before, after, result) in enumerate(parts):
+        script.lines += before
+        if index == 0:
+            script.comment("play the samples")
+            script.command("PLAY")
+            script.write(regs.CTRL, ctrl | 1)
+        script.lines += after
+        results.append(result)
+
+    script.comment("end of playback")
+    head_timeout = case.blocks * 8 * cases.CYCLES_PER_SAMPLE + cases.POLL_MARGIN
+    script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF, head_timeout)
+    script.read(regs.HEAD_L5, case.blocks if case.build.bands > 1 else 0)
+    script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR)
+    script.read(regs.BAND_STATUS, 0, 0xF)
+    script.command("END")
+    return script.text(), results
+
+
+def describe(case, results):
+    info = {"name": case.name, "description": case.description, "build": case.build.name,
+            "formats": list(case.formats), "blocks": case.blocks, "seed": case.scenario.seed,
+            "code_slots": sorted(case.memory), "searches": describe_searches(case.searches, results)}
+    return info
+
+
+def describe_searches(searches, results):
+    out = []
+    for search, result in zip(searches, results):
+        config = search.config
+        entry = {"band": config.band, "capture": config.capture, "data": config.data,
+                 "hypotheses": config.hyp_count, "step": config.hyp_step,
+                 "first_delay": config.hyp_start, "bins": config.dopp_count,
+                 "coh_len": config.coh_len, "noncoh": config.noncoh,
+                 "peak": [result.peak.power, result.peak.bin, result.peak.hyp],
+                 "second": [result.second.power, result.second.bin, result.second.hyp],
+                 "sum": result.power_sum}
+        if search.truth is not None:
+            entry["truth_delay"] = round(search.truth[0], 2)
+            entry["truth_hz"] = search.truth[1]
+        out.append(entry)
+    return out
+
+
+def write_case(case, directory):
+    directory = Path(directory)
+    directory.mkdir(parents=True, exist_ok=True)
+    levels = cases.case_levels(case)
+    encoded, decoded = cases.file_levels(case, levels)
+    samples.write_hex(directory / "samples.hex", encoded[0], encoded[1])
+    ram = cases.code_ram(case)
+    text, results = acq_script(case, decoded, ram)
+    (directory / "host.txt").write_text(text)
+    (directory / "expect.txt").write_text(f"# {case.name}: no tracking records\n")
+    (directory / "case.json").write_text(json.dumps(describe(case, results), indent=2) + "\n")
+    return []
+
+
+# -----------------------------------------------------------------------------
+# Tracking case with a search alongside
+# -----------------------------------------------------------------------------
+
+class TrackAcqCase:
+    """A tracking case whose script also runs a search during playback."""
+
+    def __init__(self, base, searches):
+        self.base = base
+        self.searches = searches
+        self.name = base.name
+        self.committed = False
+
+    def write(self, directory):
+        directory = Path(directory)
+        records = cases.write_case(self.base, directory)
+        _, decoded = cases.file_levels(self.base, cases.case_levels(self.base))
+        ram = cases.code_ram(self.base)
+        parts = list(search_lines(self.base.name, self.searches, decoded, ram, self.base.build,
+                                  capture_cycles(self.searches)))
+        (before, after, result), = parts
+        lines = (directory / "host.txt").read_text().splitlines()
+        play = lines.index("PLAY")
+        run = next(index for index in range(play, len(lines))
+                   if lines[index].startswith(f"W {regs.CTRL:05x}"))
+        mask = [f"W {regs.IRQ_MASK:05x} {regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_ACQ:08x}"]
+        lines = (lines[:play] + mask + before + lines[play: run + 1] + after
+                 + lines[run + 1:])
+        (directory / "host.txt").write_text("\n".join(lines) + "\n")
+        info = json.loads((directory / "case.json").read_text())
+        info["searches"] = describe_searches(self.searches, [result])
+        (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
+        return records
+
+
+def acq_track_case():
+    base, searches = acq_track()
+    return TrackAcqCase(base, searches)
+
+
+CASES = {
+    "acq_l1ca": acq_l1ca,
+    "acq_e1": acq_e1,
+    "acq_l5": acq_l5,
+    "acq_track": acq_track_case,
+}

@@ -16,6 +16,7 @@ The modules are listed in the table below.
 | `tlm.py` | channel model, a plain block-by-block path and a vectorized path |
 | `program.py` | channel rows for a satellite, host script writer |
 | `cases.py` | top-level test cases |
+| `cases_acq.py` | top-level acquisition cases |
 | `acq.py` | acquisition search, peak rule and START checks |
 | `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
@@ -60,6 +61,8 @@ The commands are listed in the table below.
 | `R` | addr data mask | read, expect OKAY and `(rdata & mask) == data` |
 | `RE` | addr | read, expect ERROR |
 | `POLL` | addr data mask timeout | read until `(rdata & mask) == data`, fail after `timeout` core cycles |
+| `RANGE` | addr low high | read, expect OKAY and `low <= rdata <= high` |
+| `IRQ` | name level | expect the interrupt output `irq_<name>` at `level` (0 or 1) |
 | `PLAY` | | start playback of the sample file, aligned to the capture start |
 | `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
 | `WAIT_CLK` | n | wait n core cycles |
@@ -122,6 +125,10 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
+| `acq_l1ca` | no | search for GPS L1 C/A PRN 4 at 44 dB-Hz, then a finer search of the held snapshot with K = 5 |
+| `acq_e1` | no | search for the Galileo E1 pilot (memory code, BOC(1,1)) at 45 dB-Hz, then for its data code |
+| `acq_l5` | no | both bands captured, search for GPS L5 Q5 at 45 dB-Hz, then for a C/A signal in the held L1 snapshot |
+| `acq_track` | no | `multi8` with a search for its first C/A signal during playback, run with 64 channels |
 
 ## 7. Results
 
@@ -138,6 +145,8 @@ The loop assist and the measurement unit are not modelled.
 ## 8. Acquisition
 
 `acq.search` computes every cell power of section 14.2 on NumPy integers. The coherent sums of one bin are formed for all hypotheses at once by an FFT correlation in float64 and rounded, which is exact because every sum is below 2^19 and the rounding error is checked on every call. `correlate_direct` forms the same sums by matrix products, and a self-test also compares single cells with a sample-by-sample loop written from the rules. The peak and second peak follow the ordered rule of section 14.3, the power sum is kept modulo 2^56, and `start_refusals` lists the START checks of section 14.4 that a configuration fails.
+
+An acquisition case script writes the configuration, refuses one START, starts the search and plays the samples. It polls `ACQ_STATUS` for DONE, reads every result register against the model, checks `IRQ_STATUS.ACQ` and `irq_acq`, and bounds `ACQ_CYCLES` for a search without capture. Each case checks at generation time that the model peak lies within half a chip (a quarter with BOC) of the signal's code delay and in the bin nearest to its frequency. Over 20 noise seeds this holds for 19 (`acq_l1ca`), 17 (`acq_e1`), 15 (`acq_l5`) and 20 (`acq_track`) of them, so the committed seeds are ones that hold.
 
 ### 8.1 Unit vectors
 
