@@ -7,11 +7,12 @@ import tempfile
 import unittest
 from pathlib import Path
 
-from wbmodel import cases, tlm
+from wbmodel import cases, cases_acq, tlm
 
 SCRIPT_LINE = re.compile(
     r"(#.*|W [0-9a-f]{5} [0-9a-f]{8}|WE [0-9a-f]{5} [0-9a-f]{8}|R [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
-    r"|RE [0-9a-f]{5}|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+|END)")
+    r"|RE [0-9a-f]{5}|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+|END"
+    r"|RANGE [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}|IRQ (result|meas|acq|error) [01])")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 
@@ -48,7 +49,11 @@ class CaseTest(unittest.TestCase):
             for name, make in cases.CASES.items():
                 case = make()
                 records = cases.write_case(case, Path(temp) / name)
-                self.assertTrue(records, name)
+                # a search alone produces no tracking record
+                if isinstance(case, cases_acq.AcqCase):
+                    self.assertIn("POLL 34004", (Path(temp) / name / "host.txt").read_text())
+                else:
+                    self.assertTrue(records, name)
                 check_folder(self, Path(temp) / name, case.build)
 
     def test_small_build_variant(self):

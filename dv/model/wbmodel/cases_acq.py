@@ -332,6 +332,7 @@ class TrackAcqCase:
         self.base = base
         self.searches = searches
         self.name = base.name
+        self.build = base.build
         self.committed = False
 
     def write(self, directory):
