@@ -24,6 +24,7 @@ TARGETS = [
     ("unit_engine", 300),
     ("unit_host", 300),
     ("unit_dump", 300),
+    ("unit_acq", 300),
     ("unit_model", 300),
     ("test_top", 900),
 ]

@@ -14,3 +14,5 @@ rtl/chk/wb_engine_bind.sv
 rtl/chk/wb_host_bind.sv
 rtl/chk/wb_ingest_bind.sv
 rtl/chk/wb_sched_bind.sv
+rtl/chk/wb_acq_chk.sv
+rtl/chk/wb_acq_bind.sv

@@ -5,6 +5,7 @@ rtl/cfg/wb_cfg_small.sv
 rtl/pkg/wb_pkg.sv
 rtl/pkg/wb_regs_pkg.sv
 rtl/engine/wb_engine_pkg.sv
+rtl/acq/wb_acq_pkg.sv
 rtl/if/wb_bank_if.sv
 rtl/if/wb_bank_word_if.sv
 rtl/if/wb_coderam_if.sv
@@ -54,6 +55,17 @@ rtl/engine/wb_visit_end.sv
 rtl/engine/wb_visit_setup.sv
 rtl/dump/wb_dump_results.sv
 rtl/dump/wb_dump_stream.sv
+rtl/acq/wb_acq_regs.sv
+rtl/acq/wb_acq_capture.sv
+rtl/acq/wb_acq_code_fill.sv
+rtl/acq/wb_acq_phase.sv
+rtl/acq/wb_acq_seq.sv
+rtl/acq/wb_acq_replica.sv
+rtl/acq/wb_acq_mix.sv
+rtl/acq/wb_acq_corr.sv
+rtl/acq/wb_acq_power.sv
+rtl/acq/wb_acq_peak.sv
+rtl/acq/wb_acq.sv
 rtl/host/wb_ahb_slave.sv
 rtl/host/wb_host.sv
 rtl/host/wb_host_regs.sv

@@ -195,7 +195,7 @@ module wb_gnss_top
   logic unused_loop;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_loop = ^csr.if_word;
+  assign unused_loop     = ^csr.if_word;
 
   // ---------------------------------------------------------------------------
   // Measurement, not in this release
@@ -206,17 +206,19 @@ module wb_gnss_top
   assign csr.ev_meas     = 1'b0;
 
   // ---------------------------------------------------------------------------
-  // Acquisition, not in this release
+  // Acquisition
   // ---------------------------------------------------------------------------
-  assign code_acq.req    = 1'b0;
-  assign code_acq.we     = 1'b0;
-  assign code_acq.addr   = '0;
-  assign code_acq.wdata  = '0;
-
-  assign acq_regs.done   = acq_regs.req;
-  assign acq_regs.err    = 1'b1;
-  assign acq_regs.rdata  = '0;
-  assign csr.ev_acq      = 1'b0;
-  assign csr.ev_acq_error = 1'b0;
+  wb_acq #(
+      .NUM_BANDS  (NUM_BANDS),
+      .CODE_SLOTS (CODE_SLOTS),
+      .CODE_ADDR_W(CODE_ADDR_W)
+  ) u_acq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .regs (acq_regs.slave),
+      .csr  (csr.acq),
+      .snap (snap.acq),
+      .code (code_acq.client)
+  );
 
 endmodule

@@ -1,0 +1,419 @@
+// =============================================================================
+// tb_acq.sv : acquisition unit testbench
+// =============================================================================
+`timescale 1ns / 1ps
+
+module tb_acq
+  import wb_pkg::*;
+  import wb_regs_pkg::*;
+#(
+    parameter int NUM_BANDS  = 2,
+    parameter int CODE_SLOTS = 36
+);
+
+  localparam int HALF_PERIOD = 5;
+  localparam int CODE_ADDR_W = 13;
+  localparam int CODE_DEPTH = CODE_SLOTS * SLOT_WORDS;
+  localparam int POLL_GAP = 200;
+  localparam int PASS_SETUP_MAX = 16;
+  localparam int FILL_CYCLES_MAX = ACQ_CODE_CHIPS;
+  localparam int CAPTURE_SLACK = 64;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  longint case_limit;
+  longint case_start;
+
+  wb_reg_if regs ();
+  wb_csr_if #(
+      .NUM_CHANNELS(MAX_CHANNELS),
+      .NUM_BANDS   (NUM_BANDS)
+  ) csr ();
+  wb_snap_if #(.NUM_BANDS(NUM_BANDS)) snap ();
+  wb_coderam_if #(.ADDR_W(CODE_ADDR_W)) code ();
+
+  wb_acq #(
+      .NUM_BANDS  (NUM_BANDS),
+      .CODE_SLOTS (CODE_SLOTS),
+      .CODE_ADDR_W(CODE_ADDR_W)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .regs (regs.slave),
+      .csr  (csr.acq),
+      .snap (snap.acq),
+      .code (code.client)
+  );
+
+  always #(HALF_PERIOD) clk = !clk;
+
+  // the watchdog limit is set per case from its size
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - case_start > case_limit)
+      $fatal(1, "watchdog: %0d cycles in one case", cycle - case_start);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code RAM port: lowest priority, granted in random cycles
+  // ---------------------------------------------------------------------------
+  logic [CODE_WORD_W-1:0] code_mem           [CODE_DEPTH];
+  logic                   grant_free;
+  int                     grant_percent = 50;
+
+  assign code.gnt = code.req && grant_free;
+
+  always @(posedge clk) begin
+    grant_free <= ($urandom_range(99) < grant_percent);
+    if (!rst_n) begin
+      code.rvalid <= 1'b0;
+    end else begin
+      code.rvalid <= code.gnt && !code.we;
+      if (code.gnt) code.rdata <= code_mem[code.addr];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register bus master
+  // ---------------------------------------------------------------------------
+  task automatic bus(input logic write, input int unsigned offset, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output logic err);
+    regs.req   <= 1'b1;
+    regs.we    <= write;
+    regs.addr  <= ACQ_BASE + HADDR_W'(offset);
+    regs.wdata <= wdata;
+    do begin
+      @(posedge clk);
+      #1;
+    end while (!regs.done);
+    rdata = regs.rdata;
+    err   = regs.err;
+    regs.req <= 1'b0;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic reg_write(input int unsigned offset, input logic [31:0] value, output logic err);
+    logic [31:0] unused;
+    bus(1'b1, offset, value, unused, err);
+  endtask
+
+  task automatic reg_read(input int unsigned offset, output logic [31:0] value, output logic err);
+    bus(1'b0, offset, '0, value, err);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Snapshot stream: one block of every band per valid cycle, head follows
+  // ---------------------------------------------------------------------------
+  logic [31:0] blocks          [$];
+  logic [31:0] first_blk;
+  bit          stream_done;
+  int          gap_inject;
+  int          overflow_inject;
+
+  task automatic drive_stream();
+    int idle;
+    for (int i = 0; i < blocks.size(); i++) begin
+      idle = $urandom_range(3);
+      for (int gap = 0; gap < idle; gap++) begin
+        snap.valid      <= 1'b0;
+        csr.ev_gap      <= '0;
+        csr.ev_overflow <= '0;
+        @(posedge clk);
+      end
+      snap.valid <= 1'b1;
+      snap.blk   <= first_blk + i;
+      for (int band = 0; band < NUM_BANDS; band++) begin
+        snap.data[band] <= blocks[i][16*band+:16];
+        csr.head[band]  <= first_blk + i + 1;
+      end
+      csr.ev_gap      <= (i == gap_inject) ? '1 : '0;
+      csr.ev_overflow <= (i == overflow_inject) ? '1 : '0;
+      @(posedge clk);
+    end
+    snap.valid      <= 1'b0;
+    csr.ev_gap      <= '0;
+    csr.ev_overflow <= '0;
+    stream_done = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pass timing, from the pass starts of the sequencer
+  // ---------------------------------------------------------------------------
+  longint last_pass_start;
+  longint worst_pass;
+  int     passes_seen;
+
+  always @(posedge clk) begin
+    if (u_dut.u_seq.lead_first) begin
+      if (passes_seen > 0 && cycle - last_pass_start > worst_pass) begin
+        worst_pass <= cycle - last_pass_start;
+      end
+      last_pass_start <= cycle;
+      passes_seen     <= passes_seen + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Case files
+  // ---------------------------------------------------------------------------
+  int errors;
+  bit verbose;
+
+  function automatic bit read_pairs(input string path, ref int unsigned offsets[$],
+                                    ref logic [31:0] values[$]);
+    int                 fd;
+    int unsigned        offset;
+    logic        [31:0] value;
+    string              line;
+    offsets.delete();
+    values.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.len() < 3) continue;
+      if ($sscanf(line, "%h %h", offset, value) != 2) begin
+        $display("unparsed line in %s: %s", path, line);
+        $fclose(fd);
+        return 1'b0;
+      end
+      offsets.push_back(offset);
+      values.push_back(value);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit read_case_info(input string path, output logic [31:0] first,
+                                        output logic [31:0] head, output bit expect_ok);
+    int    fd;
+    string line;
+    string key;
+    string word;
+    int    found;
+    logic [31:0] value;
+    found = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s %s", key, word) != 2) continue;
+      if (key == "first") begin
+        void'($sscanf(word, "%h", value));
+        first = value;
+        found++;
+      end else if (key == "head") begin
+        void'($sscanf(word, "%h", value));
+        head = value;
+        found++;
+      end else if (key == "expect_start") begin
+        expect_ok = (word == "ok");
+        found++;
+      end
+    end
+    $fclose(fd);
+    return found == 3;
+  endfunction
+
+  function automatic bit read_blocks(input string path);
+    int          fd;
+    logic [31:0] value;
+    blocks.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fscanf(fd, "%h", value) == 1) blocks.push_back(value);
+    $fclose(fd);
+    return blocks.size() > 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One case
+  // ---------------------------------------------------------------------------
+  task automatic reset_dut();
+    rst_n           <= 1'b0;
+    regs.req        <= 1'b0;
+    snap.valid      <= 1'b0;
+    csr.ev_gap      <= '0;
+    csr.ev_overflow <= '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic run_case(input string dir, input string name);
+    int unsigned        offsets      [$];
+    logic        [31:0] values       [$];
+    int unsigned        expect_ofs   [$];
+    logic        [31:0] expect_val   [$];
+    int unsigned        code_ofs     [$];
+    logic        [31:0] code_val     [$];
+    logic        [31:0] head;
+    logic        [31:0] value;
+    logic        [31:0] kn;
+    logic        [31:0] groups;
+    logic        [31:0] bin_count;
+    logic               err;
+    bit                 expect_ok;
+    int                 mismatches;
+    longint             search_start;
+    acq_state_e         state;
+
+    mismatches = 0;
+    if (!read_case_info(
+            {dir, "/case.txt"}, first_blk, head, expect_ok
+        ) || !read_pairs(
+            {dir, "/regs.txt"}, offsets, values
+        ) || !read_blocks(
+            {dir, "/snap.hex"}
+        )) begin
+      $display("FAIL %s (case files missing or unparsed)", name);
+      errors++;
+      return;
+    end
+    if (expect_ok && !read_pairs({dir, "/expect.txt"}, expect_ofs, expect_val)) begin
+      $display("FAIL %s (expect.txt missing or unparsed)", name);
+      errors++;
+      return;
+    end
+    for (int i = 0; i < CODE_DEPTH; i++) code_mem[i] = $urandom;
+    if (read_pairs({dir, "/coderam.hex"}, code_ofs, code_val)) begin
+      foreach (code_ofs[i]) code_mem[code_ofs[i]] = code_val[i];
+    end
+
+    case_start = cycle;
+    case_limit = 20_000_000;
+    if ($value$plusargs("limit=%d", case_limit)) $display("case limit %0d", case_limit);
+    gap_inject      = -1;
+    overflow_inject = -1;
+    stream_done     = 1'b0;
+    for (int band = 0; band < NUM_BANDS; band++) csr.head[band] = head;
+    reset_dut();
+
+    // configuration
+    kn        = 0;
+    groups    = 0;
+    bin_count = 0;
+    foreach (offsets[i]) begin
+      reg_write(offsets[i], values[i], err);
+      if (err) begin
+        $display("configuration write %03x refused", offsets[i]);
+        mismatches++;
+      end
+    end
+    foreach (offsets[i]) begin
+      reg_read(offsets[i], value, err);
+      if (offsets[i] == ACQ_HYP_COUNT) groups = (values[i][15:0] + 15) / 16;
+      if (offsets[i] == ACQ_DOPP_COUNT) bin_count = values[i][7:0];
+      if (offsets[i] == ACQ_COH_LEN) kn = values[i][12:0];
+      if (offsets[i] == ACQ_NONCOH) kn = kn * values[i][7:0];
+    end
+
+    // START
+    reg_write(ACQ_CMD, ACQ_START, err);
+    if (err == expect_ok) begin
+      $display("START %s, expected %s", err ? "refused" : "accepted", expect_ok ? "ok" : "error");
+      mismatches++;
+    end
+    if (!expect_ok) begin
+      reg_read(ACQ_STATUS, value, err);
+      if (value[2:0] != ACQ_IDLE) mismatches++;
+      $display("%s %s", (mismatches == 0) ? "PASS" : "FAIL", name);
+      if (mismatches != 0) errors++;
+      return;
+    end
+
+    // capture and search
+    worst_pass   = 0;
+    passes_seen  = 0;
+    search_start = -1;
+    fork
+      drive_stream();
+    join_none
+    do begin
+      repeat (POLL_GAP) @(posedge clk);
+      #1;
+      if (search_start < 0 && u_dut.u_regs.state == ACQ_SEARCHING) search_start = cycle;
+      reg_read(ACQ_STATUS, value, err);
+      state = acq_state_e'(value[2:0]);
+      if (verbose) begin
+        $display("%0d: status %08x count %0d blk %08x fill %0d phase %0d run %0d passes %0d",
+                 cycle - case_start, value, u_dut.u_capture.count,
+                 u_dut.u_capture.active ? snap.blk : 32'hdead, u_dut.fill_ready, u_dut.phase_ready,
+                 u_dut.search_run, passes_seen);
+      end
+    end while (state == ACQ_CAPTURING || state == ACQ_SEARCHING);
+    wait (stream_done);
+
+    if (state != ACQ_DONE) begin
+      $display("state %0d after the search", state);
+      mismatches++;
+    end
+    foreach (expect_ofs[i]) begin
+      reg_read(expect_ofs[i], value, err);
+      if (err || value !== expect_val[i]) begin
+        $display("%s: register %03x reads %08x, expected %08x", name, expect_ofs[i], value,
+                 expect_val[i]);
+        mismatches++;
+      end
+    end
+    reg_read(ACQ_CYCLES, value, err);
+    $display("%s: ACQ_CYCLES %0d, %0d passes, longest pass %0d cycles for K N = %0d", name, value,
+             passes_seen, worst_pass, kn);
+    if (passes_seen != groups * bin_count) begin
+      $display("%s: %0d passes, expected %0d", name, passes_seen, groups * bin_count);
+      mismatches++;
+    end
+    $display("%s %s", (mismatches == 0) ? "PASS" : "FAIL", name);
+    if (mismatches != 0) errors++;
+
+    // pass time against the specified setup
+    if (passes_seen > 1) begin
+      $display("%s %s_pass_time", (worst_pass <= kn + PASS_SETUP_MAX) ? "PASS" : "FAIL", name);
+      if (worst_pass > kn + PASS_SETUP_MAX) errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case list
+  // ---------------------------------------------------------------------------
+  initial begin
+    string list;
+    string dir;
+    string name;
+    int    fd;
+    int    count;
+    int    seed;
+
+    errors = 0;
+    count = 0;
+    verbose = $test$plusargs("verbose");
+    case_start = 0;
+    case_limit = 100000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("cases=%s", list)) $fatal(1, "no +cases= list");
+    fd = $fopen(list, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", list);
+    while ($fscanf(
+        fd, "%s %s", name, dir
+    ) == 2) begin
+      run_case(dir, name);
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0) begin
+      $display("FAIL no_cases");
+      errors++;
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,135 @@
+// =============================================================================
+// wb_acq_capture.sv : snapshot capture and replay read
+// =============================================================================
+module wb_acq_capture
+  import wb_pkg::*;
+  import wb_acq_pkg::*;
+#(
+    parameter int NUM_BANDS = 2
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+           wb_snap_if.acq                     snap,
+    input  logic          [    NUM_BANDS-1:0] ev_gap,
+    input  logic          [    NUM_BANDS-1:0] ev_overflow,
+    input  logic                              start,
+    input  logic                              abort,
+    input  logic          [    NUM_BANDS-1:0] capture_bands,
+    input  logic          [    BLK_IDX_W-1:0] start_blk,
+    output logic                              capture_done,
+    output logic                              capture_gap,
+    output logic                              capture_overflow,
+    output logic          [    NUM_BANDS-1:0] snap_complete,
+    output logic                              snap_we,
+    input  logic                              rd_en,
+    input  band_e                             rd_band,
+    input  logic          [   SNAP_BLK_W-1:0] rd_block,
+    output sample_t       [BLOCK_SAMPLES-1:0] rd_data
+);
+
+  localparam logic [SNAP_BLK_W-1:0] LAST_BLOCK = SNAP_BLK_W'(SNAP_BLOCKS - 1);
+
+  // ===========================================================================
+  // Capture control
+  // ===========================================================================
+  logic                  active;
+  logic [ NUM_BANDS-1:0] bands;
+  logic [SNAP_BLK_W-1:0] count;
+  logic                  take;
+  logic                  last;
+
+  assign take = active && snap.valid && ((count != '0) || (snap.blk == start_blk));
+  assign last = (count == LAST_BLOCK);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active           <= 1'b0;
+      bands            <= '0;
+      count            <= '0;
+      snap_complete    <= '0;
+      capture_done     <= 1'b0;
+      capture_gap      <= 1'b0;
+      capture_overflow <= 1'b0;
+    end else begin
+      capture_done     <= 1'b0;
+      capture_gap      <= 1'b0;
+      capture_overflow <= 1'b0;
+      if (start) begin
+        active        <= (capture_bands != '0);
+        bands         <= capture_bands;
+        count         <= '0;
+        snap_complete <= snap_complete & ~capture_bands;
+      end else if (abort) begin
+        active <= 1'b0;
+      end else if (active) begin
+        if (|(ev_gap & bands) || |(ev_overflow & bands)) begin
+          active           <= 1'b0;
+          capture_gap      <= |(ev_gap & bands);
+          capture_overflow <= |(ev_overflow & bands);
+        end else if (take) begin
+          count <= count + SNAP_BLK_W'(1);
+          if (last) begin
+            active        <= 1'b0;
+            capture_done  <= 1'b1;
+            snap_complete <= snap_complete | bands;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Snapshot RAMs, two blocks per word
+  // ===========================================================================
+  // The even block waits in a register and is written with the odd one. The
+  // last block of the snapshot is even and is written alone.
+  logic  [  NUM_BANDS-1:0][  BLOCK_W-1:0] even_q;
+  logic                                   wr_en;
+  logic                                   rd_odd;
+  logic  [  NUM_BANDS-1:0][2*BLOCK_W-1:0] ram_rdata;
+  logic  [SNAP_ADDR_W-1:0]                ram_addr;
+  band_e                                  rd_band_q;
+
+  assign wr_en = take && (count[0] || last);
+  assign snap_we = wr_en;
+  assign ram_addr = wr_en ? SNAP_ADDR_W'(count >> 1) : SNAP_ADDR_W'(rd_block >> 1);
+
+  always_ff @(posedge clk) begin
+    if (take && !count[0]) even_q <= snap.data;
+  end
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_band
+    logic [2*BLOCK_W-1:0] wdata;
+
+    assign wdata = count[0] ? {snap.data[band], even_q[band]} : {BLOCK_W'(0), snap.data[band]};
+
+    wb_ram_sp #(
+        .DEPTH(SNAP_WORDS),
+        .WIDTH(2 * BLOCK_W),
+        .MACRO("fakeram7_2048x39")
+    ) u_snap (
+        .clk  (clk),
+        .en   ((wr_en && bands[band]) || (rd_en && !wr_en)),
+        .we   (wr_en),
+        .addr (ram_addr),
+        .wdata(wdata),
+        .rdata(ram_rdata[band])
+    );
+  end
+
+  // ===========================================================================
+  // Replay read
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    rd_odd    <= rd_block[0];
+    rd_band_q <= rd_band;
+  end
+
+  always_comb begin
+    logic [2*BLOCK_W-1:0] word;
+    word = ram_rdata[0];
+    if (NUM_BANDS > 1 && rd_band_q == BAND_L5) word = ram_rdata[NUM_BANDS-1];
+    rd_data = rd_odd ? word[2*BLOCK_W-1:BLOCK_W] : word[BLOCK_W-1:0];
+  end
+
+endmodule

@@ -1,0 +1,313 @@
+// =============================================================================
+// wb_acq_chk.sv : acquisition assertions and shadow sums, attached with bind
+// =============================================================================
+module wb_acq_chk
+  import wb_pkg::*;
+  import wb_acq_pkg::*;
+(
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input acq_state_e                                          state,
+    input logic                                                start,
+    input logic                                                abort,
+    input logic                                                search_run,
+    input logic                                                search_done,
+    input logic                                                code_req,
+    input logic                                                code_we,
+    input logic       [               12:0]                    code_addr,
+    input logic                                                code_gnt,
+    input logic                                                code_rvalid,
+    input logic                                                snap_we,
+    input logic                                                data_valid,
+    input logic                                                lead_first,
+    input logic       [      COH_LEN_W-1:0]                    coh_len,
+    input logic       [       NONCOH_W-1:0]                    noncoh,
+    input logic       [         STEP_W-1:0]                    hyp_step,
+    input logic       [       PERIOD_W-1:0]                    period,
+    input logic       [     WIN_CODE_W-1:0]                    win_code,
+    input logic       [     WIN_BINS_W-1:0]                    win_bins,
+    input logic                                                mix_valid,
+    input blk_flags_t                                          mix_flags,
+    input mix_t       [  BLOCK_SAMPLES-1:0]                    mix_i,
+    input mix_t       [  BLOCK_SAMPLES-1:0]                    mix_q,
+    input logic       [ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
+    input logic       [ACQ_CORRELATORS-1:0][        COH_W-1:0] hold_i,
+    input logic       [ACQ_CORRELATORS-1:0][        COH_W-1:0] hold_q,
+    input logic       [          HYP_W-1:0]                    hyp_count,
+    input logic                                                cell_valid,
+    input logic       [    HYP_LOCAL_W-1:0]                    cell_hyp,
+    input logic       [        GROUP_W-1:0]                    cell_group,
+    input logic       [          POW_W-1:0]                    cell_power,
+    input logic       [          POW_W-1:0]                    peak_power,
+    input logic       [          BIN_W-1:0]                    peak_bin,
+    input logic       [          HYP_W-1:0]                    peak_hyp,
+    input logic       [          POW_W-1:0]                    second_power,
+    input logic       [          BIN_W-1:0]                    second_bin,
+    input logic       [          HYP_W-1:0]                    second_hyp,
+    input logic       [          SUM_W-1:0]                    power_sum
+);
+
+  localparam int LAST = ACQ_CORRELATORS - 1;
+
+  // ===========================================================================
+  // Code RAM port
+  // ===========================================================================
+  a_code_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) code_req |-> !code_we);
+
+  a_code_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   code_req && !code_gnt && !abort && !start |=> code_req && $stable(
+      code_addr
+  ));
+
+  a_code_rvalid :
+  assert property (@(posedge clk) disable iff (!rst_n) code_rvalid |-> $past(code_gnt));
+
+  // ===========================================================================
+  // Snapshot writes and state
+  // ===========================================================================
+  a_snap_write_capture :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_we |-> state == ACQ_CAPTURING);
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) state inside {ACQ_IDLE, ACQ_CAPTURING,
+                   ACQ_SEARCHING, ACQ_DONE, ACQ_ERROR});
+
+  a_enter_busy_by_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(state inside {ACQ_CAPTURING, ACQ_SEARCHING}) ##1
+                   (state inside {ACQ_CAPTURING, ACQ_SEARCHING}) |-> $past(
+      start
+  ));
+
+  a_capture_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ACQ_CAPTURING ##1 state != ACQ_CAPTURING
+                   |-> state inside {ACQ_IDLE, ACQ_SEARCHING, ACQ_ERROR});
+
+  a_search_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state == ACQ_SEARCHING ##1 state != ACQ_SEARCHING && !$past(
+      start
+  ) |-> state inside {ACQ_IDLE, ACQ_DONE});
+
+  a_idle_by_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state inside {ACQ_CAPTURING, ACQ_SEARCHING}) ##1 state == ACQ_IDLE
+                   |-> $past(
+      abort
+  ));
+
+  a_done_after_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state != ACQ_DONE ##1 state == ACQ_DONE |-> $past(
+      state == ACQ_SEARCHING
+  ));
+
+  // ===========================================================================
+  // K N blocks per pass
+  // ===========================================================================
+  int unsigned pass_blocks;
+  bit          pass_open;
+
+  always @(posedge clk) begin
+    if (!rst_n || start || abort) begin
+      pass_blocks <= 0;
+      pass_open   <= 1'b0;
+    end else begin
+      if (lead_first || search_done) begin
+        if (pass_open) begin
+          a_pass_blocks :
+          assert (pass_blocks == noncoh * coh_len)
+          else $error("pass replayed %0d blocks, K N is %0d", pass_blocks, noncoh * coh_len);
+        end
+        pass_open   <= lead_first;
+        pass_blocks <= 0;
+      end else if (data_valid) begin
+        pass_blocks <= pass_blocks + 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Shadow coherent and noncoherent sums, in wide integers
+  // ===========================================================================
+  function automatic longint level(input mix_t value);
+    longint magnitude;
+    case (value.mag)
+      2'd0:    magnitude = 1;
+      2'd1:    magnitude = 2;
+      2'd2:    magnitude = 3;
+      default: magnitude = 6;
+    endcase
+    return value.neg ? -magnitude : magnitude;
+  endfunction
+
+  longint coh_i     [ACQ_CORRELATORS];
+  longint coh_q     [ACQ_CORRELATORS];
+  longint noncoh_p  [ACQ_CORRELATORS];
+  longint hold_i_exp[ACQ_CORRELATORS];
+  longint hold_q_exp[ACQ_CORRELATORS];
+  longint expected  [              $];
+  longint coh_bound;
+
+  assign coh_bound = 48 * longint'(coh_len);
+
+  mix_t       [LAST:0][BLOCK_SAMPLES-1:0] skew_i;
+  mix_t       [LAST:0][BLOCK_SAMPLES-1:0] skew_q;
+  logic       [LAST:0]                    skew_valid;
+  blk_flags_t [LAST:0]                    skew_flags;
+
+  always_comb begin
+    skew_i[0]     = mix_i;
+    skew_q[0]     = mix_q;
+    skew_valid[0] = mix_valid;
+    skew_flags[0] = mix_flags;
+  end
+
+  always @(posedge clk) begin
+    for (int h = 1; h <= LAST; h++) begin
+      skew_i[h]     <= skew_i[h-1];
+      skew_q[h]     <= skew_q[h-1];
+      skew_valid[h] <= rst_n && skew_valid[h-1];
+      skew_flags[h] <= skew_flags[h-1];
+    end
+  end
+
+  // The shadow is a model, so it uses blocking updates within one process.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (!rst_n || !search_run) begin
+      expected.delete();
+    end else begin
+      for (int h = 0; h < ACQ_CORRELATORS; h++) begin
+        if (skew_valid[h]) begin
+          longint block_i;
+          longint block_q;
+          block_i = 0;
+          block_q = 0;
+          for (int n = 0; n < BLOCK_SAMPLES; n++) begin
+            block_i += taps[h][n] ? -level(skew_i[h][n]) : level(skew_i[h][n]);
+            block_q += taps[h][n] ? -level(skew_q[h][n]) : level(skew_q[h][n]);
+          end
+          if (skew_flags[h].seg_first) begin
+            coh_i[h] = block_i;
+            coh_q[h] = block_q;
+          end else begin
+            coh_i[h] += block_i;
+            coh_q[h] += block_q;
+          end
+          if (skew_flags[h].seg_last) begin
+            hold_i_exp[h] <= coh_i[h];
+            hold_q_exp[h] <= coh_q[h];
+            a_coh_bound :
+            assert (coh_i[h] <= coh_bound && -coh_i[h] <= coh_bound
+                    && coh_q[h] <= coh_bound && -coh_q[h] <= coh_bound)
+            else $error("coherent sum of correlator %0d beyond 48 N", h);
+            if (skew_flags[h].noncoh_first) noncoh_p[h] = 0;
+            noncoh_p[h] += coh_i[h] * coh_i[h] + coh_q[h] * coh_q[h];
+            a_power_width :
+            assert (noncoh_p[h] < (longint'(1) << POW_W))
+            else $error("noncoherent sum beyond %0d bits", POW_W);
+            if (skew_flags[h].noncoh_last) expected.push_back(noncoh_p[h]);
+          end
+        end
+      end
+
+      // cells leave the squarer in hypothesis order
+      if (cell_valid) begin
+        a_cell_expected :
+        assert (expected.size() > 0)
+        else $error("cell without a shadow power");
+        if (expected.size() > 0) begin
+          a_cell_power :
+          assert (longint'(cell_power) == expected[0])
+          else $error("cell power %0d, shadow %0d", cell_power, expected[0]);
+          void'(expected.pop_front());
+        end
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // the holding registers show the sums two cycles after the last block
+  // enters correlator h
+  logic [LAST:0] cap_valid;
+  logic [LAST:0] hold_check;
+
+  always @(posedge clk) begin
+    for (int h = 0; h < ACQ_CORRELATORS; h++) begin
+      cap_valid[h]  <= rst_n && search_run && skew_valid[h] && skew_flags[h].seg_last;
+      hold_check[h] <= rst_n && cap_valid[h];
+      if (rst_n && hold_check[h]) begin
+        a_hold :
+        assert (longint'($signed(
+            hold_i[h]
+        )) == hold_i_exp[h] && longint'($signed(
+            hold_q[h]
+        )) == hold_q_exp[h])
+        else
+          $error(
+              "holding register %0d: %0d %0d, shadow %0d %0d",
+              h,
+              $signed(
+                  hold_i[h]
+              ),
+              $signed(
+                  hold_q[h]
+              ),
+              hold_i_exp[h],
+              hold_q_exp[h]
+          );
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Power sum and peaks
+  // ===========================================================================
+  function automatic bit in_window(input logic [HYP_W-1:0] hyp_a, input logic [BIN_W-1:0] bin_a,
+                                   input logic [HYP_W-1:0] hyp_b, input logic [BIN_W-1:0] bin_b);
+    longint distance;
+    longint bin_gap;
+    distance = (longint'(hyp_a) - longint'(hyp_b)) * longint'(hyp_step);
+    if (distance < 0) distance = -distance;
+    if (longint'(period) - distance < distance) distance = longint'(period) - distance;
+    bin_gap = longint'(bin_a) - longint'(bin_b);
+    if (bin_gap < 0) bin_gap = -bin_gap;
+    return (distance <= longint'(win_code)) && (bin_gap <= longint'(win_bins));
+  endfunction
+
+  a_second_below_peak :
+  assert property (@(posedge clk) disable iff (!rst_n) second_power <= peak_power);
+
+  // A new peak inside the old peak's window leaves the second peak, which may
+  // then lie in the new peak's window. Only a second peak that has just been
+  // replaced is known to lie outside it.
+  a_second_outside :
+  assert property (@(posedge clk) disable iff (!rst_n || start) $changed(
+      second_power
+  ) && second_power != '0 |-> !in_window(
+      peak_hyp, peak_bin, second_hyp, second_bin
+  ));
+
+  // the power sum of the cells in range, checked when the search ends
+  longint shadow_sum;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      shadow_sum <= 0;
+    end else begin
+      if (cell_valid && ({cell_group, cell_hyp} < hyp_count)) begin
+        shadow_sum <= shadow_sum + longint'(cell_power);
+      end
+      if (search_done) begin
+        a_sum :
+        assert (shadow_sum < (longint'(1) << SUM_W) && longint'(power_sum) == shadow_sum)
+        else $error("power sum %0d, shadow %0d", power_sum, shadow_sum);
+      end
+    end
+  end
+
+endmodule
