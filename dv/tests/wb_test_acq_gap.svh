@@ -1,11 +1,13 @@
 // =============================================================================
-// wb_test_acq_gap.svh : ADC gap during an acquisition capture
+// wb_test_acq_gap.svh : ADC gap and ABORT during acquisition
 // =============================================================================
 class wb_test_acq_gap extends wb_test_base;
   localparam bit [31:0] ACQ_BASE = 32'h3_4000;
   localparam bit [31:0] STATE_MASK = 32'h0000_0007;
   localparam bit [31:0] CAUSE_MASK = 32'h0000_00F0;
+  localparam bit [31:0] STATE_IDLE = 32'd0;
   localparam bit [31:0] STATE_CAPTURING = 32'd1;
+  localparam bit [31:0] STATE_SEARCHING = 32'd2;
   localparam bit [31:0] STATE_DONE = 32'd3;
   localparam bit [31:0] STATE_ERROR = 32'd4;
   localparam bit [31:0] CAUSE_GAP = 32'h0000_0010;
@@ -20,6 +22,20 @@ class wb_test_acq_gap extends wb_test_base;
   function automatic bit [31:0] acq(bit [13:0] offset);
     return ACQ_BASE + 32'(offset);
   endfunction
+
+  // DONE within a capture and a search of the case's grid
+  task automatic wait_done();
+    bit [31:0] value;
+    longint limit;
+    limit = env.master.cycle + longint'(5625 + 64) * BLOCK_SAMPLES * env.adc.period_half + 400_000;
+    do begin
+      repeat (64) #(CLK_PS);
+      env.master.rd(acq(ACQ_STATUS), value);
+    end while ((value & STATE_MASK) != STATE_DONE && (value & STATE_MASK) != STATE_ERROR &&
+               env.master.cycle < limit);
+    if ((value & (STATE_MASK | CAUSE_MASK)) != STATE_DONE)
+      tb_error($sformatf("ACQ_STATUS %08h, expected DONE", value));
+  endtask
 
   virtual task run();
     bit [31:0] start;
@@ -74,18 +90,33 @@ class wb_test_acq_gap extends wb_test_base;
 
     // a new capture completes
     env.master.rd(32'(REG_HEAD_L1), head);
-    expect_write(acq(ACQ_START_BLK), head + 32'd16, 1'b0);
+    expect_write(acq(ACQ_START_BLK), head + 32'd64, 1'b0);
     expect_write(acq(ACQ_CTRL), 32'd1, 1'b0);
     expect_write(acq(ACQ_CMD), ACQ_START, 1'b0);
-    limit = env.master.cycle + longint'(5625 + 64) * BLOCK_SAMPLES * env.adc.period_half + 400_000;
-    do begin
-      repeat (64) #(CLK_PS);
-      env.master.rd(acq(ACQ_STATUS), value);
-    end while ((value & STATE_MASK) != STATE_DONE && (value & STATE_MASK) != STATE_ERROR &&
-               env.master.cycle < limit);
-    if ((value & (STATE_MASK | CAUSE_MASK)) != STATE_DONE)
-      tb_error($sformatf("ACQ_STATUS %08h after a capture past the gap", value));
+    wait_done();
     expect_read(32'(REG_IRQ_STATUS), IRQ_ACQ, IRQ_ACQ | IRQ_ERROR, "second capture:");
+    env.master.wr(32'(REG_IRQ_STATUS), IRQ_ACQ);
+
+    // an aborted search keeps the snapshot, an aborted capture does not
+    expect_write(acq(ACQ_CTRL), 32'd0, 1'b0);
+    expect_write(acq(ACQ_CMD), ACQ_START, 1'b0);
+    expect_read(acq(ACQ_STATUS), STATE_SEARCHING, STATE_MASK, "search:");
+    expect_write(acq(ACQ_CMD), ACQ_ABORT, 1'b0);
+    expect_read(acq(ACQ_STATUS), STATE_IDLE, STATE_MASK, "search aborted:");
+    expect_write(acq(ACQ_CMD), ACQ_START, 1'b0);
+    wait_done();
+    env.master.wr(32'(REG_IRQ_STATUS), IRQ_ACQ);
+    env.master.rd(32'(REG_HEAD_L1), head);
+    expect_write(acq(ACQ_START_BLK), head + 32'd64, 1'b0);
+    expect_write(acq(ACQ_CTRL), 32'd1, 1'b0);
+    expect_write(acq(ACQ_CMD), ACQ_START, 1'b0);
+    expect_read(acq(ACQ_STATUS), STATE_CAPTURING, STATE_MASK, "capture:");
+    expect_write(acq(ACQ_CMD), ACQ_ABORT, 1'b0);
+    expect_read(acq(ACQ_STATUS), STATE_IDLE, STATE_MASK, "capture aborted:");
+    expect_write(acq(ACQ_CTRL), 32'd0, 1'b0);
+    expect_write(acq(ACQ_CMD), ACQ_START, 1'b1);
+    repeat (64) #(CLK_PS);
+    expect_read(32'(REG_IRQ_STATUS), 32'd0, IRQ_ACQ | IRQ_ERROR, "after the aborts:");
     env.script.abort = 1'b1;
     env.adc.stop();
   endtask
