@@ -60,6 +60,7 @@ rtl/acq/wb_acq_capture.sv
 rtl/acq/wb_acq_code_fill.sv
 rtl/acq/wb_acq_phase.sv
 rtl/acq/wb_acq_seq.sv
+rtl/acq/wb_acq_lead.sv
 rtl/acq/wb_acq_replica.sv
 rtl/acq/wb_acq_mix.sv
 rtl/acq/wb_acq_corr.sv

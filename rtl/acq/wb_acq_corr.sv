@@ -5,19 +5,19 @@ module wb_acq_corr
   import wb_pkg::*;
   import wb_acq_pkg::*;
 (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                mix_valid,
-    input  blk_flags_t                                          mix_flags,
-    input  pass_ctx_t                                           mix_ctx,
-    input  mix_t       [  BLOCK_SAMPLES-1:0]                    mix_i,
-    input  mix_t       [  BLOCK_SAMPLES-1:0]                    mix_q,
-    input  logic       [ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
-    output logic                                                dump,
-    output blk_flags_t                                          dump_flags,
-    output pass_ctx_t                                           dump_ctx,
-    output logic       [ACQ_CORRELATORS-1:0][        COH_W-1:0] hold_i,
-    output logic       [ACQ_CORRELATORS-1:0][        COH_W-1:0] hold_q
+    input  logic                                                                     clk,
+    input  logic                                                                     rst_n,
+    input  logic                                                                     mix_valid,
+    input  blk_flags_t                                                               mix_flags,
+    input  pass_ctx_t                                                                mix_ctx,
+    input  mix_t       [  BLOCK_SAMPLES-1:0]                                         mix_i,
+    input  mix_t       [  BLOCK_SAMPLES-1:0]                                         mix_q,
+    input  logic       [        STREAMS-1:0][ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
+    output logic                                                                     dump,
+    output blk_flags_t                                                               dump_flags,
+    output pass_ctx_t                                                                dump_ctx,
+    output logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_i,
+    output logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_q
 );
 
   localparam int LAST = ACQ_CORRELATORS - 1;
@@ -102,8 +102,8 @@ module wb_acq_corr
     end
 
     always_ff @(posedge clk) begin
-      tree_i     <= block_sum(skew[h].i, taps[h]);
-      tree_q     <= block_sum(skew[h].q, taps[h]);
+      tree_i     <= block_sum(skew[h].i, taps[skew[h].flags.stream][h]);
+      tree_q     <= block_sum(skew[h].q, taps[skew[h].flags.stream][h]);
       tree_flags <= skew[h].flags;
     end
 

@@ -1,7 +1,7 @@
 // =============================================================================
-// wb_acq_replica.sv : code buffer, leading replica and delay chain
+// wb_acq_lead.sv : code buffer copy, leading replica and delay chain
 // =============================================================================
-module wb_acq_replica
+module wb_acq_lead
   import wb_pkg::*;
   import wb_acq_pkg::*;
 (

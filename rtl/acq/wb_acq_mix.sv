@@ -12,6 +12,7 @@ module wb_acq_mix
     input  blk_flags_t                     data_flags,
     input  pass_ctx_t                      data_ctx,
     input  logic       [       FREQ_W-1:0] carr_freq,
+    input  logic       [       FREQ_W-1:0] carr_freq_next,
     input  sample_t    [BLOCK_SAMPLES-1:0] samples,
     output logic                           mix_valid,
     output blk_flags_t                     mix_flags,
@@ -30,10 +31,10 @@ module wb_acq_mix
   logic [      PHASE_W-1:0]              phase;
   logic [BLOCK_SAMPLES-1:0][  LUT_W-1:0] top;
 
-  // multiples of the bin frequency, settled during the warm-up of every pass
+  // multiples of the bin frequency, registered a block ahead
   always_ff @(posedge clk) begin
     for (int i = 1; i < BLOCK_SAMPLES; i++) begin
-      mult[i] <= carr_freq * PHASE_W'(i);
+      mult[i] <= carr_freq_next * PHASE_W'(i);
     end
   end
 

@@ -26,6 +26,7 @@ package wb_acq_pkg;
   localparam int SNAP_ADDR_W = $clog2(SNAP_WORDS);
   localparam int SNAP_BLK_W = $clog2(SNAP_BLOCKS + 1);
   localparam int WARM_W = 7;
+  localparam int STREAMS = 2;
 
   // ---------------------------------------------------------------------------
   // Code buffer: chips 0 to L - 1 and the first 32 chips again, in two banks
@@ -64,6 +65,7 @@ package wb_acq_pkg;
   // Position of a block within the search
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic stream;
     logic seg_first;
     logic seg_last;
     logic noncoh_first;

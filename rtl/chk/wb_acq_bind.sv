@@ -16,7 +16,7 @@ bind wb_acq wb_acq_chk u_acq_chk (
     .code_rvalid (code.rvalid),
     .snap_we     (snap_we),
     .data_valid  (data_valid),
-    .lead_first  (lead_first),
+    .data_block  (data_block),
     .coh_len     (coh_len),
     .noncoh      (noncoh),
     .hyp_step    (hyp_step),

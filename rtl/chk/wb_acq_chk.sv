@@ -5,46 +5,46 @@ module wb_acq_chk
   import wb_pkg::*;
   import wb_acq_pkg::*;
 (
-    input logic                                                clk,
-    input logic                                                rst_n,
-    input acq_state_e                                          state,
-    input logic                                                start,
-    input logic                                                abort,
-    input logic                                                search_run,
-    input logic                                                search_done,
-    input logic                                                code_req,
-    input logic                                                code_we,
-    input logic       [               12:0]                    code_addr,
-    input logic                                                code_gnt,
-    input logic                                                code_rvalid,
-    input logic                                                snap_we,
-    input logic                                                data_valid,
-    input logic                                                lead_first,
-    input logic       [      COH_LEN_W-1:0]                    coh_len,
-    input logic       [       NONCOH_W-1:0]                    noncoh,
-    input logic       [         STEP_W-1:0]                    hyp_step,
-    input logic       [       PERIOD_W-1:0]                    period,
-    input logic       [     WIN_CODE_W-1:0]                    win_code,
-    input logic       [     WIN_BINS_W-1:0]                    win_bins,
-    input logic                                                mix_valid,
-    input blk_flags_t                                          mix_flags,
-    input mix_t       [  BLOCK_SAMPLES-1:0]                    mix_i,
-    input mix_t       [  BLOCK_SAMPLES-1:0]                    mix_q,
-    input logic       [ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
-    input logic       [ACQ_CORRELATORS-1:0][        COH_W-1:0] hold_i,
-    input logic       [ACQ_CORRELATORS-1:0][        COH_W-1:0] hold_q,
-    input logic       [          HYP_W-1:0]                    hyp_count,
-    input logic                                                cell_valid,
-    input logic       [    HYP_LOCAL_W-1:0]                    cell_hyp,
-    input logic       [        GROUP_W-1:0]                    cell_group,
-    input logic       [          POW_W-1:0]                    cell_power,
-    input logic       [          POW_W-1:0]                    peak_power,
-    input logic       [          BIN_W-1:0]                    peak_bin,
-    input logic       [          HYP_W-1:0]                    peak_hyp,
-    input logic       [          POW_W-1:0]                    second_power,
-    input logic       [          BIN_W-1:0]                    second_bin,
-    input logic       [          HYP_W-1:0]                    second_hyp,
-    input logic       [          SUM_W-1:0]                    power_sum
+    input logic                                                                     clk,
+    input logic                                                                     rst_n,
+    input acq_state_e                                                               state,
+    input logic                                                                     start,
+    input logic                                                                     abort,
+    input logic                                                                     search_run,
+    input logic                                                                     search_done,
+    input logic                                                                     code_req,
+    input logic                                                                     code_we,
+    input logic       [               12:0]                                         code_addr,
+    input logic                                                                     code_gnt,
+    input logic                                                                     code_rvalid,
+    input logic                                                                     snap_we,
+    input logic                                                                     data_valid,
+    input logic       [     SNAP_BLK_W-1:0]                                         data_block,
+    input logic       [      COH_LEN_W-1:0]                                         coh_len,
+    input logic       [       NONCOH_W-1:0]                                         noncoh,
+    input logic       [         STEP_W-1:0]                                         hyp_step,
+    input logic       [       PERIOD_W-1:0]                                         period,
+    input logic       [     WIN_CODE_W-1:0]                                         win_code,
+    input logic       [     WIN_BINS_W-1:0]                                         win_bins,
+    input logic                                                                     mix_valid,
+    input blk_flags_t                                                               mix_flags,
+    input mix_t       [  BLOCK_SAMPLES-1:0]                                         mix_i,
+    input mix_t       [  BLOCK_SAMPLES-1:0]                                         mix_q,
+    input logic       [        STREAMS-1:0][ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
+    input logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_i,
+    input logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_q,
+    input logic       [          HYP_W-1:0]                                         hyp_count,
+    input logic                                                                     cell_valid,
+    input logic       [    HYP_LOCAL_W-1:0]                                         cell_hyp,
+    input logic       [        GROUP_W-1:0]                                         cell_group,
+    input logic       [          POW_W-1:0]                                         cell_power,
+    input logic       [          POW_W-1:0]                                         peak_power,
+    input logic       [          BIN_W-1:0]                                         peak_bin,
+    input logic       [          HYP_W-1:0]                                         peak_hyp,
+    input logic       [          POW_W-1:0]                                         second_power,
+    input logic       [          BIN_W-1:0]                                         second_bin,
+    input logic       [          HYP_W-1:0]                                         second_hyp,
+    input logic       [          SUM_W-1:0]                                         power_sum
 );
 
   localparam int LAST = ACQ_CORRELATORS - 1;
@@ -110,22 +110,26 @@ module wb_acq_chk
   // ===========================================================================
   int unsigned pass_blocks;
   bit          pass_open;
+  logic        pass_start;
+
+  assign pass_start = data_valid && (data_block == '0);
 
   always @(posedge clk) begin
     if (!rst_n || start || abort) begin
       pass_blocks <= 0;
       pass_open   <= 1'b0;
     end else begin
-      if (lead_first || search_done) begin
+      if (pass_start || search_done) begin
         if (pass_open) begin
           a_pass_blocks :
           assert (pass_blocks == noncoh * coh_len)
           else $error("pass replayed %0d blocks, K N is %0d", pass_blocks, noncoh * coh_len);
         end
-        pass_open   <= lead_first;
+        pass_open   <= pass_start;
         pass_blocks <= 0;
-      end else if (data_valid) begin
-        pass_blocks <= pass_blocks + 1;
+      end
+      if (data_valid) begin
+        pass_blocks <= pass_start ? 1 : pass_blocks + 1;
       end
     end
   end
@@ -188,8 +192,16 @@ module wb_acq_chk
           block_i = 0;
           block_q = 0;
           for (int n = 0; n < BLOCK_SAMPLES; n++) begin
-            block_i += taps[h][n] ? -level(skew_i[h][n]) : level(skew_i[h][n]);
-            block_q += taps[h][n] ? -level(skew_q[h][n]) : level(skew_q[h][n]);
+            block_i += taps[skew_flags[h].stream][h][n] ? -level(
+                skew_i[h][n]
+            ) : level(
+                skew_i[h][n]
+            );
+            block_q += taps[skew_flags[h].stream][h][n] ? -level(
+                skew_q[h][n]
+            ) : level(
+                skew_q[h][n]
+            );
           end
           if (skew_flags[h].seg_first) begin
             coh_i[h] = block_i;

@@ -149,7 +149,7 @@ module tb_acq
   int     passes_seen;
 
   always @(posedge clk) begin
-    if (u_dut.u_seq.lead_first) begin
+    if (u_dut.data_valid && u_dut.data_block == 0) begin
       if (passes_seen > 0 && cycle - last_pass_start > worst_pass) begin
         worst_pass <= cycle - last_pass_start;
       end
