@@ -2,7 +2,7 @@
 # acq.py : acquisition search, peak rule and START checks
 # =============================================================================
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -47,9 +47,6 @@ OFFSET = {name: regs.VALUES["ACQ_" + name] for name in (
     "SECOND_POWER_HI", "SECOND_BIN", "SECOND_HYP", "SUM_LO", "SUM_HI", "CYCLES")}
 
 CODE_WORDS = -(-regs.LAYOUTS["CFG"][0] // 32)
-CODE_FIELDS = ("code_len", "code_src", "boc_en", "lfsr_a_taps", "lfsr_a_out", "lfsr_a_init",
-               "lfsr_a_short", "lfsr_b_taps", "lfsr_b_out", "lfsr_b_init", "lfsr_b_short",
-               "lfsr_b2_init", "track_slot", "data_slot")
 
 
 # -----------------------------------------------------------------------------
@@ -173,10 +170,8 @@ def start_refusals(config, build, head, held=(False, False)):
 def code_chips(config, code_ram):
     """Chips 0 to L-1 of the selected component, as the code fill loads them."""
     cfg = config.code
-    length = cfg["code_len"]
     if cfg["code_src"]:
-        table = tlm.CodeTable(dict(cfg, data_en=0), code_ram)
-        return table.ram_chips(code_ram, config.slot, length)
+        return tlm.CodeTable.ram_chips(code_ram, config.slot, cfg["code_len"])
     table = tlm.CodeTable(dict(cfg, data_en=0), code_ram)
     return table.data if config.data else table.track
 
@@ -345,12 +340,3 @@ def frequency_word(hertz, sample_rate=45.0e6):
 
 def rate_word(chips_per_sample):
     return int(round(chips_per_sample * TWO32))
-
-
-def delay_of(config, satellite_phase_chips, chips_per_sample, length):
-    """Code delay in samples of a signal whose phase at snapshot sample 0 is given."""
-    return ((-satellite_phase_chips) % length) / chips_per_sample
-
-
-def with_grid(config, **changes):
-    return replace(config, **changes)

@@ -137,8 +137,7 @@ def write_case(case, build, directory):
     if ram:
         (directory / "coderam.hex").write_text(
             "".join(f"{address:04x} {word:08x}\n" for address, word in sorted(ram.items())))
-    for stale in ("expect.txt",):
-        (directory / stale).unlink(missing_ok=True)
+    (directory / "expect.txt").unlink(missing_ok=True)
     if not case.expect_ok:
         return None, reasons
 

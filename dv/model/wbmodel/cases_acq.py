@@ -6,8 +6,6 @@ import json
 from dataclasses import dataclass, field, replace
 from pathlib import Path
 
-import numpy as np
-
 from . import acq, cases, codes, program, regs, samples, signal, tlm
 from .signal import BAND_L1, BAND_L5, Satellite, Scenario
 
