@@ -101,6 +101,8 @@ class wb_test_acq_gap extends wb_test_base;
     expect_write(acq(ACQ_CTRL), 32'd0, 1'b0);
     expect_write(acq(ACQ_CMD), ACQ_START, 1'b0);
     expect_read(acq(ACQ_STATUS), STATE_SEARCHING, STATE_MASK, "search:");
+    expect_write(acq(ACQ_CMD), ACQ_START, 1'b1);
+    expect_write(acq(ACQ_HYP_COUNT), 32'd1, 1'b1);
     expect_write(acq(ACQ_CMD), ACQ_ABORT, 1'b0);
     expect_read(acq(ACQ_STATUS), STATE_IDLE, STATE_MASK, "search aborted:");
     expect_write(acq(ACQ_CMD), ACQ_START, 1'b0);
