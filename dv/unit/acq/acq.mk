@@ -6,6 +6,11 @@ ACQ_SEEDS  := 1
 ACQ_BUILDS := large small
 ACQ_VECGEN := PYTHONPATH=dv/model $(PYTHON) -m wbmodel.acqvec
 
+# The small build shares the datapath, so it skips the long searches that the
+# large build runs and keeps the refusals, codes and bounds.
+ACQ_SMALL_SKIP := max_sum two_satellites noise_only midway peak_last_hyp peak_first_bin \
+                  peak_last_bin lfsr_short_cycle data_lfsr
+
 ACQ_SRCS   := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv rtl/acq/wb_acq_pkg.sv \
               rtl/if/wb_reg_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_snap_if.sv rtl/if/wb_coderam_if.sv \
               rtl/common/wb_ram_sp.sv \
@@ -37,15 +42,19 @@ $(ACQ_BUILD)/small/Vtb_acq: $(ACQ_SRCS) dv/unit/acq/acq.mk
 # the target.
 $(ACQ_BUILD)/%/cases.txt: $(wildcard dv/model/wbmodel/*.py) dv/unit/acq/acq.mk
 	@rm -rf $(@D)/vec && mkdir -p $(@D)/vec
-	@$(ACQ_VECGEN) --build $* --out $(@D)/vec >$(@D)/vecgen.log 2>&1 \
+	@$(ACQ_VECGEN) --build $* --out $(@D)/vec --list >$(@D)/names.txt 2>&1 \
+	  || { cat $(@D)/names.txt; echo "FAIL unit_acq_vectors_$*"; exit 1; }
+	@if [ "$*" = small ]; then printf "%s\n" $(ACQ_SMALL_SKIP) | grep -vxF -f - $(@D)/names.txt \
+	  >$(@D)/run.txt; else cp $(@D)/names.txt $(@D)/run.txt; fi
+	@$(ACQ_VECGEN) --build $* --out $(@D)/vec $$(cat $(@D)/run.txt) >$(@D)/vecgen.log 2>&1 \
 	  || { cat $(@D)/vecgen.log; echo "FAIL unit_acq_vectors_$*"; exit 1; }
-	@$(ACQ_VECGEN) --build $* --out $(@D)/vec --list | awk -v d=$(@D)/vec '{print $$1, d "/" $$1}' >$@
+	@awk -v d=$(@D)/vec '{print $$1, d "/" $$1}' $(@D)/run.txt >$@
 
 unit_acq: $(foreach b,$(ACQ_BUILDS),$(ACQ_BUILD)/$(b)/Vtb_acq $(ACQ_BUILD)/$(b)/cases.txt)
 	@status=0; for build in $(ACQ_BUILDS); do for seed in $(ACQ_SEEDS); do \
 	  echo "== tb_acq $$build seed $$seed"; \
 	  $(ACQ_BUILD)/$$build/Vtb_acq +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    +cases=$(ACQ_BUILD)/$$build/cases.txt \
+	    +cases=$(ACQ_BUILD)/$$build/cases.txt $$([ $$build = small ] && echo +vectors_only) \
 	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
 	done; done; exit $$status

@@ -248,7 +248,57 @@ module tb_acq
     #1;
   endtask
 
-  task automatic run_case(input string dir, input string name);
+  typedef enum int {
+    MODE_VECTOR,
+    MODE_BUSY,
+    MODE_GAP,
+    MODE_OVERFLOW,
+    MODE_ABORT
+  } mode_e;
+
+  int         ev_acq_count;
+  int         ev_error_count;
+  longint     search_from;
+  longint     search_to;
+
+  // search time from the state change into SEARCHING to DONE
+  acq_state_e state_seen;
+
+  always @(posedge clk) begin
+    state_seen <= u_dut.u_regs.state;
+    if (state_seen != ACQ_SEARCHING && u_dut.u_regs.state == ACQ_SEARCHING) search_from <= cycle;
+    if (state_seen == ACQ_SEARCHING && u_dut.u_regs.state == ACQ_DONE) search_to <= cycle;
+  end
+
+  always @(posedge clk) begin
+    if (csr.ev_acq) ev_acq_count <= ev_acq_count + 1;
+    if (csr.ev_acq_error) ev_error_count <= ev_error_count + 1;
+  end
+
+  // Accesses while busy: each must give the response of the register map.
+  task automatic check_busy(ref int mismatches);
+    logic [31:0] value;
+    logic        err;
+    reg_write(ACQ_CMD, ACQ_START, err);
+    if (!err) mismatches++;
+    reg_write(ACQ_CTRL, 32'h0, err);
+    if (!err) mismatches++;
+    reg_write(ACQ_CODE, 32'h0, err);
+    if (!err) mismatches++;
+    reg_write(ACQ_CMD, 32'h3, err);
+    if (!err) mismatches++;
+    reg_read(14'h03C, value, err);
+    if (!err) mismatches++;
+    reg_read(14'h0AC, value, err);
+    if (!err) mismatches++;
+    reg_write(ACQ_PEAK_BIN, 32'hFF, err);
+    if (err) mismatches++;
+    reg_read(ACQ_CMD, value, err);
+    if (err || value != 0) mismatches++;
+    if (mismatches != 0) $display("busy accesses: %0d wrong responses", mismatches);
+  endtask
+
+  task automatic run_case(input string dir, input string name, input mode_e mode);
     int unsigned        offsets      [$];
     logic        [31:0] values       [$];
     int unsigned        expect_ofs   [$];
@@ -265,8 +315,12 @@ module tb_acq
     int                 mismatches;
     longint             search_start;
     acq_state_e         state;
+    logic        [31:0] ctrl;
+    bit                 aborted;
 
     mismatches = 0;
+    aborted    = 1'b0;
+    ctrl       = '0;
     if (!read_case_info(
             {dir, "/case.txt"}, first_blk, head, expect_ok
         ) || !read_pairs(
@@ -296,11 +350,13 @@ module tb_acq
     stream_done     = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) csr.head[band] = head;
     reset_dut();
+    ev_acq_count   = 0;
+    ev_error_count = 0;
 
     // configuration
-    kn        = 0;
-    groups    = 0;
-    bin_count = 0;
+    kn             = 0;
+    groups         = 0;
+    bin_count      = 0;
     foreach (offsets[i]) begin
       reg_write(offsets[i], values[i], err);
       if (err) begin
@@ -310,6 +366,7 @@ module tb_acq
     end
     foreach (offsets[i]) begin
       reg_read(offsets[i], value, err);
+      if (offsets[i] == ACQ_CTRL) ctrl = values[i];
       if (offsets[i] == ACQ_HYP_COUNT) groups = (values[i][15:0] + 15) / 16;
       if (offsets[i] == ACQ_DOPP_COUNT) bin_count = values[i][7:0];
       if (offsets[i] == ACQ_COH_LEN) kn = values[i][12:0];
@@ -331,6 +388,9 @@ module tb_acq
     end
 
     // capture and search
+    if (mode == MODE_GAP) gap_inject = 100;
+    if (mode == MODE_OVERFLOW) overflow_inject = 100;
+    if (mode == MODE_BUSY) check_busy(mismatches);
     worst_pass   = 0;
     passes_seen  = 0;
     search_start = -1;
@@ -349,11 +409,50 @@ module tb_acq
                  u_dut.u_capture.active ? snap.blk : 32'hdead, u_dut.fill_ready, u_dut.phase_ready,
                  u_dut.search_run, passes_seen);
       end
+      if (mode == MODE_ABORT && !aborted && state == ACQ_SEARCHING) begin
+        repeat (POLL_GAP) @(posedge clk);
+        #1;
+        reg_write(ACQ_CMD, ACQ_ABORT, err);
+        if (err) mismatches++;
+        reg_read(ACQ_STATUS, value, err);
+        if (value[2:0] != ACQ_IDLE) mismatches++;
+        repeat (4 * POLL_GAP) @(posedge clk);
+        #1;
+        if (ev_acq_count != 0 || ev_error_count != 0) mismatches++;
+
+        // search again on the snapshot now held
+        reg_write(ACQ_CTRL, ctrl & ~32'h3, err);
+        if (err) mismatches++;
+        passes_seen = 0;
+        worst_pass  = 0;
+        reg_write(ACQ_CMD, ACQ_START, err);
+        if (err) mismatches++;
+        if (mismatches != 0)
+          $display("%s: ABORT and restart gave %0d wrong responses", name, mismatches);
+        aborted = 1'b1;
+        state   = ACQ_SEARCHING;
+      end
     end while (state == ACQ_CAPTURING || state == ACQ_SEARCHING);
     wait (stream_done);
+    repeat (4) @(posedge clk);
+    #1;
 
-    if (state != ACQ_DONE) begin
-      $display("state %0d after the search", state);
+    if (mode == MODE_GAP || mode == MODE_OVERFLOW) begin
+      reg_read(ACQ_STATUS, value, err);
+      if (value != {24'h0, (mode == MODE_GAP) ? ACQ_CAUSE_GAP : ACQ_CAUSE_OVERFLOW, 1'b0, ACQ_ERROR}
+          || ev_error_count != 1 || ev_acq_count != 0) begin
+        $display("%s: status %08x, %0d error events, %0d done events", name, value, ev_error_count,
+                 ev_acq_count);
+        mismatches++;
+      end
+      $display("%s %s", (mismatches == 0) ? "PASS" : "FAIL", name);
+      if (mismatches != 0) errors++;
+      return;
+    end
+
+    if (state != ACQ_DONE || ev_acq_count != 1 || ev_error_count != 0) begin
+      $display("state %0d after the search, %0d done events, %0d error events", state,
+               ev_acq_count, ev_error_count);
       mismatches++;
     end
     foreach (expect_ofs[i]) begin
@@ -365,8 +464,9 @@ module tb_acq
       end
     end
     reg_read(ACQ_CYCLES, value, err);
-    $display("%s: ACQ_CYCLES %0d, %0d passes, longest pass %0d cycles for K N = %0d", name, value,
-             passes_seen, worst_pass, kn);
+    $display(
+        "%s: ACQ_CYCLES %0d, search %0d cycles, %0d passes, longest pass %0d cycles for K N = %0d",
+        name, value, search_to - search_from, passes_seen, worst_pass, kn);
     if (passes_seen != groups * bin_count) begin
       $display("%s: %0d passes, expected %0d", name, passes_seen, groups * bin_count);
       mismatches++;
@@ -386,6 +486,8 @@ module tb_acq
   // ---------------------------------------------------------------------------
   initial begin
     string list;
+    string first_dir;
+    string first_name;
     string dir;
     string name;
     int    fd;
@@ -405,10 +507,22 @@ module tb_acq
     while ($fscanf(
         fd, "%s %s", name, dir
     ) == 2) begin
-      run_case(dir, name);
+      run_case(dir, name, MODE_VECTOR);
+      if (count == 0) begin
+        first_dir  = dir;
+        first_name = name;
+      end
       count++;
     end
     $fclose(fd);
+
+    // directed runs on the first case of the list
+    if (count > 0 && !$test$plusargs("vectors_only")) begin
+      run_case(first_dir, {first_name, "_busy"}, MODE_BUSY);
+      run_case(first_dir, {first_name, "_gap"}, MODE_GAP);
+      run_case(first_dir, {first_name, "_overflow"}, MODE_OVERFLOW);
+      run_case(first_dir, {first_name, "_abort"}, MODE_ABORT);
+    end
     if (count == 0) begin
       $display("FAIL no_cases");
       errors++;
