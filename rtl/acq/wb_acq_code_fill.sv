@@ -52,47 +52,67 @@ module wb_acq_code_fill
   assign tail_mask = (CODE_WORD_W'(1) << tail) - CODE_WORD_W'(1);
 
   // ===========================================================================
-  // LFSR chips, one per cycle
+  // LFSR chips, two per cycle
   // ===========================================================================
-  logic [     LFSR_W-1:0] reg_a;
-  logic [     LFSR_W-1:0] reg_b;
-  logic [     LFSR_W-1:0] reg_b2;
-  logic [     LFSR_W-1:0] cnt_a;
-  logic [     LFSR_W-1:0] cnt_b;
-  logic [     CHIP_W-1:0] chip;
-  logic [CODE_WORD_W-1:0] asm_q;
-  logic [CODE_WORD_W-1:0] asm_word;
-  logic                   chip_bit;
-  logic                   reload_a;
-  logic                   reload_b;
-  logic                   chip_last;
-  logic                   word_full;
+  typedef struct packed {
+    logic [LFSR_W-1:0] a;
+    logic [LFSR_W-1:0] b;
+    logic [LFSR_W-1:0] b2;
+    logic [LFSR_W-1:0] cnt_a;
+    logic [LFSR_W-1:0] cnt_b;
+  } lfsr_state_t;
 
-  assign chip_bit = (^(reg_a & cfg.lfsr_a_out)) ^ (^((data_sel ? reg_b2 : reg_b) & cfg.lfsr_b_out));
-  assign reload_a = (cfg.lfsr_a_short != '0) && (cnt_a == cfg.lfsr_a_short - LFSR_W'(1));
-  assign reload_b = (cfg.lfsr_b_short != '0) && (cnt_b == cfg.lfsr_b_short - LFSR_W'(1));
-  assign chip_last = (chip == len_m1);
-  assign word_full = (chip[CHIP_OFS_W-1:0] == '1);
+  function automatic lfsr_state_t lfsr_next(input lfsr_state_t state);
+    lfsr_state_t next;
+    logic        reload_a;
+    logic        reload_b;
+    reload_a = (cfg.lfsr_a_short != '0) && (state.cnt_a == cfg.lfsr_a_short - LFSR_W'(1));
+    reload_b = (cfg.lfsr_b_short != '0) && (state.cnt_b == cfg.lfsr_b_short - LFSR_W'(1));
+    next.a = reload_a ? cfg.lfsr_a_init : lfsr_step(state.a, cfg.lfsr_a_taps);
+    next.b = reload_b ? cfg.lfsr_b_init : lfsr_step(state.b, cfg.lfsr_b_taps);
+    next.b2 = reload_b ? cfg.lfsr_b2_init : lfsr_step(state.b2, cfg.lfsr_b_taps);
+    next.cnt_a = reload_a ? '0 : state.cnt_a + LFSR_W'(1);
+    next.cnt_b = reload_b ? '0 : state.cnt_b + LFSR_W'(1);
+    return next;
+  endfunction
+
+  function automatic logic lfsr_chip(input logic [LFSR_W-1:0] a, input logic [LFSR_W-1:0] b);
+    return (^(a & cfg.lfsr_a_out)) ^ (^(b & cfg.lfsr_b_out));
+  endfunction
+
+  lfsr_state_t                   lfsr_q;
+  lfsr_state_t                   lfsr_odd;
+  lfsr_state_t                   lfsr_init;
+  logic        [     CHIP_W-1:0] chip;
+  logic        [CODE_WORD_W-1:0] asm_q;
+  logic        [CODE_WORD_W-1:0] asm_word;
+  logic                          chip_last;
+  logic                          word_full;
+
+  assign lfsr_init.a     = cfg.lfsr_a_init;
+  assign lfsr_init.b     = cfg.lfsr_b_init;
+  assign lfsr_init.b2    = cfg.lfsr_b2_init;
+  assign lfsr_init.cnt_a = '0;
+  assign lfsr_init.cnt_b = '0;
+
+  // chip is even, and the pair holds the last chip when chip >= L - 2
+  assign lfsr_odd        = lfsr_next(lfsr_q);
+  assign chip_last       = (chip >= len_m1 - CHIP_W'(1));
+  assign word_full       = (chip[CHIP_OFS_W-1:1] == '1);
 
   always_comb begin
     asm_word = asm_q;
-    asm_word[chip[CHIP_OFS_W-1:0]] = chip_bit;
+    asm_word[{chip[CHIP_OFS_W-1:1], 1'b0}] = lfsr_chip(lfsr_q.a, data_sel ? lfsr_q.b2 : lfsr_q.b);
+    asm_word[{chip[CHIP_OFS_W-1:1], 1'b1}] =
+        lfsr_chip(lfsr_odd.a, data_sel ? lfsr_odd.b2 : lfsr_odd.b);
   end
 
   always_ff @(posedge clk) begin
     if (fill_state == FILL_CHIPS) begin
-      reg_a  <= reload_a ? cfg.lfsr_a_init : lfsr_step(reg_a, cfg.lfsr_a_taps);
-      reg_b  <= reload_b ? cfg.lfsr_b_init : lfsr_step(reg_b, cfg.lfsr_b_taps);
-      reg_b2 <= reload_b ? cfg.lfsr_b2_init : lfsr_step(reg_b2, cfg.lfsr_b_taps);
-      cnt_a  <= reload_a ? '0 : cnt_a + LFSR_W'(1);
-      cnt_b  <= reload_b ? '0 : cnt_b + LFSR_W'(1);
+      lfsr_q <= lfsr_next(lfsr_odd);
       asm_q  <= asm_word;
     end else begin
-      reg_a  <= cfg.lfsr_a_init;
-      reg_b  <= cfg.lfsr_b_init;
-      reg_b2 <= cfg.lfsr_b2_init;
-      cnt_a  <= '0;
-      cnt_b  <= '0;
+      lfsr_q <= lfsr_init;
     end
   end
 
@@ -138,7 +158,7 @@ module wb_acq_code_fill
     end else begin
       case (fill_state)
         FILL_CHIPS: begin
-          chip <= chip + CHIP_W'(1);
+          chip <= chip + CHIP_W'(2);
           if (chip_last) fill_state <= FILL_EXTEND;
         end
         FILL_WORDS: begin
@@ -158,7 +178,7 @@ module wb_acq_code_fill
   end
 
   always_ff @(posedge clk) begin
-    if (((fill_state == FILL_CHIPS) && (chip == CHIP_W'(CODE_WORD_W - 1)))
+    if (((fill_state == FILL_CHIPS) && (chip == CHIP_W'(CODE_WORD_W - 2)))
         || (got_word && (received == '0))) begin
       head_q <= head_word;
     end

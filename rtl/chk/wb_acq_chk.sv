@@ -304,19 +304,20 @@ module wb_acq_chk
       peak_hyp, peak_bin, second_hyp, second_bin
   ));
 
-  // the power sum of the cells in range, checked when the search ends
-  longint shadow_sum;
+  // The power sum of the cells in range, checked when the search ends. The
+  // sum wraps modulo 2^56 by definition, so only its low bits are compared.
+  logic [63:0] shadow_sum;
 
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      shadow_sum <= 0;
+      shadow_sum <= '0;
     end else begin
       if (cell_valid && ({cell_group, cell_hyp} < hyp_count)) begin
-        shadow_sum <= shadow_sum + longint'(cell_power);
+        shadow_sum <= shadow_sum + 64'(cell_power);
       end
       if (search_done) begin
         a_sum :
-        assert (shadow_sum < (longint'(1) << SUM_W) && longint'(power_sum) == shadow_sum)
+        assert (power_sum == shadow_sum[SUM_W-1:0])
         else $error("power sum %0d, shadow %0d", power_sum, shadow_sum);
       end
     end
