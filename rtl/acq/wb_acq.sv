@@ -109,6 +109,7 @@ module wb_acq
   logic                        snap_we;
   // verilator lint_on UNUSEDSIGNAL
   logic    [   SNAP_BLK_W-1:0] data_block;
+  logic                        data_first;
   sample_t [BLOCK_SAMPLES-1:0] samples;
 
   wb_acq_capture #(
@@ -218,6 +219,7 @@ module wb_acq
       .pass_new_bin  (pass_new_bin),
       .data_valid    (data_valid),
       .data_block    (data_block),
+      .data_first    (data_first),
       .data_flags    (data_flags),
       .data_ctx      (data_ctx),
       .carr_freq     (carr_freq),
@@ -258,7 +260,7 @@ module wb_acq
       .clk           (clk),
       .rst_n         (rst_n),
       .data_valid    (data_valid),
-      .data_block    (data_block),
+      .data_first    (data_first),
       .data_flags    (data_flags),
       .data_ctx      (data_ctx),
       .carr_freq     (carr_freq),

@@ -8,7 +8,7 @@ module wb_acq_mix
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           data_valid,
-    input  logic       [   SNAP_BLK_W-1:0] data_block,
+    input  logic                           data_first,
     input  blk_flags_t                     data_flags,
     input  pass_ctx_t                      data_ctx,
     input  logic       [       FREQ_W-1:0] carr_freq,
@@ -38,7 +38,7 @@ module wb_acq_mix
     end
   end
 
-  assign phase = (data_block == '0) ? '0 : phase_q;
+  assign phase = data_first ? '0 : phase_q;
 
   // only the top three bits of each sample phase index the table
   // verilator lint_off UNUSEDSIGNAL

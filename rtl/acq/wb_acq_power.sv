@@ -143,7 +143,8 @@ module wb_acq_power
 
   always_ff @(posedge clk) begin
     s4_tag    <= s3_tag;
-    s4_square <= (POW_W'(s3_top) << 2 * HALF_W) + (POW_W'(s3_mid) << HALF_W + 1) + POW_W'(s3_low);
+    // the top and low products do not overlap, so one add remains
+    s4_square <= {s3_top, s3_low} + (POW_W'(s3_mid) << HALF_W + 1);
   end
 
   // ===========================================================================

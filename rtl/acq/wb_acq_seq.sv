@@ -22,6 +22,7 @@ module wb_acq_seq
     output logic                        pass_new_bin,
     output logic                        data_valid,
     output logic       [SNAP_BLK_W-1:0] data_block,
+    output logic                        data_first,
     output blk_flags_t                  data_flags,
     output pass_ctx_t                   data_ctx,
     output logic       [    FREQ_W-1:0] carr_freq,
@@ -146,6 +147,7 @@ module wb_acq_seq
   assign data_stream_next = (left[1] > LIFE_W'(1)) && (left[1] <= pass_blocks + LIFE_W'(1));
   assign data_valid       = |in_data;
   assign data_block       = SNAP_BLK_W'(pass_blocks - left[data_stream]);
+  assign data_first       = (left[0] == pass_blocks) || (left[1] == pass_blocks);
   assign seg_last         = (seg_block == coh_len - COH_LEN_W'(1));
 
   always_ff @(posedge clk) begin
