@@ -33,6 +33,7 @@ TARGETS = [
     ("unit_dump", 900),
     ("unit_loop", 900),
     ("unit_meas", 900),
+    ("unit_acq", 900),
     ("unit_model", 900),
     ("test_top", 2400),
 ]

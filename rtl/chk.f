@@ -18,3 +18,5 @@ rtl/chk/wb_ingest_bind.sv
 rtl/chk/wb_loop_bind.sv
 rtl/chk/wb_meas_bind.sv
 rtl/chk/wb_sched_bind.sv
+rtl/chk/wb_acq_chk.sv
+rtl/chk/wb_acq_bind.sv

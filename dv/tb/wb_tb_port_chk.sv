@@ -69,9 +69,9 @@ module wb_tb_port_chk
   initial meas_unmasked = $test$plusargs("meas_irq");
 
   property p_masked_units;
-    @(posedge clk) disable iff (!rst_n || !reset_seen) (meas_unmasked || !irq_meas) && !irq_acq;
+    @(posedge clk) disable iff (!rst_n || !reset_seen) meas_unmasked || !irq_meas;
   endproperty
   a_masked_units :
   assert property (p_masked_units)
-  else tb_error("irq_meas or irq_acq raised while masked");
+  else tb_error("irq_meas raised while masked");
 endmodule

@@ -7,13 +7,13 @@ import tempfile
 import unittest
 from pathlib import Path
 
-from wbmodel import cases, tlm
+from wbmodel import cases, cases_acq, tlm
 
 SCRIPT_LINE = re.compile(
     r"(#.*|W [0-9a-f]{5} [0-9a-f]{8}|WE [0-9a-f]{5} [0-9a-f]{8}|R [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
     r"|RE [0-9a-f]{5}|RANY [0-9a-f]{5} [0-9a-f]{8}(?: [0-9a-f]{8})+"
     r"|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+"
-    r"|IRQ (?:result|meas|acq|error) [01]|RESET \d+|END)")
+    r"|IRQ (?:result|meas|acq|error) [01]|RESET \d+|RANGE [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}|END)")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 # measurement cases whose channels stop before a dump, so that no record is cut
@@ -52,7 +52,11 @@ class CaseTest(unittest.TestCase):
             for name, make in cases.CASES.items():
                 case = make()
                 records = cases.write_case(case, Path(temp) / name)
-                self.assertTrue(records or name in NO_DUMP_CASES, name)
+                # a search alone produces no tracking record
+                if isinstance(case, cases_acq.AcqCase):
+                    self.assertIn("POLL 34004", (Path(temp) / name / "host.txt").read_text())
+                else:
+                    self.assertTrue(records or name in NO_DUMP_CASES, name)
                 check_folder(self, Path(temp) / name, case.build)
 
     def test_small_build_variant(self):

@@ -607,3 +607,10 @@ from . import cases_loop  # noqa: E402,F401
 from . import cases_meas  # noqa: E402
 
 CASES.update(cases_meas.CASES)
+
+# acquisition cases, which write their own folders; looked up at call time
+# because cases_acq imports this module
+from . import cases_acq  # noqa: E402
+
+for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track"):
+    CASES[_name] = lambda name=_name: cases_acq.CASES[name]()

@@ -2,7 +2,7 @@
 
 ## 1. Design
 
-The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them, with the loop assist closing the carrier and code loops of hardware-loop channels. It is written from the interface specification (doc/interface.rst, sections 4 to 8 and 12) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
+The reference model is the Python package `wbmodel` (Python 3.11 and NumPy only). It writes synthetic two-band ADC sample files and computes, bit for bit, the dump records and final channel rows that the block must produce from them, with the loop assist closing the carrier and code loops of hardware-loop channels. It is written from the interface specification (doc/interface.rst, sections 4 to 8 and 12 to 14) and takes row layouts from the register header `sw/wb_gnss_regs.h`. The scheduler is not modelled, because the specification makes every result independent of the order and length of visits.
 
 The modules are listed in the table below.
 
@@ -22,6 +22,9 @@ The modules are listed in the table below.
 | `cases_loop.py` | top-level cases of the hardware loop |
 | `jitter.py` | closed-loop PLL jitter against the thermal-noise figure |
 | `cases_meas.py` | top-level measurement cases and their host scripts |
+| `cases_acq.py` | top-level acquisition cases |
+| `acq.py` | acquisition search, peak rule and START checks |
+| `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
 
 ## 2. Operation
@@ -65,6 +68,8 @@ The commands are listed in the table below.
 | `RE` | addr | read, expect ERROR |
 | `RANY` | addr mask data ... | read, expect OKAY and `(rdata & mask)` equal to one of the listed values under the mask |
 | `POLL` | addr data mask timeout | read until `(rdata & mask) == data`, fail after `timeout` core cycles |
+| `RANGE` | addr low high | read, expect OKAY and `low <= rdata <= high` |
+| `IRQ` | name level | expect the interrupt output `irq_<name>` at `level` (0 or 1) |
 | `PLAY` | | start playback of the sample file, aligned to the capture start |
 | `WAIT_BLOCK` | n | wait until lines 0 to 8n-1 have been driven |
 | `WAIT_CLK` | n | wait n core cycles |
@@ -145,7 +150,6 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `loop_mode_switch` | no | loop-group commits from the hardware to the software loop and back |
 | `loop_simultaneous` | no | two hardware-loop channels dumping in one block, `THRESHOLD` 1 |
 
-A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 | `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, five channels with prompt delays 1 to 16, one with a negative carrier word |
 | `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
 | `meas_visit_disable` | no | as `meas_visit`, with the channel disabled after the visit that latched the code part and before the index |
@@ -156,6 +160,12 @@ A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads
 | `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
 | `meas_race` | no | THRESHOLD 1 and eight channels, each disabled at its own sample line between 12 before and 16 after the block of the index |
 | `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
+| `acq_l1ca` | no | search for GPS L1 C/A PRN 4 at 44 dB-Hz, then a finer search of the held snapshot with K = 5 |
+| `acq_e1` | no | search for the Galileo E1 pilot (memory code, BOC(1,1)) at 45 dB-Hz, then for its data code |
+| `acq_l5` | no | both bands captured, search for GPS L5 Q5 at 45 dB-Hz, then for a C/A signal in the held L1 snapshot |
+| `acq_track` | no | `multi8` with a search for its first C/A signal during playback, run with 64 channels |
+
+A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 
 ## 7. Results
 
@@ -206,3 +216,51 @@ The `meas_halt` case is run by the test `meas_halt`, which is the overrun test w
 The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur.
 
 The self-tests in `tests/test_meas.py` check hand-worked records, the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
+The loop assist and the measurement unit are not modelled.
+
+## 10. Acquisition
+
+`acq.search` computes every cell power of section 14.2 on NumPy integers. The coherent sums of one bin are formed for all hypotheses at once by an FFT correlation in float64 and rounded, which is exact because every sum is below 2^19 and the rounding error is checked on every call. `correlate_direct` forms the same sums by matrix products, and a self-test also compares single cells with a sample-by-sample loop written from the rules. The peak and second peak follow the ordered rule of section 14.3, the power sum is kept modulo 2^56, and `start_refusals` lists the START checks of section 14.4 that a configuration fails.
+
+An acquisition case script writes the configuration, refuses one START, starts the search and plays the samples. It polls `ACQ_STATUS` for DONE, reads every result register against the model, checks `IRQ_STATUS.ACQ` and `irq_acq`, and bounds `ACQ_CYCLES` for a search without capture. Each case checks at generation time that the model peak lies within half a chip (a quarter with BOC) of the signal's code delay and in the bin nearest to its frequency. Over 20 noise seeds this holds for every search of the case in 16 (`acq_l1ca`), 16 (`acq_e1`), 15 (`acq_l5`) and 20 (`acq_track`) of them, so the seeds in use are ones that hold.
+
+### 8.1 Unit vectors
+
+Unit vectors are written with the command below, one folder per case. The full L1 C/A grid (2,046 hypotheses, 21 bins, N = 5,625) has its own flag and is written alone.
+
+```
+PYTHONPATH=dv/model python3 -m wbmodel.acqvec --build large|small --out DIR [--full] [case ...]
+```
+
+The files of a case folder are listed in the table below. Every value is hexadecimal.
+
+| file | contents |
+|---|---|
+| `regs.txt` | `offset value` per line, register offsets within the acquisition region, written in order before START (the six `ACQ_CODE` words in config-row layout) |
+| `snap.hex` | one 8-digit word per block from block `first` on: bits [15:0] band L1, [31:16] band L5, sample i at bits 2i+1:2i as {neg, mag3} |
+| `case.txt` | `first`, `head` (the head shown when START is written) and `expect_start ok` or `expect_start error` |
+| `coderam.hex` | `word_address value` per line, memory codes only (slot S starts at word 128 S) |
+| `expect.txt` | `offset value` per line: peak power lo and hi, bin, hypothesis, the same for the second peak, then the sum lo and hi; absent when START is refused |
+
+`snap.hex` holds the blocks from the head up to the capture start, the 5,625 snapshot blocks and four further blocks. A refused case holds 64 blocks of noise in place of the first part.
+
+The unit cases are listed in the table below. Every case with a signal checks at generation time that the model peak sits on the signal's code delay and bin.
+
+| case | contents |
+|---|---|
+| `peak_first_hyp`, `peak_last_hyp` | 127-chip LFSR code, peak on hypothesis 0 and on hypothesis H - 1 |
+| `code_wrap` | hypotheses running past the code period, capture start across the 2^32 wrap of the head |
+| `peak_first_bin`, `peak_last_bin` | peak on bin 0 and on bin B - 1 |
+| `two_satellites` | two signals of one code, the second peak on the weaker one |
+| `midway` | signal midway between two hypotheses, second peak outside the window |
+| `noise_only` | no signal |
+| `max_power` | full-scale samples matching one hypothesis, N = 5,625, K = 1, three identical bins (ties) |
+| `max_sum` | constant code and full-scale samples, 1,024 cells of the largest power, sum above 2^46 |
+| `memory_code`, `memory_longest` | memory codes of 5,000 chips (slots 3 and 4) and 10,240 chips (slots 33 to 35, large build) |
+| `lfsr_short_cycle` | GPS L5 code with the XA short cycle |
+| `boc`, `boc_lfsr_short_segments` | BOC(1,1) on a memory code, and on the LFSR code with N = 32, K = 175 |
+| `data_lfsr`, `data_memory` | data component (B2, `data_slot`) with the tracking code of another delay in the snapshot |
+| `search_l5` | both bands captured, search on L5 (large build) |
+| `bounds_step_ahead` | step 64, N = 32, capture start 2,048 blocks ahead |
+| `refuse_*` | one refused START per check of section 14.4 |
+| `full_l1ca` | GPS L1 C/A PRN 6 at 45 dB-Hz on the full grid (`--full`) |
