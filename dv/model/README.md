@@ -224,7 +224,7 @@ The loop assist and the measurement unit are not modelled.
 
 An acquisition case script writes the configuration, refuses one START, starts the search and plays the samples. It polls `ACQ_STATUS` for DONE, reads every result register against the model, checks `IRQ_STATUS.ACQ` and `irq_acq`, and bounds `ACQ_CYCLES` for a search without capture. Each case checks at generation time that the model peak lies within half a chip (a quarter with BOC) of the signal's code delay and in the bin nearest to its frequency. Over 20 noise seeds this holds for every search of the case in 16 (`acq_l1ca`), 16 (`acq_e1`), 15 (`acq_l5`) and 20 (`acq_track`) of them, so the seeds in use are ones that hold.
 
-### 8.1 Unit vectors
+### 10.1 Unit vectors
 
 Unit vectors are written with the command below, one folder per case. The full L1 C/A grid (2,046 hypotheses, 21 bins, N = 5,625) has its own flag and is written alone.
 
