@@ -249,26 +249,6 @@ class wb_tb_script;
                    mask
                    ));
       end
-      "IRQ": begin
-        logic level;
-        if (tokens.size() != 3) begin
-          bad(number, go_on);
-          return;
-        end
-        case (tokens[1])
-          "result": level = master.vif.irq_result;
-          "meas":   level = master.vif.irq_meas;
-          "acq":    level = master.vif.irq_acq;
-          "error":  level = master.vif.irq_error;
-          default: begin
-            bad(number, go_on);
-            return;
-          end
-        endcase
-        if (level !== 1'(tokens[2].atoi()))
-          tb_error($sformatf(
-                   "%s: irq_%s is %b, expected %s", where(number), tokens[1], level, tokens[2]));
-      end
       "PLAY": begin
         adc.play();
         played = 1'b1;
