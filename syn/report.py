@@ -6,7 +6,7 @@ import gzip
 import os
 import re
 import sys
-from collections import Counter
+from collections import Counter, deque
 from pathlib import Path
 
 FLOPS_PER_CHANNEL_MAX = 32
@@ -40,18 +40,30 @@ class ReportError(Exception):
 # -----------------------------------------------------------------------------
 # Liberty cell classes
 # -----------------------------------------------------------------------------
+OUTPUT_PINS = {}
+
+
 def liberty_classes(lib_files):
     classes = {}
     cell_re = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)")
+    pin_re = re.compile(r"^\s*(pin|bus)\s*\(\s*\"?([\w$]+)")
     for lib in lib_files:
         opener = gzip.open if lib.endswith(".gz") else open
         with opener(lib, "rt") as handle:
             cell = None
+            pin = None
             for line in handle:
                 match = cell_re.match(line)
                 if match:
                     cell = match.group(1)
                     classes[cell] = "logic"
+                    OUTPUT_PINS[cell] = set()
+                    continue
+                match = pin_re.match(line)
+                if match and cell:
+                    pin = match.group(2)
+                elif cell and pin and re.match(r"^\s*direction\s*:\s*output", line):
+                    OUTPUT_PINS[cell].add(pin)
                 elif cell and re.match(r"^\s*ff\s*\(", line):
                     classes[cell] = "flop"
                 elif cell and re.match(r"^\s*latch\s*\(", line) and not cell.startswith("ICG"):
@@ -74,6 +86,7 @@ def build_paths(work):
         "netlist": work / "results" / base / "1_2_yosys.v",
         "summary": work / "sta" / "summary.txt",
         "paths": work / "sta" / "paths.tsv",
+        "near": work / "sta" / "near_paths.tsv",
     }
     for name, path in paths.items():
         if not path.is_file() or path.stat().st_size == 0:
@@ -104,14 +117,72 @@ def read_stat(path, classes):
     return total, counts
 
 
+CONSTANT_RE = re.compile(r"\d+'[bhdo][0-9a-fA-FxXzZ_]+")
+NET_RE = re.compile(r"\\\S+|[A-Za-z_][\w$]*(?:\s*\[\d+(?::\d+)?\])?")
+CONNECTION_RE = re.compile(r"^\.(\w+)\((.*)\),?$")
+
+
+def nets_of(expression):
+    nets = []
+    for token in NET_RE.findall(CONSTANT_RE.sub(" ", expression)):
+        match = re.match(r"^([A-Za-z_][\w$]*)\s*\[(\d+):(\d+)\]$", token)
+        if match:
+            high, low = int(match.group(2)), int(match.group(3))
+            step = 1 if high >= low else -1
+            nets += [f"{match.group(1)}[{bit}]" for bit in range(low, high + step, step)]
+        else:
+            nets.append(re.sub(r"\s+", "", token))
+    return nets
+
+
 def read_instances(path, classes):
+    """Cells of the netlist with their input and output nets."""
     instances = []
+    current = None
     for line in path.read_text().splitlines():
         match = INSTANCE_RE.match(line)
         if match and match.group(1) in classes:
-            name = match.group(2).removeprefix("\\")
-            instances.append((match.group(1), name))
-    return instances
+            current = {"cell": match.group(1), "name": match.group(2).removeprefix("\\"),
+                       "inputs": [], "outputs": []}
+            instances.append(current)
+            continue
+        if current is None:
+            continue
+        if line.strip() == ");":
+            current = None
+            continue
+        match = CONNECTION_RE.match(line.strip())
+        if match:
+            side = "outputs" if match.group(1) in OUTPUT_PINS[current["cell"]] else "inputs"
+            current[side] += nets_of(match.group(2))
+    return [(i["cell"], i["name"]) for i in instances], instances
+
+
+def cell_units(instances):
+    """Unit of every cell, by name or else by the nearest named cell it feeds.
+
+    Logic cells lose their names in the flat netlist, so each one is counted
+    in the unit of the first named register or macro found downstream of it.
+    Cells that feed only output ports stay unattributed.
+    """
+    driver = {}
+    for index, instance in enumerate(instances):
+        for net in instance["outputs"]:
+            driver[net] = index
+    unit = [None] * len(instances)
+    queue = deque()
+    for index, instance in enumerate(instances):
+        if not instance["name"].startswith("_"):
+            unit[index] = unit_of(instance["name"], 1)
+            queue.append(index)
+    while queue:
+        index = queue.popleft()
+        for net in instances[index]["inputs"]:
+            source = driver.get(net)
+            if source is not None and unit[source] is None:
+                unit[source] = unit[index]
+                queue.append(source)
+    return [u or "(unattributed)" for u in unit]
 
 
 def read_summary(path):
@@ -122,7 +193,7 @@ def read_summary(path):
             raise ReportError(f"{path}: unparsed line '{line}'")
         summary[fields[0]] = fields[1]
     for key in ("clock_period_ps", "worst_setup_slack_ps", "failing_endpoints", "flip_flops",
-                "latches"):
+                "latches", "near_margin_ps", "near_endpoints"):
         if key not in summary:
             raise ReportError(f"{path}: no {key}")
     if float(summary["clock_period_ps"]) != CLOCK_PERIOD_PS:
@@ -163,9 +234,17 @@ def register_group(pin):
 def analyse(work, classes):
     build, paths = build_paths(work)
     total, counts = read_stat(paths["stat"], classes)
-    instances = read_instances(paths["netlist"], classes)
+    instances, connected = read_instances(paths["netlist"], classes)
+    units = cell_units(connected)
     summary = read_summary(paths["summary"])
     timing_paths = read_paths(paths["paths"])
+    near_paths = read_paths(paths["near"])
+    if len(near_paths) != int(summary["near_endpoints"]):
+        raise ReportError(f"{build}: {len(near_paths)} near paths listed, timing counted "
+                          f"{summary['near_endpoints']}")
+    margin = float(summary["near_margin_ps"])
+    if any(slack >= margin for slack, _, _, _ in near_paths):
+        raise ReportError(f"{build}: a listed near path has {margin} ps of slack or more")
 
     flops = sum(n for cell, n in counts.items() if classes[cell] == "flop")
     latches = sum(n for cell, n in counts.items() if classes[cell] == "latch")
@@ -185,6 +264,8 @@ def analyse(work, classes):
         banks.setdefault(wrapper, []).append(cell)
 
     flop_units = Counter(unit_of(name, 2) for cell, name in instances if classes[cell] == "flop")
+    cells_by_unit = Counter(units)
+    flops_by_unit = Counter(u for (cell, _), u in zip(instances, units) if classes[cell] == "flop")
 
     return {
         "build": build,
@@ -194,8 +275,12 @@ def analyse(work, classes):
         "macros": Counter(cell for cell, _ in macros),
         "banks": banks,
         "flop_units": flop_units,
+        "cell_units": cells_by_unit,
+        "flop_top_units": flops_by_unit,
         "summary": summary,
         "paths": timing_paths,
+        "near": near_paths,
+        "margin": margin,
     }
 
 
@@ -256,6 +341,18 @@ def main(argv):
           ["build", "cells", "flops", "latches", "macros", "WNS ps", "WNS reg ps",
            "failing", "TNS ps"], rows)
 
+    # cells and flops of every instance of the top
+    for figures in results:
+        units = sorted(figures["cell_units"], key=lambda u: (u.startswith("("), u))
+        rows = [[unit, figures["cell_units"][unit], figures["flop_top_units"][unit]]
+                for unit in units]
+        if sum(figures["cell_units"].values()) != figures["total"] \
+                or sum(figures["flop_top_units"].values()) != figures["flops"]:
+            raise ReportError(f"{figures['build']}: unit counts do not add up to the totals")
+        rows.append(["total", figures["total"], figures["flops"]])
+        table(f"Cells and flip-flops by unit, {figures['build']} (logic counted in the unit of "
+              f"the register or macro it feeds)", ["unit", "cells", "flops"], rows)
+
     # flops per added channel
     by_build = {figures["build"]: figures for figures in results}
     if "large" in by_build and "large32" in by_build:
@@ -314,6 +411,13 @@ def main(argv):
             table(f"Failing endpoints by unit, {figures['build']} "
                   f"(of the worst {len(figures['paths'])})",
                   ["unit", "endpoints", "worst ps", "max depth"], rows)
+
+    # every endpoint close to the clock period
+    for figures in results:
+        rows = [[f"{slack:.1f}", depth, start, end] for slack, depth, start, end in figures["near"]]
+        table(f"Endpoints with less than {figures['margin']:.0f} ps of slack on clk, "
+              f"{figures['build']} ({len(rows)})",
+              ["slack ps", "depth", "startpoint", "endpoint"], rows or [["-", "-", "none", "-"]])
 
     print()
     if misses:

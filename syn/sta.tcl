@@ -11,6 +11,9 @@ read_verilog $::env(WB_NETLIST)
 link_design wb_gnss_top
 read_sdc $::env(WB_SDC)
 
+# paths with less slack than this before placement are listed one by one
+set near_margin_ps 250
+
 # -----------------------------------------------------------------------------
 # Path helpers
 # -----------------------------------------------------------------------------
@@ -92,6 +95,12 @@ set to_outputs [first_slack [core_paths [find_timing_paths -path_delay max \
 set failing_count [llength [find_timing_paths -path_delay max -slack_max 0 \
   -group_path_count 200000 -endpoint_path_count 1]]
 
+# every endpoint with less than the margin left, the worst path of each
+set near_ends [core_paths [find_timing_paths -path_delay max -slack_max $near_margin_ps \
+  -group_path_count 200000 -endpoint_path_count 1]]
+write_paths $out/near_paths.tsv $near_ends
+set near_count [llength $near_ends]
+
 set channel [open $out/summary.txt w]
 puts $channel "clock_period_ps [get_property [get_clocks clk] period]"
 puts $channel "worst_setup_slack_ps $worst"
@@ -104,6 +113,8 @@ puts $channel "worst_slack_to_outputs_ps $to_outputs"
 puts $channel "worst_hold_slack_ps [format %.1f [worst_slack -min]]"
 puts $channel "flip_flops $flops"
 puts $channel "latches [llength [all_registers -level_sensitive]]"
+puts $channel "near_margin_ps $near_margin_ps"
+puts $channel "near_endpoints $near_count"
 close $channel
 
 # -----------------------------------------------------------------------------
