@@ -873,8 +873,8 @@ which is not compensated, because magnitudes enter the loop only as ratios.
    A[i]  8192 4836 2555 1297 651 326 163 81 41 20 10 5  3  1  1  0
    ===== ==== ==== ==== ==== === === === == == == == == == == == ==
 
-*Divider.* For d >= 0 and |n| <= d, div(n, d) is 0 when d = 0 and otherwise
-sign(n) x min(floor(|n| x 2^15 / d), 32767), a signed 16-bit value in units
+*Divider.* For d >= 0 and abs(n) <= d, div(n, d) is 0 when d = 0 and otherwise
+sign(n) x min(floor(abs(n) x 2^15 / d), 32767), a signed 16-bit value in units
 of 2^-15. It runs as 16 restoring steps on the CORDIC's adders.
 
 *Discriminators.* They are computed from the tracking record of the dump
@@ -895,7 +895,7 @@ of 2^-15. It runs as 16 restoring steps on the CORDIC's adders.
   dot = prev_ip' IP' + prev_qp' QP', and e_f is the angle of
   (dot >> 9, cross >> 9), two-quadrant when ``FLL2Q`` is set and
   four-quadrant otherwise. When ``prev_valid`` is clear, e_f = 0.
-* Side peak (large build): with est(I, Q) = max(|I|, |Q|) + (min(|I|, |Q|)
+* Side peak (large build): with est(I, Q) = max(abs(I), abs(Q)) + (min(abs(I), abs(Q))
   >> 1), ``side_peak`` is set when est(VE) > est(P) or est(VL) > est(P). It is
   0 in the small build. The DLL of both builds uses E and L, so for BOC(1,1)
   the host sets an E/L spacing that keeps the discriminator on the main peak,
@@ -1196,9 +1196,9 @@ cells, which covers every search of a real signal.
 
 The cells are visited bin by bin (j ascending) and within a bin by
 hypothesis (h ascending). The code distance of two cells is circular:
-with D = |p_h1 - p_h2|, it is min(D, T - D), where T is ``ACQ_PERIOD``. The
+with D = abs(p_h1 - p_h2), it is min(D, T - D), where T is ``ACQ_PERIOD``. The
 window of a cell holds every cell whose code distance is at most
-``ACQ_WINDOW.CODE`` samples and whose bin distance |j1 - j2| is at most
+``ACQ_WINDOW.CODE`` samples and whose bin distance abs(j1 - j2) is at most
 ``ACQ_WINDOW.BINS``.
 
 The peak and the second peak start empty (power 0). For each cell with power
@@ -1224,23 +1224,17 @@ span less than half of it.
 A START gets an ERROR response and starts nothing when the unit is capturing
 or searching, or when any check below fails.
 
-.. table:: START checks
-
-   ========================================================================
-   Refused when
-   ========================================================================
-   H = 0, B = 0, K = 0, N < 32, or K N > 5,625
-   ``ACQ_HYP_STEP`` outside 1 to 64, or (H - 1) ``ACQ_HYP_STEP`` >= T, or
-   ``ACQ_HYP_START`` >= T, or T = 0
-   code length outside 64 to 10,240, or a memory code past the last slot
-   code rate word above 0x4000_0000
-   ``CAPTURE`` selects band L5 in the small build, or the search band is
-   L5 in the small build
-   a capture is selected and (``ACQ_START_BLK`` - head) mod 2^32 is not in
-   [1, 2048]
-   the search band is not captured and holds no complete snapshot since
-   the last core reset
-   ========================================================================
+* H = 0, B = 0, K = 0, N < 32, or K N > 5,625
+* ``ACQ_HYP_STEP`` outside 1 to 64, or (H - 1) ``ACQ_HYP_STEP`` >= T, or
+  ``ACQ_HYP_START`` >= T, or T = 0
+* code length outside 64 to 10,240, or a memory code past the last slot
+* code rate word above 0x4000_0000
+* ``CAPTURE`` selects band L5 in the small build, or the search band is L5
+  in the small build
+* a capture is selected and (``ACQ_START_BLK`` - head) mod 2^32 is not in
+  [1, 2048]
+* the search band is not captured and holds no complete snapshot since the
+  last core reset
 
 The slot check applies to the slot of the selected component only
 (``data_slot`` when ``ACQ_CTRL.DATA`` is set, ``track_slot`` otherwise). A
