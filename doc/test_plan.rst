@@ -134,6 +134,52 @@ exceeds its time limit counts as failed. The table below lists the tests.
    enable_checks_small small the same in the small build                           pass
    =================== ===== ==================================================== ===========
 
+The loop tests below run model cases in which every record depends on the
+loop's rate words, so an exact record stream checks the loop assist bit for
+bit. Each also reads every field of the final loop row.
+
+.. table:: Top-level tests of the loop assist
+
+   ================================ ===== ========================================= ======
+   Test                             Build Checks                                    Status
+   ================================ ===== ========================================= ======
+   loop_pull_in                     large C/A pulling in 50 Hz and a quarter chip   pass
+                                          with FLL assist and aiding
+   loop_pull_in_small               small the same in the small build               pass
+   loop_doppler_rate                large 50 Hz/s Doppler rate on the third-order   pass
+                                          carrier loop and second-order DLL
+   loop_e1_pilot                    large E1 pilot on the four-quadrant PLL, power  pass
+                                          DLL, BOC(1,1) memory codes
+   loop_l5                          large L5 pilot loop with the data stream        pass
+   loop_mix                         large hardware- and software-loop channels on   pass
+                                          both bands, software rows unchanged
+   loop_dr2                         large epoch-adjust commit under the hardware    pass
+                                          loop keeps the loop's rate words
+   loop_dr9                         large loop-group commits change bandwidths and  pass
+                                          loop orders at a target dump
+   loop_r2_1                        large loop-group commit used by the update of   pass
+                                          its own dump, ``THRESHOLD`` 1
+   loop_shadow                      large carrier, code and band commits meeting    pass
+                                          loop updates: shadow words win and
+                                          re-seed the integrators
+   loop_sync64                      large 64 channels on both bands dumping in one  pass
+                                          block, ``WORST_LAG`` below 256 blocks
+                                          (68 in the last run)
+   sched_cx_disable_during_apply    large DR-1: channel 63 of 64 disabled in APPLY  pass
+                                          under one shared dump block, rows old or
+                                          new after the stop, enabled again with
+                                          another configuration
+   sched_cx_disable_loop_in_service large disable in APPLY with an empty queue,     pass
+                                          STOPPING until the loop work is over
+   sched_cx_visit_during_apply      large ``THRESHOLD`` 1, next block uses the      pass
+                                          loop's new words
+   sched_cx_loop_after_landing      large ``loop_shadow`` with ``THRESHOLD`` 1      pass
+   sched_cx_mode_switch_at_dump     large loop-group commits from the hardware to   pass
+                                          the software loop and back
+   sched_cx_simultaneous_dumps      large two hardware-loop channels dumping in     pass
+                                          one block
+   ================================ ===== ========================================= ======
+
 The status is that of the last run of ``make test_top`` against the
 assembled top level. A failing test stays in the suite until the design or
 the specification is fixed.
@@ -157,6 +203,17 @@ known.
 5. The worst-lag figure comes from a run of about 2 ms of signal with 64
    channels, not from the 100 ms run with acquisition that the acceptance
    asks for, because the acquisition unit is not in this release.
+6. A channel disabled in APPLY may have its loop request dropped or served,
+   depending on the schedule, and the bus cannot force either. The tests
+   accept, word by word, the rate and loop rows from before or after that
+   dump's update, so a row that mixes words of both would pass. In the last
+   run ``sched_cx_disable_during_apply`` read the rows from before the update
+   (request dropped) and ``sched_cx_disable_loop_in_service`` those from after
+   it (request served).
+7. The loop cases run 2.3 to 4.3 ms of signal, so a loop makes two to four
+   updates. Pull-in and jitter are shown on the model alone (``make
+   unit_model`` and ``make loop_jitter``), and the clamps of the filters are
+   reached only in the loop assist unit test.
 
 4. Planned tests
 ================
@@ -170,17 +227,6 @@ those units.
    ======================== ==================================================
    Test                     Checks
    ======================== ==================================================
-   loop_after_apply         a commit that changes the band and the loop
-                            coefficients at a dump under the hardware loop:
-                            the loop reads the rows only after the apply has
-                            landed and uses the new values at that dump
-   disable_during_apply     64 synchronized dumps, one channel disabled while
-                            its loop request waits, then re-enabled with a new
-                            configuration: no stale loop write
-   epoch_adjust_loop        an epoch-adjust commit under the hardware loop
-                            keeps the loop's rate words
-   loop_bandwidth_commit    a loop-group commit narrows the bandwidth, loop
-                            outputs match the model by sequence number
    meas_after_rate_change   measurement index in the first block after a loop
                             update and at a visit boundary, VE/VL spacing 16
    meas_missed              one armed channel disabled and one halted by
