@@ -25,25 +25,29 @@ of ``make test_top``.
    ===== ======================================== ========= ======================================== ========================================
    Id    Failing case                             Severity  Fix                                      Covered by
    ===== ======================================== ========= ======================================== ========================================
-   DR-1  A disabled channel is re-enabled for     serious   Disable is a request. It cancels a       ``disable``, ``unit_sched`` (disable
-         another satellite while its stale loop             pending commit, and the channel becomes  during a visit, stopping status) and the
-         request is still queued, and the loop              inactive only when it is idle with       Murphi message model. The loop part
-         later writes the old satellite's rates             nothing outstanding (interface           needs the loop assist of a later
-         over the new rows.                                 specification, section 5.4).             release.
-   DR-2  An epoch-adjust commit under the         serious   The commit carries a field-group mask    ``shadow_commit`` (epoch adjust under a
-         hardware loop also wrote the stale                 and only the selected groups apply       mask). The hardware-loop part needs the
-         shadow carrier word.                               (section 5.5).                           loop assist.
+   DR-1  A disabled channel is re-enabled for     serious   Disable is a request. It cancels a       ``sched_cx_disable_during_apply`` (64
+         another satellite while its stale loop             pending commit, a queued loop request is synchronized dumps, disable in APPLY,
+         request is still queued, and the loop              dropped, and the channel becomes         re-enable with a new configuration),
+         later writes the old satellite's rates             inactive only when it is idle with       ``sched_cx_disable_loop_in_service``,
+         over the new rows.                                 nothing outstanding (interface           ``disable``, ``unit_sched``,
+                                                            specification, sections 5.4 and 12.1).   ``unit_loop`` and the Murphi model.
+   DR-2  An epoch-adjust commit under the         serious   The commit carries a field-group mask    ``loop_dr2`` (epoch adjust under the
+         hardware loop also wrote the stale                 and only the selected groups apply       hardware loop keeps the loop's words)
+         shadow carrier word.                               (section 5.5).                           and ``shadow_commit``.
    DR-3  One sample file and one commit gave      serious   A commit carries a target block that     ``multi8`` against ``multi8_only0`` and
-         different records at 4 and at 64                   must be ahead of the head and applies at ``multi8_only7`` (identical records) and
+         different records at 4 and at 64                   must be ahead of the head and applies at ``multi8_only7`` (identical records),
          channels, because the dump that applied            the first tracking dump at or after it   ``shadow_commit`` (target on the dump
-         the commit depended on the lag.                    (section 5.5).                           block). The run with acquisition needs
-                                                                                                     that unit.
-   DR-4  A measurement just after a rate change   moderate  The code part is latched when the        Not built. The measurement unit is in a
-         gave a prompt code phase computed with             leading NCO crosses the index less the   later release.
-         the new rate.                                      prompt offset.
-   DR-5  An armed channel disabled or halted      serious   A disable or halt of an armed, unlatched Not built. The measurement unit is in a
-         before the index never completes, so               channel writes its record as missed.     later release.
-         ``irq_meas`` never rises.
+         the commit depended on the lag.                    (section 5.5).                           block) and ``acq_track64`` (64 channels
+                                                                                                     with a search running, records
+                                                                                                     unchanged).
+   DR-4  A measurement just after a rate change   moderate  The code part is latched when the        ``meas_rate_change`` (commit at the dump
+         gave a prompt code phase computed with             leading NCO crosses the index less the   before the index, VE/VL spacing 16) and
+         the new rate.                                      prompt offset (section 13.1).            ``meas_visit`` (index across a visit
+                                                                                                     boundary).
+   DR-5  An armed channel disabled or halted      serious   A disable or halt of an armed, unlatched ``meas_halt`` (disable and overrun
+         before the index never completes, so               channel writes its record as missed      before the index, ``irq_meas`` rises),
+         ``irq_meas`` never rises.                          (section 13.1).                          ``meas_visit_disable`` and
+                                                                                                     ``meas_race``.
    DR-6  Coinciding L5 tracking and data dumps    serious   Each stream has its own double buffer,   ``l5`` (tracking and data dumps on one
          shared one buffer, so a data dump                  sequence number and ready flag (section  block) and ``unit_dump`` (coinciding
          flipped a tracking record away before it           7).                                      dumps).
@@ -55,9 +59,9 @@ of ``make test_top``.
    DR-8  At 32 channels the small banks became    serious   Every per-channel bank is a 64-deep      ``make synth`` (macros per bank and
          flip-flops, so the figure of flip-flops            macro in every build (section 9).        flip-flops per added channel).
          per added channel was void.
-   DR-9  Narrowing the loop bandwidth needed a    moderate  Loop coefficients and mode are a shadow  ``shadow_commit`` (loop group applied at
-         disable.                                           field group (section 5.5).               the target dump). Loop outputs need the
-                                                                                                     loop assist.
+   DR-9  Narrowing the loop bandwidth needed a    moderate  Loop coefficients and mode are a shadow  ``loop_dr9`` (bandwidth and order changes
+         disable.                                           field group (section 5.5).               by commit, loop outputs against the
+                                                                                                     model) and ``shadow_commit``.
    DR-10 A code-phase slew in the shadow would    moderate  No code-phase change on an active        ``illegal`` (a dynamic row write of an
          make an LFSR jump hundreds of chips in             channel. The host re-initializes an      active channel gets ERROR and changes
          one write-back.                                    inactive channel instead.                nothing) and ``disable`` (re-enable
@@ -75,10 +79,10 @@ Each held for the plan as written, so each has a fix in the specification.
    ===== ======================================== ========= ======================================== ========================================
    Id    Failing case                             Severity  Fix                                      Covered by
    ===== ======================================== ========= ======================================== ========================================
-   R2-1  The loop assist reads the rate and loop  serious   A loop request is posted only when the   The rule is in section 12 and in the
-         rows before the dump visit's shadow                dump visit's write-back, with any shadow Murphi models. The test is planned with
-         apply lands, and then writes the old               apply, has landed (section 12).          the loop assist.
-         band and coefficients back.
+   R2-1  The loop assist reads the rate and loop  serious   A loop request is posted only when the   ``loop_r2_1`` (new coefficients used by
+         rows before the dump visit's shadow                dump visit's write-back, with any shadow the commit's own dump),
+         apply lands, and then writes the old               apply, has landed (section 12.1).        ``sched_cx_loop_after_landing``,
+         band and coefficients back.                                                                 ``unit_sched`` and the Murphi models.
    R2-2  A buffer flip during a host read gives a serious   A read of a record's first word selects  ``first_word`` and ``unit_dump`` (first-
          record mixed from two dumps.                       the visible half for the rest of the     word rule).
                                                             record (section 7).
@@ -86,7 +90,7 @@ Each held for the plan as written, so each has a fix in the specification.
          the past aliases in a narrow position              checked against the head, and a future   ``future_start`` and ``unit_sched``.
          counter, and the channel tracks with the           start waits (section 5.2).
          wrong phase.
-   R2-4  The second acquisition peak is normally  moderate  The second peak is the largest cell      The rule is in section 12. The test is
-         a neighbour of the first.                          outside a host-set window around the     planned with the acquisition unit.
-                                                            peak (section 12).
+   R2-4  The second acquisition peak is normally  moderate  The second peak is the largest cell      ``unit_acq`` (case ``midway``, a
+         a neighbour of the first.                          outside a host-set window around the     satellite between two hypotheses, and
+                                                            peak (section 14.3).                     two satellites in one snapshot).
    ===== ======================================== ========= ======================================== ========================================

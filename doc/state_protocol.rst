@@ -398,7 +398,5 @@ these names.
                                                                                        rises when the other channels latch
    ====================================== ============================================ ============================================
 
-The measurement unit and the loop assist are units of a later release, so
-the tests that need them (``sched_cx_meas_future_start`` and those with the
-hardware loop) run with models of those units in the scheduler testbench
-until the units exist.
+The tests that need the measurement unit (``sched_cx_meas_future_start``)
+or the hardware loop run at the top level with those units in place.
