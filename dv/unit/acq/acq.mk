@@ -68,5 +68,5 @@ $(ACQ_BUILD)/full/cases.txt: $(wildcard dv/model/wbmodel/*.py) dv/unit/acq/acq.m
 
 unit_acq_full: $(ACQ_BUILD)/large/Vtb_acq $(ACQ_BUILD)/full/cases.txt
 	@$(ACQ_BUILD)/large/Vtb_acq +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
-	  +cases=$(ACQ_BUILD)/full/cases.txt | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 large.1.\2/"; \
+	  +cases=$(ACQ_BUILD)/full/cases.txt +vectors_only +limit=40000000 | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 large.1.\2/"; \
 	  exit $${PIPESTATUS[0]}
