@@ -1197,8 +1197,8 @@ a GNSS signal moves the code by under 0.01 chip.
 A coherent sum is at most 48 N in magnitude, under 2^19, and is held in 20
 bits. The cell power is at most 2 x 48^2 x N^2 x K <= 2 x 48^2 x 5,625^2,
 under 2^38, and is held in 38 bits unsigned. The power sum over every cell is
-held in 56 bits and wraps modulo 2^56. It cannot wrap in a grid of up to 2^18
-cells, which covers every search of a real signal.
+held in 64 bits. A grid has at most 255 bins and 65,535 hypotheses, fewer
+than 2^24 cells, so the sum stays below 2^62 and never wraps.
 
 14.3 Peak and second peak
 -------------------------
@@ -1297,7 +1297,7 @@ configuration register while the unit is capturing or searching.
    0x098  ACQ_SECOND_BIN      RO   [7:0] bin j of the second peak
    0x09C  ACQ_SECOND_HYP      RO   [15:0] hypothesis h of the second peak
    0x0A0  ACQ_SUM_LO          RO   power sum [31:0]
-   0x0A4  ACQ_SUM_HI          RO   power sum [55:32]
+   0x0A4  ACQ_SUM_HI          RO   power sum [63:32]
    0x0A8  ACQ_CYCLES          RO   core cycles from START to DONE
    ====== =================== ==== ====================================================
 

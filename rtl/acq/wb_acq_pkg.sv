@@ -47,7 +47,7 @@ package wb_acq_pkg;
   localparam int COH_W = 20;
   localparam int MAG_W = COH_W - 1;
   localparam int POW_W = 38;
-  localparam int SUM_W = 56;
+  localparam int SUM_W = 64;
   localparam int SQ_SEQ_W = 5;
   localparam int DELAY_POS_W = PERIOD_W + 2;
   localparam int QUOT_BITS = 8;

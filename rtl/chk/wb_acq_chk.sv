@@ -304,8 +304,7 @@ module wb_acq_chk
       peak_hyp, peak_bin, second_hyp, second_bin
   ));
 
-  // The power sum of the cells in range, checked when the search ends. The
-  // sum wraps modulo 2^56 by definition, so only its low bits are compared.
+  // The power sum of the cells in range, checked when the search ends
   logic [63:0] shadow_sum;
 
   always @(posedge clk) begin
@@ -317,7 +316,7 @@ module wb_acq_chk
       end
       if (search_done) begin
         a_sum :
-        assert (power_sum == shadow_sum[SUM_W-1:0])
+        assert (power_sum == SUM_W'(shadow_sum))
         else $error("power sum %0d, shadow %0d", power_sum, shadow_sum);
       end
     end

@@ -1,34 +1,40 @@
 # Whitebeam-GNSS
 
-Whitebeam-GNSS is a dual-band GPS and Galileo tracking baseband in
-SystemVerilog. One time-multiplexed correlator engine at 600 MHz serves every
+Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
+baseband in SystemVerilog. One time-multiplexed correlator engine at 600 MHz serves every
 channel, eight samples of one channel per cycle, and every channel's state
 lives in SRAM banks between visits. The large build has 64 channels, six arms
 (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands. The small
 build has 16 channels, three arms and the L1/E1 band. Both target ASAP7.
 
 ```
-            adc_clk domain          |                    clk domain (600 MHz)
+            adc_clk domain          |                     clk domain (600 MHz)
                                     |
- adc_l1 --+                         |   +-----------+   ring read   +-----------------------------+
-          +-> capture -> FIFO L1 ---+-->|  ingest   |-------------->|           engine            |
- adc_l5 --+   and pack -> FIFO L5 --+-->| format,   |               | carrier NCO, mixer,         |
-                                    |   | rings,    |               | code NCO, epochs,           |
-                                    |   | block no. |               | code generator, correlator, |
-                                    |   +-----------+               | accumulators                |
-                                    |        | head                 +-----------------------------+
-                                    |        v                        ^ visit        |        | code
-                                    |   +-----------+  rows     +-----+-----+        | dump   v words
-                                    |   | scheduler |---------->|  visit    |        |   +----------+
-                                    |   | and state |<----------|  context  |        |   | code RAM |
-                                    |   | banks     |  write-   +-----------+        |   +----------+
-                                    |   +-----------+  back                          v        ^
-                                    |        ^                                +-----------+   |
-                                    |        | channel pages                  | dump and  |   |
-                                    |   +-----------+    records              | results   |   |
-  AHB-Lite  <-----------------------+-->|   host    |<------------------------|           |   |
-  irq_*     <-----------------------+---|           |-----------------------------------------+
-                                    |   +-----------+
+ adc_l1 --+                         |   +-----------+  ring read  +----------------------+  code  +----------+
+          +-> capture -> FIFO L1 ---+-->|  ingest   |------------>|        engine        |<-------| code RAM |
+ adc_l5 --+   and pack -> FIFO L5 --+-->|  format,  |             | NCOs, mixer, code    | words  +----------+
+                                    |   |  rings,   |             | generator,           |             ^
+                                    |   | block no. |             | correlator,          |             |
+                                    |   +-----------+             | accumulators, latch  |             |
+                                    |      |      | head          +----------------------+             |
+                                    |      |      v                  ^ visit   | dump  | meas          |
+                                    |      |   +-------------+       |         v       v               |
+                                    |      |   | scheduler   |-------+   +---------+ +-------------+   |
+                                    |      |   | and state   |           | dump and| | measurement |   |
+                                    |      |   | banks       |<---+      | results | +-------------+   |
+                                    |      |   +-------------+    |      +---------+                   |
+                                    |      |         | request    | rows      | record                 |
+                                    |      |         v            |           |                        |
+                                    |      |   +-----------------------+      |                        |
+                                    |      |   |      loop assist      |<-----+                        |
+                                    |      |   +-----------------------+                               |
+                                    |      v snapshot                                                  |
+                                    |   +-------------+         lowest-priority code RAM port          |
+                                    |   | acquisition |------------------------------------------------+
+                                    |   +-------------+
+                                    |
+  AHB-Lite  <-----------------------+--> host: register map, channel pages, records, code RAM window,
+  irq_*     <-----------------------+--- measurement and acquisition registers, four interrupts
 ```
 
 ## Features
@@ -53,13 +59,24 @@ These work in this release and are covered by the tests:
   numbers and ready flags, and a first-word rule that keeps a record read
   consistent across a flip.
 - Shadow commits with a field-group mask and a target block.
+- A loop assist that closes the carrier and code loops of every
+  hardware-loop channel at its tracking dumps: PLL (Costas or four-quadrant),
+  FLL (two- or four-quadrant) and DLL (normalized envelope or power)
+  discriminators on one iterative CORDIC with a restoring divider on the same
+  adders, second- and third-order carrier loops, first- and second-order
+  DLLs, saturating integrators with sticky bits, carrier aiding and a loop
+  output per channel tagged with its dump's sequence number. Requests queue in
+  arrival order, and a software-loop mode bypasses the unit.
+- A measurement unit that latches the prompt code phase, epoch count and
+  carrier phase of every active channel at one programmed sample, with
+  missed records for channels that stop or start too late.
+- An acquisition unit with a 1 ms snapshot RAM per band, a local code
+  buffer filled from an LFSR or the code RAM, 16 code-phase correlators
+  replaying the snapshot at eight samples per cycle over a Doppler grid,
+  coherent and noncoherent sums, and the peak, second peak and power sum.
 - An AHB-Lite slave with the register map of `doc/interface.rst`, ERROR
   responses for every refused access and four level interrupts. The C header
   is `sw/wb_gnss_regs.h`, generated with `doc/rows.rst` by `sw/gen_regs.py`.
-
-The loop assist, the measurement unit and the acquisition unit are not part
-of this release. Their register regions answer with ERROR, and `irq_meas` and
-`irq_acq` are driven low.
 
 ## Use
 

@@ -220,7 +220,7 @@ The loop assist and the measurement unit are not modelled.
 
 ## 10. Acquisition
 
-`acq.search` computes every cell power of section 14.2 on NumPy integers. The coherent sums of one bin are formed for all hypotheses at once by an FFT correlation in float64 and rounded, which is exact because every sum is below 2^19 and the rounding error is checked on every call. `correlate_direct` forms the same sums by matrix products, and a self-test also compares single cells with a sample-by-sample loop written from the rules. The peak and second peak follow the ordered rule of section 14.3, the power sum is kept modulo 2^56, and `start_refusals` lists the START checks of section 14.4 that a configuration fails.
+`acq.search` computes every cell power of section 14.2 on NumPy integers. The coherent sums of one bin are formed for all hypotheses at once by an FFT correlation in float64 and rounded, which is exact because every sum is below 2^19 and the rounding error is checked on every call. `correlate_direct` forms the same sums by matrix products, and a self-test also compares single cells with a sample-by-sample loop written from the rules. The peak and second peak follow the ordered rule of section 14.3, the power sum is kept in 64 bits, and `start_refusals` lists the START checks of section 14.4 that a configuration fails.
 
 An acquisition case script writes the configuration, refuses one START, starts the search and plays the samples. It polls `ACQ_STATUS` for DONE, reads every result register against the model, checks `IRQ_STATUS.ACQ` and `irq_acq`, and bounds `ACQ_CYCLES` for a search without capture. Each case checks at generation time that the model peak lies within half a chip (a quarter with BOC) of the signal's code delay and in the bin nearest to its frequency. Over 20 noise seeds this holds for every search of the case in 16 (`acq_l1ca`), 16 (`acq_e1`), 15 (`acq_l5`) and 20 (`acq_track`) of them, so the seeds in use are ones that hold.
 
