@@ -119,12 +119,19 @@ def run_make(command, cwd, env, timeout):
     return proc.returncode, out
 
 
+def unlisted_failures(test, log):
+    """Case failures of a test that dv/known_issues.txt does not list."""
+    known = read_list(ROOT / "dv" / "known_issues.txt")
+    names = re.findall(r"^FAIL\s+(\S+)", log, re.M)
+    return [n for n in names if n not in known and f"{test}:{n}" not in known]
+
+
 def first_pass(test, timeout):
     """Run the first pass of a test target on the unchanged repository."""
     env = dict(os.environ, MAKEFLAGS="")
     code, out = run_make(["make", "--no-print-directory", test, "UNIT_QUICK=1"], ROOT, env,
                          timeout)
-    return code == 0, out
+    return code == 0 and not unlisted_failures(test, out), out
 
 
 def run_one(row, timeout, keep):
@@ -166,7 +173,8 @@ def mutate_and_test(row, dest, timeout):
         # a compile error names a line and a column, a failing simulation does not
         if re.search(r"%Error(-\w+)?: \S+:\d+:\d+:", log):
             return row["id"], "no build", log[-2000:]
-        if code != 0:
+        # some testbenches report a failing case only by its FAIL line
+        if code != 0 or unlisted_failures(row["test"], log):
             return row["id"], "killed", log[-2000:]
     return row["id"], "survived", log[-2000:]
 
