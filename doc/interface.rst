@@ -237,7 +237,10 @@ the channel's ``CMD`` register. The block reads the rows and checks them. A
 channel that passes becomes IDLE. A channel that fails stays INACTIVE with the
 cause in ``STATUS.CAUSE``. The write completes with OKAY in both cases, after
 the wait states needed to read the rows. An ENABLE to a channel that is not
-INACTIVE, or that is still stopping, gets an ERROR response.
+INACTIVE, that is still stopping, or whose measurement pending flag (section
+13.1) is still set gets an ERROR response and changes nothing. The flag clears
+when the missed record of the channel is written, shortly after the channel
+becomes INACTIVE, and software that gets the ERROR can retry the ENABLE.
 
 .. table:: Enable checks
 
@@ -717,6 +720,9 @@ the package by ``sw/gen_regs.py``.
                                   cycle. Dumps do not delay either read
    ENABLE and a running visit     cannot meet, because ENABLE is refused unless
                                   the channel is INACTIVE
+   ENABLE and a missed record not the ENABLE gets an ERROR response and changes
+   yet written                    nothing while the channel's measurement pending
+                                  flag is set (section 5.2)
    two dumps of one stream within the record of the first is overwritten in
    a short host read              the hidden half only after a second flip
    ARM and a measurement record   cannot meet, because an ARM is accepted only
@@ -733,9 +739,6 @@ the package by ``sw/gen_regs.py``.
    after an ARM
    host record read and a         the read returns the record as it was before
    measurement record write       the write
-   ENABLE and a missed record not the host must not enable an armed channel that
-   yet written                    has become INACTIVE before its record reads
-                                  VALID, or the record can be lost
    ============================== =================================================
 
 11. Timing

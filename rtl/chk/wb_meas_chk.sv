@@ -94,6 +94,11 @@ module wb_meas_chk
   assert property (disable iff (!rst_n) !arm_accept |-> (pending_all & ~armed_set) == '0)
   else $error("pending flag of a channel that was not armed");
 
+  // the missed record of a stopped channel is written before it can restart
+  a_no_enable_pending :
+  assert property (disable iff (!rst_n) (active & ~$past(active) & pending) == '0)
+  else $error("channel enabled while its measurement is pending");
+
   // ---------------------------------------------------------------------------
   // Engine latch
   // ---------------------------------------------------------------------------

@@ -29,7 +29,7 @@ interface wb_meas_if #(
   logic [     CYCLE_W-1:0]            rec_cycles;
   logic [     PHASE_W-1:0]            rec_phase;
 
-  // channel status, scheduler to measurement unit
+  // channel status, scheduler to measurement unit, and the armed channels back
   logic [NUM_CHANNELS-1:0]            active;
   logic [NUM_CHANNELS-1:0]            overrun;
   logic [NUM_CHANNELS-1:0][POS_W-1:0] pos;
@@ -71,7 +71,7 @@ interface wb_meas_if #(
       output rec_phase
   );
 
-  modport sched(output active, output overrun, output pos);
+  modport sched(input pending, output active, output overrun, output pos);
 
   modport monitor(
       input blk,

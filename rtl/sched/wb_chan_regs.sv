@@ -21,6 +21,7 @@ module wb_chan_regs
     input logic        [   NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
     input own_state_e  [NUM_CHANNELS-1:0]                own,
     input logic        [NUM_CHANNELS-1:0]                stopping,
+    input logic        [NUM_CHANNELS-1:0]                meas_pending,
     input logic        [NUM_CHANNELS-1:0]                commit,
     input logic        [NUM_CHANNELS-1:0]                waiting,
     input chan_cause_e [NUM_CHANNELS-1:0]                cause,
@@ -415,7 +416,7 @@ module wb_chan_regs
                 disable_valid <= 1'b1;
                 disable_ch    <= req_ch;
               end else if ((regs.wdata == wb_regs_pkg::CMD_ENABLE)
-                           && (own[req_idx] == OWN_INACTIVE)) begin
+                           && (own[req_idx] == OWN_INACTIVE) && !meas_pending[req_idx]) begin
                 state_q <= REG_EN_READ;
               end
             end else if (req_page_ok && (req_ofs == OFS_COMMIT)) begin

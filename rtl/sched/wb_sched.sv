@@ -283,6 +283,7 @@ module wb_sched
       .head         (csr.head),
       .own          (own),
       .stopping     (stopping),
+      .meas_pending (meas.pending),
       .commit       (commit),
       .waiting      (waiting),
       .cause        (cause),

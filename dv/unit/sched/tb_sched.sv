@@ -80,6 +80,11 @@ module tb_sched;
 
   wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas_status ();
 
+  // measurement pending flags, set only by the cases that need them
+  logic [NUM_CHANNELS-1:0] meas_pending = '0;
+
+  assign meas_status.pending = meas_pending;
+
   wb_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_ARMS    (NUM_ARMS),
@@ -332,6 +337,7 @@ module tb_sched;
     bit          err;
     int          waited;
     if (cmd == CMD_DISABLE && m_own[c] != M_INACTIVE) m_stop_req[c] = 1'b1;
+    if (cmd == CMD_ENABLE && meas_pending[c]) expect_err = 1'b1;
     reg_access(1'b1, page_addr(c, PAGE_CMD), cmd, rdata, err, waited);
     expect_true(err == expect_err, $sformatf(
                 "ch %0d CMD %0d err %0b, expected %0b", c, cmd, err, expect_err));
@@ -1484,6 +1490,37 @@ module tb_sched;
     case_end();
   endtask
 
+  // An ENABLE of an inactive channel whose measurement flag is still pending
+  // is refused and changes nothing. The flag of another channel does not
+  // matter, and the ENABLE is accepted once the flag has cleared.
+  task automatic cx_enable_while_pending(int c);
+    logic [31:0] status_before;
+    logic [31:0] status;
+    int          other;
+    case_begin("sched_cx_enable_while_pending");
+    head_run  = 1'b0;
+    threshold = 1;
+    other     = (c + 1) % NUM_CHANNELS;
+    if (m_own[c] != M_INACTIVE && !m_stop_req[c]) command(c, CMD_DISABLE, 1'b0);
+    wait_inactive(c);
+    init_channel(c, head - 10);
+    read_status(c, status_before);
+    meas_pending[c] = 1'b1;
+    command(c, CMD_ENABLE, 1'b1);
+    settle(20);
+    read_status(c, status);
+    expect_true(status == status_before, $sformatf(
+                "refused enable changed STATUS from %08x to %08x", status_before, status));
+    expect_true(u_dut.own[c] == OWN_INACTIVE, "channel active after a refused enable");
+    check_row(c, BANK_CFG, (DYN_ACC_W + 32)'(m_cfg[c]), CFG_WORDS, CFG_ROW_W);
+    check_row(c, BANK_DYN, (DYN_ACC_W + 32)'(m_dyn[c]), DYN_WORDS, DYN_ACC_W);
+    meas_pending = '0;
+    if (other != c) meas_pending[other] = 1'b1;
+    enable_channel(c, CAUSE_NONE);
+    meas_pending = '0;
+    case_end();
+  endtask
+
   task automatic cx_cases();
     int c;
     c = 1 % NUM_CHANNELS;
@@ -1499,6 +1536,7 @@ module tb_sched;
     cx_commit_while_stopping(c);
     cx_commit_exactly_once(c);
     cx_commit_before_future_start(c);
+    cx_enable_while_pending(c);
     eng_bubble_max = 2;
     eng_ready_pct  = 70;
   endtask

@@ -43,6 +43,7 @@ module wb_sched_lint
     output logic [       POS_W-1:0]                worst_lag,
     output logic                                   ev_overrun,
     output logic [NUM_CHANNELS-1:0]                active,
+    input  logic [NUM_CHANNELS-1:0]                meas_pending,
 
     // channel page
     input  logic               reg_req,
@@ -156,6 +157,8 @@ module wb_sched_lint
   // Scheduler
   // ---------------------------------------------------------------------------
   wb_meas_if #(.NUM_CHANNELS(NUM_CHANNELS)) meas_status ();
+
+  assign meas_status.pending = meas_pending;
 
   wb_sched #(
       .NUM_CHANNELS(NUM_CHANNELS),
