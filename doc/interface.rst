@@ -735,8 +735,10 @@ the package by ``sw/gen_regs.py``.
                                   the measurement unit before the write-back that
                                   makes the channel INACTIVE. Otherwise the
                                   channel gets a missed record with reason DISABLE
-   host record read and the scan  the read waits until the scan has ended
-   after an ARM
+   host record read and the scan  the read takes the record RAM and the scan
+   after an ARM                   waits one cycle, at most once in eight cycles.
+                                  A record the scan has not written is returned
+                                  as the scan will write it (section 13.1)
    host record read and a         the read returns the record as it was before
    measurement record write       the write
    ============================== =================================================
@@ -771,7 +773,7 @@ wait states.
    measurement register write 2
    MEAS_CMD ARM               3
    MEAS_STATUS read           4
-   MEAS_REC word read         3 + NUM_CHANNELS
+   MEAS_REC word read         8
    ========================== =========================================
 
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
@@ -780,9 +782,9 @@ row, and ENABLE reads the config, rate, dynamic and secondary rows. A record
 word read waits one cycle at most in the result unit, when the dump in that
 cycle writes the row of a latched record. The next dump of the same channel
 writes the other half, so the wait is not repeated. A loop record read is
-granted within one cycle of its request. A measurement record read waits for
-the scan after an ARM (section 13.1), and the ARM itself takes a fixed number
-of cycles whatever the channel count.
+granted within one cycle of its request. A measurement record read during the
+scan after an ARM waits at most six cycles for the record RAM (section 13.1),
+and the ARM itself takes a fixed number of cycles whatever the channel count.
 
 12. Loop assist
 ===============
@@ -1037,14 +1039,27 @@ NUM_CHANNELS + 1 cycles. It rewrites each record with VALID clear and its
 other bits unchanged, stores the START records, and writes the missed record
 of an armed channel that became INACTIVE since the ARM. Missed records of
 channels that become INACTIVE later are written one per cycle, lowest channel
-first. A channel with a START record can be visited only once the head has
-passed its start block, at least six blocks after the ARM check, and no
-record can arrive before the head has passed ``MEAS_BLK``. Six blocks take
-more than 80 core cycles because ``adc_clk`` runs at no more than half the
-``clk`` frequency, so the scan has ended by then. A record read waits until
-the scan has ended, and a ``MEAS_STATUS`` read waits until the counts of the
-ARM are loaded, three cycles after it, so every access after the ARM sees the
-state that section 13.3 describes.
+first.
+
+A host record read has priority over the scan for the read port of the
+record RAM, and the scan then waits one cycle. After yielding, the scan keeps
+the port for the next seven cycles, so a record read waits at most six cycles
+because the previous read ends one cycle after its own RAM read. The scan
+therefore loses at most one cycle in eight and ends within NUM_CHANNELS +
+ceil(NUM_CHANNELS / 7) + 1 cycles of the ARM, 75 cycles at 64 channels. A
+channel with a START record can be visited only once the head has passed its
+start block, at least six blocks after the ARM check, and no record can
+arrive before the head has passed ``MEAS_BLK``. Six blocks take more than 80
+core cycles because ``adc_clk`` runs at no more than half the ``clk``
+frequency, so the scan has ended by then.
+
+A record read of a row that the scan has not yet written, or writes in the
+cycle of the read, returns what the scan leaves there: the START record of a
+channel that has one, and otherwise the stored record with VALID clear. A
+missed record of a channel that stopped after the ARM is not counted until
+it is written, so it is not returned early. A ``MEAS_STATUS`` read waits
+until the counts of the ARM are loaded, three cycles after it. Every access
+after the ARM therefore sees the state that section 13.3 describes.
 
 13.2 Registers
 --------------

@@ -24,6 +24,8 @@ module wb_meas
   localparam int PARTS = (NUM_CHANNELS + PART_W - 1) / PART_W;
   localparam int PART_CNT_W = $clog2(PART_W + 1);
   localparam int SETTLE = 3;
+  localparam int YIELD_GAP = 8;
+  localparam int YIELD_W = $clog2(YIELD_GAP);
   localparam int START_BACK = MEAS_PROMPT_MAX / BLOCK_SAMPLES;
   // Once MEAS_BLK is this far ahead of the head, no start block can be ahead
   // of MEAS_BLK - 4, and the 13-bit position compare would alias.
@@ -195,19 +197,24 @@ module wb_meas
   // ===========================================================================
   // Background scan after the ARM
   // ===========================================================================
-  // The scan owns both RAM ports for NUM_CHANNELS + 1 cycles. It reads every
+  // The scan owns the write port for NUM_CHANNELS + 1 cycles. It reads every
   // row and writes it back with VALID clear, or writes the START record or the
   // missed record of a channel that stopped since the ARM. Nothing else writes
   // a row while it runs, so the read and the write of a row need no bypass.
-  logic                   scan_run_q;
-  logic       [ROW_W-1:0] scan_row_q;
-  logic                   s1_valid_q;
-  logic       [ROW_W-1:0] s1_row_q;
-  scan_kind_e             s1_kind_q;
-  meas_miss_e             s1_reason_q;
-  logic                   scan_busy;
-  scan_kind_e             scan_kind;
-  logic       [POS_W-1:0] scan_ref;
+  // A host record read takes the read port and stalls the scan for a cycle,
+  // at most once in YIELD_GAP cycles, so the scan still ends in time.
+  logic                     scan_run_q;
+  logic                     scan_step;
+  logic                     scan_yield;
+  logic       [YIELD_W-1:0] yield_q;
+  logic       [  ROW_W-1:0] scan_row_q;
+  logic                     s1_valid_q;
+  logic       [  ROW_W-1:0] s1_row_q;
+  scan_kind_e               s1_kind_q;
+  meas_miss_e               s1_reason_q;
+  logic                     scan_busy;
+  scan_kind_e               scan_kind;
+  logic       [  POS_W-1:0] scan_ref;
 
   assign scan_busy = scan_run_q || s1_valid_q;
   assign scan_ref  = POS_W'(arm_blk_q - BLK_IDX_W'(START_BACK));
@@ -227,11 +234,11 @@ module wb_meas
       scan_row_q <= '0;
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= scan_run_q && !arm_accept;
+      s1_valid_q <= scan_step && !arm_accept;
       if (arm_accept) begin
         scan_run_q <= 1'b1;
         scan_row_q <= '0;
-      end else if (scan_run_q) begin
+      end else if (scan_step) begin
         scan_run_q <= (32'(scan_row_q) != NUM_CHANNELS - 1);
         scan_row_q <= scan_row_q + 1'b1;
       end
@@ -239,7 +246,17 @@ module wb_meas
   end
 
   always_ff @(posedge clk) begin
-    if (scan_run_q) begin
+    if (!rst_n) begin
+      yield_q <= '0;
+    end else if (scan_yield) begin
+      yield_q <= YIELD_W'(YIELD_GAP - 1);
+    end else if (yield_q != '0) begin
+      yield_q <= yield_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_step) begin
       s1_row_q <= scan_row_q;
       s1_kind_q <= scan_kind;
       s1_reason_q <= (scan_kind == SCAN_START) ? MISS_START
@@ -286,17 +303,63 @@ module wb_meas
   logic     [ROW_W-1:0] rd_addr;
   rec_row_t             rd_data;
   logic                 eng_write;
+  logic                 host_want;
   logic                 host_read;
 
   assign eng_write = meas.rec_valid && (32'(meas.rec_ch) < NUM_CHANNELS)
                      && pending_q[meas.rec_ch[ROW_W-1:0]] && !scan_busy;
   assign sel_write = sel_live && !scan_busy && !eng_write;
-  assign host_read = !scan_busy && regs.req
+  assign host_want = regs.req
                      && (((bus_state_q == BUS_IDLE) && req_rec_read) || (bus_state_q == BUS_REC));
+  assign host_read = host_want && (!scan_run_q || (yield_q == '0));
+  assign scan_step = scan_run_q && !host_read;
+  assign scan_yield = scan_run_q && host_read;
 
-  // read port: scan, then host
-  assign rd_en = scan_run_q || host_read;
-  assign rd_addr = scan_run_q ? scan_row_q : req_row;
+  // read port: host, then scan
+  assign rd_en = scan_step || host_read;
+  assign rd_addr = host_read ? req_row : scan_row_q;
+
+  // ===========================================================================
+  // Host view of rows the scan has not written
+  // ===========================================================================
+  // A row at or past the scan, or the one it writes in the read cycle, is
+  // returned as the scan will leave it. A missed record of a channel that
+  // stopped after the ARM is not counted yet, so that row reads as cleared.
+  logic     host_ahead;
+  logic     host_fresh;
+  logic     host_late;
+  logic     host_start;
+  logic     host_old_q;
+  logic     host_start_q;
+  rec_row_t host_rec;
+
+  assign host_ahead = scan_run_q && (req_row >= scan_row_q);
+  assign host_fresh = s1_valid_q && (req_row == s1_row_q);
+  assign host_late = start_late(meas.pos[req_row], scan_ref, far_q);
+  assign host_start = (host_fresh && (s1_kind_q == SCAN_START))
+                      || (host_ahead && pending_q[req_row] && host_late);
+
+  always_ff @(posedge clk) begin
+    if (host_read) begin
+      host_old_q   <= host_ahead || host_fresh;
+      host_start_q <= host_start;
+    end
+  end
+
+  always_comb begin
+    host_rec = rd_data;
+    if (host_start_q) begin
+      host_rec        = '0;
+      host_rec.valid  = 1'b1;
+      host_rec.missed = 1'b1;
+      host_rec.reason = MISS_START;
+      host_rec.gen    = gen_q;
+      host_rec.blk    = arm_blk_q;
+      host_rec.sample = arm_sample_q;
+    end else if (host_old_q) begin
+      host_rec.valid = 1'b0;
+    end
+  end
 
   // write port: scan, then engine record, then missed record
   always_comb begin
@@ -371,7 +434,7 @@ module wb_meas
 
   always_comb begin
     pending_clr = '0;
-    if (scan_run_q && (scan_kind != SCAN_CLEAR)) pending_clr[scan_row_q] = 1'b1;
+    if (scan_step && (scan_kind != SCAN_CLEAR)) pending_clr[scan_row_q] = 1'b1;
     if (meas.rec_valid) pending_clr[meas.rec_ch[ROW_W-1:0]] = 1'b1;
     if (sel_write) pending_clr[sel_row_q] = 1'b1;
   end
@@ -451,8 +514,7 @@ module wb_meas
   // ===========================================================================
   // Bus
   // ===========================================================================
-  // Record reads wait for the scan, so they never see a row it has not
-  // cleared. Status reads wait for the counts, a constant three cycles.
+  // Status reads wait for the counts, a constant three cycles.
   assign answer_now = (bus_state_q == BUS_IDLE) && regs.req && !req_arm && !req_rec_read
                       && !req_status_read;
 
@@ -478,14 +540,14 @@ module wb_meas
 
   always_comb begin
     case (req_word)
-      3'd0:    rec_word = 32'({rd_data.gen, 4'd0, rd_data.reason, rd_data.missed, rd_data.valid});
-      3'd1:    rec_word = 32'(rd_data.chip);
-      3'd2:    rec_word = rd_data.frac;
-      3'd3:    rec_word = 32'({rd_data.sec_idx, rd_data.prim_cnt});
-      3'd4:    rec_word = rd_data.cycles;
-      3'd5:    rec_word = rd_data.phase;
-      3'd6:    rec_word = rd_data.blk;
-      default: rec_word = 32'(rd_data.sample);
+      3'd0: rec_word = 32'({host_rec.gen, 4'd0, host_rec.reason, host_rec.missed, host_rec.valid});
+      3'd1: rec_word = 32'(host_rec.chip);
+      3'd2: rec_word = host_rec.frac;
+      3'd3: rec_word = 32'({host_rec.sec_idx, host_rec.prim_cnt});
+      3'd4: rec_word = host_rec.cycles;
+      3'd5: rec_word = host_rec.phase;
+      3'd6: rec_word = host_rec.blk;
+      default: rec_word = 32'(host_rec.sample);
     endcase
   end
 

@@ -11,7 +11,9 @@ module tb_meas;
   localparam int MAX_CYCLES = 200000;
   localparam int ARM_WAIT_MAX = 3;
   localparam int STATUS_WAIT_MAX = 4;
-  localparam int REC_WAIT_MAX = 3 + NUM_CHANNELS;
+  localparam int REC_WAIT_MAX = 8;
+  // the scan yields at most one cycle in eight to record reads
+  localparam int SCAN_MAX = NUM_CHANNELS + (NUM_CHANNELS + 6) / 7 + 1;
   localparam int REG_READ_WAIT_MAX = 1;
   localparam int REG_WRITE_WAIT_MAX = 2;
   localparam logic [HADDR_W-1:0] BASE = MEAS_BASE;
@@ -56,6 +58,19 @@ module tb_meas;
   int ev_count;
 
   always @(posedge clk) if (rst_n && csr.ev_meas) ev_count++;
+
+  // length of the scan after each ARM
+  int scan_cycles;
+  int scan_max;
+
+  always @(posedge clk) begin
+    if (!rst_n || dut.arm_accept) begin
+      scan_cycles = 0;
+    end else if (dut.scan_busy) begin
+      scan_cycles++;
+      if (scan_cycles > scan_max) scan_max = scan_cycles;
+    end
+  end
 
   function automatic void fail(input string msg);
     errors++;
@@ -424,6 +439,46 @@ module tb_meas;
     end_case("meas_missed_burst");
   endtask
 
+  // Records are read while the scan runs, the last rows first, so every read
+  // meets a row the scan has not reached. The last channel starts late.
+  task automatic case_read_during_scan();
+    int late;
+    int events;
+    int reads_in_scan;
+    begin_case();
+    late = NUM_CHANNELS - 1;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+    end
+    set_channel(late, 1'b1, 1'b0, POS_W'(head + 500));
+    set_head(head + 70);
+    events   = ev_count;
+    scan_max = 0;
+    arm(head + 20, 3'd4, NUM_CHANNELS, 1);
+    expected[late] = missed_record(MISS_START);
+
+    reads_in_scan  = 0;
+    for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) begin
+      if (dut.scan_run_q && (ch >= int'(dut.scan_row_q))) reads_in_scan++;
+      check_record(ch);
+    end
+    expect_eq("record reads ahead of the scan", reads_in_scan > 0, 1);
+    expect_eq("scan length within the yield limit", scan_max <= SCAN_MAX, 1);
+    check_status(1'b0, STATUS_WAIT_MAX);
+
+    // the rest stop, and their missed records complete the measurement
+    for (int ch = 0; ch < late; ch++) begin
+      set_channel(ch, 1'b0, 1'b0, '0);
+      expected[ch] = missed_record(MISS_DISABLE);
+    end
+    written_cnt = NUM_CHANNELS;
+    wait_cycles(NUM_CHANNELS + 4);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    expect_eq("one event", ev_count - events, 1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end_case("meas_read_during_scan");
+  endtask
+
   // every armed channel starts late, so the ARM completes the measurement
   task automatic case_all_start();
     int events;
@@ -485,6 +540,7 @@ module tb_meas;
     case_no_channel();
     case_records();
     case_burst();
+    case_read_during_scan();
     case_all_start();
     case_reset();
 
