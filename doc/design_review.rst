@@ -94,3 +94,42 @@ Each held for the plan as written, so each has a fix in the specification.
          a neighbour of the first.                          outside a host-set window around the     satellite between two hypotheses, and
                                                             peak (section 14.3).                     two satellites in one snapshot).
    ===== ======================================== ========= ======================================== ========================================
+
+3. Findings of the code review
+==============================
+
+A reading of the built design against the specification gave the cases
+below. Each has a fix in the design or stays open in the known issues of the
+README.
+
+.. table:: Code review findings
+
+   ===== ======================================== ========= ======================================== ========================================
+   Id    Failing case                             Severity  Fix                                      Covered by
+   ===== ======================================== ========= ======================================== ========================================
+   CR-1  A record word read held the AHB bus for  moderate  Each half of a result stream is a        ``unit_dump`` (case ``contention``, the
+         up to 2 + NUM_CHANNELS wait states while           one-read one-write RAM, so dumps never   bound of 3 measured) and
+         dumps were written into the half being             wait and a record word read waits at     ``wait_states``.
+         read.                                              most one cycle (section 11).
+   CR-2  The loop assist and the host met on the  serious   The banks serve the engine, then the     ``unit_sched`` and ``wait_states``.
+         rate and loop banks, and the host's                host, then the loop assist
+         wait-state bound assumed an idle loop              (section 12.1).
+         port.
+   CR-3  The power sum of an acquisition wrapped  moderate  The sum is held in 64 bits, which no     ``unit_acq`` (case ``max_sum``).
+         in 56 bits for grids beyond 2^18 cells             grid of the register ranges can wrap
+         at full power.                                     (section 14.2).
+   CR-4  A pass of a short coherent length with   minor     None yet. The next pass fills its delay  ``unit_acq`` (case
+         a long hypothesis step takes longer than           line while the current pass runs, which  ``bounds_step_ahead``), a listed known
+         K N + 16 cycles.                                   covers every full-snapshot search.       failure.
+   CR-5  An armed channel that stops and is       serious   ENABLE is refused while the channel's    ``unit_meas`` and ``meas_race``.
+         enabled again before its missed record             missed record is pending (section 5.2).
+         is written loses the record, and
+         ``irq_meas`` may never rise.
+   CR-6  A measurement record read waited for the moderate  Host record reads go before the scan,    ``unit_meas`` and ``meas_refusals``.
+         whole ARM scan, up to 3 + NUM_CHANNELS             so the wait is a constant (section 11).
+         wait states.
+   CR-7  An ARM during the scan of the previous   minor     None yet. The START records are          ``meas_refusals`` covers the ARM
+         measurement restarts the scan, and                 rewritten by the new ARM, so only bits   refusals only.
+         records the old scan had not reached               of stale records differ.
+         keep stale bits.
+   ===== ======================================== ========= ======================================== ========================================

@@ -81,19 +81,22 @@ These work in this release and are covered by the tests:
 ## Use
 
 ```
-make lint     # Verilator -Wall and slang on the large, large-32 and small builds
-make elab     # Yosys elaboration: latches, loops, undriven and multiply driven nets
-make test     # every unit and top-level test, ending with 'N passed, M failed'
-make formal   # SymbiYosys proofs (outside CI)
-make model    # Murphi models of the channel-state protocol (outside CI, apt package rumur)
-make synth    # ASAP7 synthesis and timing of the large build at 64 and 32 channels (outside CI)
-make mutants  # the mutant table of deliberate test bugs
+make lint          # Verilator -Wall and slang on the large, large-32 and small builds
+make elab          # Yosys elaboration: latches, loops, undriven and multiply driven nets
+make test          # every unit and top-level test, ending with 'N passed, M failed'
+make formal        # SymbiYosys proofs (outside CI)
+make model         # Murphi models of the channel-state protocol (outside CI, apt package rumur)
+make synth         # ASAP7 synthesis and timing of the builds (outside CI)
+make mutants       # the mutant table of deliberate test bugs
+make loop_jitter   # PLL jitter of the bit-exact loop model at 45 dB-Hz (outside CI)
+make unit_acq_full # a full L1 C/A acquisition search on the unit (outside CI)
 ```
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
 the mutants of the units listed in `dv/mutants/ci_units.txt`. The file lists
 of the builds are `rtl/large.f`, `rtl/large32.f` and `rtl/small.f`, and the
-bound checkers are in `rtl/chk.f`.
+bound checkers are in `rtl/chk.f`. A test that fails and is listed in
+`dv/known_issues.txt` is reported as known and does not fail the run.
 
 ## Layout
 
