@@ -10,15 +10,16 @@ Whitebeam-GNSS Synthesis Results
 =========
 
 The top level ``wb_gnss_top`` is synthesized for the ASAP7 PDK with the
-stock OpenROAD flow and timed at the slow corner. Two builds are run: the
-large build at 64 channels (``rtl/large.f``) and the same build at 32
-channels (``rtl/large32.f``). The difference between the two gives the
+stock OpenROAD flow and timed at the slow corner. Three builds are run: the
+large build at 64 channels (``rtl/large.f``), the same build at 32 channels
+(``rtl/large32.f``) and the small build (``rtl/small.f``). The difference
+between the first two gives the
 flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
-``make synth`` runs both builds side by side on at most four cores and takes
-about 9 minutes. It writes every result under ``build/syn_large`` and
-``build/syn_large32`` and prints the summary to ``build/syn_report.txt``.
+``make synth`` runs the builds side by side on at most four cores and took
+about 40 minutes on a loaded machine. It writes every result under
+``build/syn_<build>`` and prints the summary to ``build/syn_report.txt``.
 The target fails when a step cannot run, when a report cannot be parsed, or
 when a target below is missed.
 
@@ -57,26 +58,48 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on the current RTL.
+The figures below were measured by ``make synth`` on the RTL with every unit
+in place, before the power sum of the acquisition unit was widened to 64 bits
+and before the measurement fixes of the record read slot and the ENABLE
+refusal. Those later changes touch a few hundred cells and were not
+synthesized again.
 
 .. table:: Synthesis results at WC
 
-   ================================ ========= ========= ===========
-   Figure                           large     large32   Target
-   ================================ ========= ========= ===========
-   Cells                            122,643   110,179
-   Flip-flops                       16,510    15,568
-   Latches                          0         0         0
-   Macro instances                  23        23
-   Worst setup slack on ``clk``     +268 ps   +406 ps   0 ps or more
-   Failing endpoints                0         0         0
-   ================================ ========= ========= ===========
+   ================================ ========= ========= ========= ===========
+   Figure                           large     large32   small     Target
+   ================================ ========= ========= ========= ===========
+   Cells                            226,878   212,460   180,935
+   Flip-flops                       28,783    27,779    24,558
+   Latches                          0         0         0         0
+   Macro instances                  44        44        32
+   Worst setup slack on ``clk``     -183 ps   -91 ps    -132 ps   0 ps or more
+   Failing endpoints                497       237       191       0
+   ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (16,510 - 15,568) / 32 = 29.4, against
-a limit of 32. Most of them are the channel status and position registers of
-the scheduler (21.0), the selection tree (3.9) and the visible-half and ready
-flags of the two result streams (4.0). The rest, about 0.5, are channel
-index bits in the visit pipeline and the engine.
+The flip-flops per added channel are (28,783 - 27,779) / 32 = 31.4, against
+a limit of 32. The measurement unit's pending flag adds one per channel to the
+29.4 of the scheduler, the selection tree and the result flags.
+
+The table below gives the cells and flip-flops of each unit of the large
+build. A cell is counted in the unit of the register or macro it feeds, so
+the cell figures are estimates.
+
+.. table:: Cells and flip-flops per unit, large build
+
+   ============== ======== ===========
+   Unit           Cells    Flip-flops
+   ============== ======== ===========
+   ``u_sched``    69,006   8,290
+   ``u_acq``      68,553   7,892
+   ``u_engine``   51,742   8,472
+   ``u_loop``     21,541   2,748
+   ``u_meas``     7,759    262
+   ``u_ingest``   2,947    639
+   ``u_host``     2,904    184
+   ``u_dump``     2,005    284
+   ``u_code_ram`` 421      12
+   ============== ======== ===========
 
 4. Channel banks
 ================
@@ -110,25 +133,30 @@ The other macros are shared by all channels: the code RAM
 5. Critical paths
 =================
 
-The five worst endpoint groups of the large build on ``clk`` are listed
-below. Depth counts the cells between the launching register and the
-capturing pin, buffers included.
+The worst endpoint of each failing group of the large build on ``clk`` is
+listed below, with the register that would cut it.
 
 .. table:: Worst paths, large build
 
-   ======== ===== ======================================= =========================================
-   Slack    Depth Startpoint                              Endpoint
-   ======== ===== ======================================= =========================================
-   +268 ps  27    u_sched.u_status.head_pos[13]           u_sched.u_status.worst_lag[6]
-   +288 ps  27    u_sched.u_status.head_pos[16]           u_sched.u_select.g_level[2].nodes[1][92]
-   +292 ps  31    u_sched.u_select.g_level[6].nodes[0][0] u_sched.u_regs.cfg_cap_q[145]
-   +294 ps  31    u_sched.u_select.g_level[6].nodes[0][0] u_sched.u_regs.rate_cap_q[49]
-   +319 ps  27    register without a source name          u_engine.u_accum.final_state.acc[46]
-   ======== ===== ======================================= =========================================
+   ======== ===== ================================ ====================================
+   Slack    Depth From, to                         Cut
+   ======== ===== ================================ ====================================
+   -183 ps  37    loop CORDIC step counter to ``x_q`` register the shifted operands one
+                                                   step ahead, or give the divider its
+                                                   own adder
+   -181 ps  35    selection tree root to the       register the selected channel
+                  channel register captures        before the capture
+   -179 ps  --    acquisition sequencer to the     register the pass start decision
+                  replica streams
+   -178 ps  --    acquisition registers to the     register the configuration fan-out
+                  mixer
+   -178 ps  --    acquisition power accumulation   split the 38-bit noncoherent add
+   -120 ps  --    code NCO to the measurement      move the latch adder one stage
+                  candidates                       later
+   ======== ===== ================================ ====================================
 
-The lag subtraction against the band head sets the worst path, through the
-worst-lag register and through the first two compare levels of the selection
-tree, which share its stage.
+``make synth`` lists every endpoint with under 250 ps of slack, as
+``build/syn_report.txt`` shows, and fails while any path misses the clock.
 
 6. Not run
 ==========
@@ -137,6 +165,3 @@ The following has not been run, and the figures above say nothing about it:
 
 - placement, clock tree, routing and hold timing (``make pnr``)
 - the BC corner
-- the small build, which ``make synth`` does not synthesize
-- the loop assist, measurement and acquisition units, which are not in this
-  release, so their banks are not part of the channel bank check

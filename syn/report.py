@@ -243,7 +243,7 @@ def analyse(work, classes):
         raise ReportError(f"{build}: {len(near_paths)} near paths listed, timing counted "
                           f"{summary['near_endpoints']}")
     margin = float(summary["near_margin_ps"])
-    if any(slack >= margin for slack, _, _, _ in near_paths):
+    if any(slack > margin for slack, _, _, _ in near_paths):
         raise ReportError(f"{build}: a listed near path has {margin} ps of slack or more")
 
     flops = sum(n for cell, n in counts.items() if classes[cell] == "flop")

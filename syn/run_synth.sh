@@ -6,7 +6,7 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 builds=("$@")
 if [ ${#builds[@]} -eq 0 ]; then
-  builds=(large large32)
+  builds=(large large32 small)
 fi
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
