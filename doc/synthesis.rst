@@ -138,22 +138,22 @@ listed below, with the register that would cut it.
 
 .. table:: Worst paths, large build
 
-   ======== ===== ================================ ====================================
-   Slack    Depth From, to                         Cut
-   ======== ===== ================================ ====================================
-   -183 ps  37    loop CORDIC step counter to ``x_q`` register the shifted operands one
-                                                   step ahead, or give the divider its
-                                                   own adder
-   -181 ps  35    selection tree root to the       register the selected channel
-                  channel register captures        before the capture
-   -179 ps  --    acquisition sequencer to the     register the pass start decision
+   ======== ===== ==================================== ====================================
+   Slack    Depth From, to                             Cut
+   ======== ===== ==================================== ====================================
+   -183 ps  37    loop CORDIC step counter to ``x_q``  register the shifted operands one
+                                                       step ahead, or give the divider its
+                                                       own adder
+   -181 ps  35    selection tree root to the           register the selected channel
+                  channel register captures            before the capture
+   -179 ps  --    acquisition sequencer to the         register the pass start decision
                   replica streams
-   -178 ps  --    acquisition registers to the     register the configuration fan-out
+   -178 ps  --    acquisition registers to the         register the configuration fan-out
                   mixer
-   -178 ps  --    acquisition power accumulation   split the 38-bit noncoherent add
-   -120 ps  --    code NCO to the measurement      move the latch adder one stage
-                  candidates                       later
-   ======== ===== ================================ ====================================
+   -178 ps  --    acquisition power accumulation       split the 38-bit noncoherent add
+   -120 ps  --    code NCO to the measurement          move the latch adder one stage
+                  candidates                           later
+   ======== ===== ==================================== ====================================
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any path misses the clock.
