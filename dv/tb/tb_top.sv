@@ -83,6 +83,7 @@ module tb_top;
       "meas_halt":     test = wb_test_meas_halt::new(env);
       "meas_race":     test = wb_test_meas_race::new(env);
       "acq_gap":       test = wb_test_acq_gap::new(env);
+      "accept":        test = wb_test_accept::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

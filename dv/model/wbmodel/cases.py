@@ -614,3 +614,8 @@ from . import cases_acq  # noqa: E402
 
 for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track"):
     CASES[_name] = lambda name=_name: cases_acq.CASES[name]()
+
+# acceptance cases, built on the loop, measurement and acquisition cases
+from . import cases_accept  # noqa: E402
+
+CASES.update(cases_accept.CASES)
