@@ -18,6 +18,8 @@ RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 # measurement cases whose channels stop before a dump, so that no record is cut
 NO_DUMP_CASES = ("meas_visit_disable", "meas_reset")
+# written by make accept outside CI, because it takes minutes and 600 MB
+OUTSIDE_CI_CASES = ("accept_100ms",)
 
 
 def check_folder(test, folder, build):
@@ -50,6 +52,8 @@ class CaseTest(unittest.TestCase):
     def test_every_case_generates(self):
         with tempfile.TemporaryDirectory() as temp:
             for name, make in cases.CASES.items():
+                if name in OUTSIDE_CI_CASES:
+                    continue
                 case = make()
                 records = cases.write_case(case, Path(temp) / name)
                 # a search alone produces no tracking record
