@@ -90,6 +90,7 @@ make synth         # ASAP7 synthesis and timing of the builds (outside CI)
 make mutants       # the mutant table of deliberate test bugs
 make loop_jitter   # PLL jitter of the bit-exact loop model at 45 dB-Hz (outside CI)
 make unit_acq_full # a full L1 C/A acquisition search on the unit (outside CI)
+make accept        # the 100 ms real-time acceptance run (outside CI)
 ```
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
@@ -122,6 +123,8 @@ model rather than the RTL says so.
 | Top-level and unit tests | RESULT_TESTS | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 68 blocks | under 256 blocks | `make test` (`loop_sync64`) |
+| Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 68 blocks by `WORST_LAG`, 69 by the testbench | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
+| Engine busy fraction in the same run | 0.592 | reported | `make test` (`accept_short`) |
 | Loop update, request to last row write | 111 to 112 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms, bit-exact loop model | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) | within 20 % | `make loop_jitter` (outside CI, about 6 minutes) |
 | Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,087 cycles searching (25.2 ms at 600 MHz), 2,688 passes of 5,625 cycles | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |

@@ -164,6 +164,8 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `acq_e1` | no | search for the Galileo E1 pilot (memory code, BOC(1,1)) at 45 dB-Hz, then for its data code |
 | `acq_l5` | no | both bands captured, search for GPS L5 Q5 at 45 dB-Hz, then for a C/A signal in the held L1 snapshot |
 | `acq_track` | no | `multi8` with a search for its first C/A signal during playback, run with 64 channels |
+| `accept_short` | no | 4 ms: eight hardware-loop channels of C/A and L5 with their tracking dumps on one block, run as 64 by the testbench, a search during tracking and measurements at 1, 2 and 3 ms |
+| `accept_100ms` | no | the same mix over 100 ms with searches throughout and a measurement every 10 ms, written and run by `make accept` outside CI |
 
 A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 
