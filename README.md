@@ -120,11 +120,12 @@ model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests | RESULT_TESTS | all pass | `make test` |
+| Top-level and unit tests | 582 passed, 0 failed, 2 known failures | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 68 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 68 blocks by `WORST_LAG`, 69 by the testbench | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
 | Engine busy fraction in the same run | 0.592 | reported | `make test` (`accept_short`) |
+| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 68 blocks, testbench 69, engine busy 0.593, every record, loop row and measurement bit for bit | worst lag under 2,048 samples | `make accept` (outside CI, 44 minutes on one core) |
 | Loop update, request to last row write | 111 to 112 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms, bit-exact loop model | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) | within 20 % | `make loop_jitter` (outside CI, about 6 minutes) |
 | Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,087 cycles searching (25.2 ms at 600 MHz), 2,688 passes of 5,625 cycles | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |
@@ -137,8 +138,8 @@ model rather than the RTL says so.
 | Cells, large build | 226,878 | | `make synth` |
 | Epoch split sums | proven, unbounded | proof | `make formal` |
 | Block contiguity and visit bound, 4 channels | proven, unbounded | proof | `make formal` |
-| Mutants killed | RESULT_MUTANTS | every row | `make mutants` |
-| CI on 2 cores | RESULT_CI | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Mutants killed, 48 rows of deliberate test bugs | 47 killed, 1 waived as equivalent | every row | `make mutants` |
+| CI on 2 cores | 42.5 minutes | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
@@ -154,9 +155,10 @@ These are the open items of this release, a line and a reason each.
    are larger than their jobs need, and the engine's visit state (about 2,600
    flip-flops) and the scheduler's write-back buffer (about 5,000) have not
    been cut, so a layout within 24 GB is not shown.
-3. The real-time acceptance over 100 ms (64 hardware-loop channels on both
-   bands with synchronized dumps, an acquisition throughout and a
-   measurement every 10 ms) is RESULT_ACCEPT
+3. The 100 ms acceptance run (`make accept`) was made on the design before
+   the last measurement fixes (the ENABLE refusal and the record read slot)
+   and before the acquisition power sum was widened to 64 bits. It has not
+   been repeated since, and CI runs its 4 ms version (`accept_short`).
 4. An acquisition pass of a short coherent length with a long hypothesis
    step takes max(K N, ceil(15 step / 8)) cycles, above the K N + 16 of the
    specification (`unit_acq` case `bounds_step_ahead`, listed in
