@@ -20,11 +20,11 @@ module wb_meas_chk
     input logic                    scan_busy,
     input logic                    ev_meas,
 
-    // row writes, and the records counted when written
-    input logic            row_write,
-    input logic            row_valid,
-    input logic [CH_W-1:0] row,
-    input logic            rec_write,
+    // row writes into the even and odd halves, and the records counted
+    input logic [1:0]           row_write,
+    input logic [1:0]           row_valid,
+    input logic [1:0][CH_W-1:0] row,
+    input logic [1:0]           rec_count,
 
     // engine and scheduler
     input logic                    code_valid,
@@ -66,24 +66,39 @@ module wb_meas_chk
       recorded  <= '0;
       code_seen <= '0;
     end else begin
-      if (row_write && row_valid) recorded[row] <= 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        if (row_write[h] && row_valid[h]) recorded[row[h]] <= 1'b1;
+      end
       if (code_valid) code_seen[code_ch] <= 1'b1;
     end
+  end
+
+  // scan cycles since the last ARM
+  localparam int SCAN_MAX = NUM_CHANNELS / 2 + (NUM_CHANNELS / 2 + 6) / 7 + 1;
+
+  int scan_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || arm_accept) scan_cycles <= 0;
+    else if (scan_busy) scan_cycles <= scan_cycles + 1;
   end
 
   // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
-  a_write_armed :
-  assert property (disable iff (!rst_n) row_write && row_valid |-> armed)
-  else $error("record written while no measurement is armed");
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    a_write_armed :
+    assert property (disable iff (!rst_n) row_write[h] && row_valid[h] |-> armed)
+    else $error("record written while no measurement is armed");
 
-  a_record_once :
-  assert property (disable iff (!rst_n) row_write && row_valid |-> armed_set[row] && !recorded[row])
-  else $error("record of a channel that is not armed or already has one");
+    a_record_once :
+    assert property (disable iff (!rst_n) row_write[h] && row_valid[h] |-> armed_set[row[h]]
+                     && !recorded[row[h]])
+    else $error("record of a channel that is not armed or already has one");
+  end
 
   a_counted_record :
-  assert property (disable iff (!rst_n) rec_write |-> row_write && row_valid)
+  assert property (disable iff (!rst_n) 32'(rec_count) <= 32'($countones(row_write & row_valid)))
   else $error("record counted without a row write");
 
   a_pending_set_at_arm :
@@ -113,6 +128,14 @@ module wb_meas_chk
   a_code_first :
   assert property (disable iff (!rst_n) rec_valid |-> rec_code_valid && code_seen[rec_ch])
   else $error("carrier part latched before the code part");
+
+  a_arm_after_scan :
+  assert property (disable iff (!rst_n) arm_accept |-> !scan_busy)
+  else $error("ARM accepted while the scan of the previous ARM runs");
+
+  a_scan_bound :
+  assert property (disable iff (!rst_n) scan_busy |-> scan_cycles < SCAN_MAX)
+  else $error("scan after the ARM longer than its bound");
 
   a_no_record_in_scan :
   assert property (disable iff (!rst_n) rec_valid |-> !scan_busy)

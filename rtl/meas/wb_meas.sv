@@ -16,6 +16,9 @@ module wb_meas
 );
 
   localparam int ROW_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int PAIRS = NUM_CHANNELS / 2;
+  localparam int PAIR_W = ROW_W - 1;
+  localparam int HALVES = 2;
   localparam int CNT_W = 7;
   localparam int GEN_W = 8;
   localparam int WORD_SEL_W = 3;
@@ -27,10 +30,14 @@ module wb_meas
   localparam int YIELD_GAP = 8;
   localparam int YIELD_W = $clog2(YIELD_GAP);
   localparam int START_BACK = MEAS_PROMPT_MAX / BLOCK_SAMPLES;
+  localparam int HALF_W = BLK_IDX_W / 2;
   // Once MEAS_BLK is this far ahead of the head, no start block can be ahead
   // of MEAS_BLK - 4, and the 13-bit position compare would alias.
   localparam int FAR_BLOCKS = FUTURE_LIMIT + MEAS_MARGIN;
-  localparam logic [BLK_IDX_W-1:0] HALF_RANGE = 32'h8000_0000;
+
+  if ((NUM_CHANNELS % 2 != 0) || (NUM_CHANNELS < 4)) begin : g_bad_channels
+    $error("wb_meas: the record RAM halves need an even channel count of 4 or more");
+  end
 
   typedef struct packed {
     logic [SAMPLE_OFS_W-1:0] sample;
@@ -68,6 +75,8 @@ module wb_meas
   // ===========================================================================
   logic [     OFS_W-1:0] req_ofs;
   logic [     ROW_W-1:0] req_row;
+  logic [    PAIR_W-1:0] req_pair;
+  logic                  req_half;
   logic [WORD_SEL_W-1:0] req_word;
   logic                  req_reg;
   logic                  req_rec;
@@ -78,6 +87,8 @@ module wb_meas
 
   assign req_ofs = regs.addr[OFS_W-1:0];
   assign req_row = req_ofs[5+:ROW_W];
+  assign req_pair = req_row[ROW_W-1:1];
+  assign req_half = req_row[0];
   assign req_word = req_ofs[4:2];
 
   assign req_rec = (req_ofs[OFS_W-1:12] == 2'b01) && (32'(req_ofs[11:5]) < NUM_CHANNELS);
@@ -101,9 +112,9 @@ module wb_meas
   logic       [SAMPLE_OFS_W-1:0]                 sample_q;
   logic       [   BLK_IDX_W-1:0]                 arm_blk_q;
   logic       [SAMPLE_OFS_W-1:0]                 arm_sample_q;
+  logic       [       POS_W-1:0]                 arm_ref_q;
   logic                                          far_q;
   logic       [NUM_CHANNELS-1:0]                 pending_q;
-  logic       [   NUM_BANDS-1:0][ BLK_IDX_W-1:0] arm_diff_q;
   logic       [       PARTS-1:0][PART_CNT_W-1:0] armed_part_q;
   logic       [       PARTS-1:0][PART_CNT_W-1:0] start_part_q;
   logic                                          ev_meas_q;
@@ -111,42 +122,72 @@ module wb_meas
   bus_state_e                                    bus_state_q;
   logic                                          locked;
   logic                                          settled;
+  logic                                          counting;
+  logic                                          scan_busy;
   logic                                          arm_ok;
+  logic                                          arm_far;
   logic                                          arm_accept;
   logic                                          answer_now;
-  logic                                          rec_write;
+  logic       [             1:0]                 rec_count;
 
-  assign locked  = armed_q && !done_q;
-  assign settled = (settle_q == '0);
+  assign locked   = armed_q && !done_q;
+  assign settled  = (settle_q == '0);
+  assign counting = settle_q[SETTLE-1] || settle_q[SETTLE-2];
 
   // ===========================================================================
-  // ARM check: the difference to each head is registered, then compared
+  // ARM check
   // ===========================================================================
-  always_comb begin
-    arm_ok = !locked;
-    for (int b = 0; b < NUM_BANDS; b++) begin
-      if ((arm_diff_q[b] < BLK_IDX_W'(MEAS_MARGIN)) || (arm_diff_q[b] >= HALF_RANGE)) begin
-        arm_ok = 1'b0;
-      end
-    end
+  // The difference to each head is split at bit 16. The low half and its
+  // borrow are registered with the high half for either borrow, so no 32-bit
+  // carry chain runs from the ingest head in one cycle.
+  logic [NUM_BANDS-1:0][  HALF_W:0] arm_low;
+  logic [NUM_BANDS-1:0][HALF_W-1:0] arm_high;
+  logic [NUM_BANDS-1:0][HALF_W-1:0] arm_high_less;
+  logic [NUM_BANDS-1:0][  HALF_W:0] arm_low_q;
+  logic [NUM_BANDS-1:0][HALVES-1:0] arm_high_zero_q;
+  logic [NUM_BANDS-1:0][HALVES-1:0] arm_high_sign_q;
+
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_arm_diff
+    assign arm_low[b] = {1'b0, blk_q[HALF_W-1:0]} - {1'b0, csr.head[b][HALF_W-1:0]};
+    assign arm_high[b] = blk_q[BLK_IDX_W-1:HALF_W] - csr.head[b][BLK_IDX_W-1:HALF_W];
+    assign arm_high_less[b] = blk_q[BLK_IDX_W-1:HALF_W] + ~csr.head[b][BLK_IDX_W-1:HALF_W];
   end
-
-  assign arm_accept = (bus_state_q == BUS_ARM) && arm_ok;
 
   always_ff @(posedge clk) begin
     if ((bus_state_q == BUS_IDLE) && regs.req && req_arm) begin
       for (int b = 0; b < NUM_BANDS; b++) begin
-        arm_diff_q[b] <= blk_q - csr.head[b];
+        arm_low_q[b]          <= arm_low[b];
+        arm_high_zero_q[b][0] <= (arm_high[b] == '0);
+        arm_high_zero_q[b][1] <= (arm_high_less[b] == '0);
+        arm_high_sign_q[b][0] <= arm_high[b][HALF_W-1];
+        arm_high_sign_q[b][1] <= arm_high_less[b][HALF_W-1];
       end
     end
   end
+
+  logic [NUM_BANDS-1:0] arm_near;
+  logic [NUM_BANDS-1:0] arm_behind;
+  logic [NUM_BANDS-1:0] arm_high_zero;
+
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_arm_check
+    logic borrow;
+    assign borrow = arm_low_q[b][HALF_W];
+    assign arm_high_zero[b] = arm_high_zero_q[b][borrow];
+    assign arm_near[b] = arm_high_zero[b] && (arm_low_q[b][HALF_W-1:0] < HALF_W'(MEAS_MARGIN));
+    assign arm_behind[b] = arm_high_sign_q[b][borrow];
+  end
+
+  assign arm_ok = !locked && !scan_busy && (arm_near == '0) && (arm_behind == '0);
+  assign arm_far = !arm_high_zero[0] || (arm_low_q[0][HALF_W-1:0] >= HALF_W'(FAR_BLOCKS));
+
+  assign arm_accept = (bus_state_q == BUS_ARM) && arm_ok;
 
   // ===========================================================================
   // Start rule
   // ===========================================================================
   // A start block ahead of MEAS_BLK - 4 misses the code part at m - d_P for
   // every sample of the block. Positions are compared modulo 2^13 against the
-  // block the ARM is checking, or the one it armed while the scan runs.
+  // block that the last ARM took.
   function automatic logic start_late(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] ref_pos,
                                       input logic far);
     logic [POS_W-1:0] ahead;
@@ -154,27 +195,32 @@ module wb_meas
     return !far && (ahead != '0) && (32'(ahead) < FUTURE_LIMIT);
   endfunction
 
-  logic [       POS_W-1:0] arm_ref;
-  logic                    arm_far;
-  logic [NUM_CHANNELS-1:0] arm_late;
-  logic [MAX_CHANNELS-1:0] active_all;
+  // ===========================================================================
+  // Armed and START counts
+  // ===========================================================================
+  // The flags hold the channels that were active at the ARM, so the counts are
+  // taken from them one cycle later and summed in the cycle after.
+  logic [NUM_CHANNELS-1:0] late;
+  logic [MAX_CHANNELS-1:0] pending_all;
   logic [MAX_CHANNELS-1:0] late_all;
-
-  assign arm_ref = POS_W'(blk_q - BLK_IDX_W'(START_BACK));
-  assign arm_far = (arm_diff_q[0] >= BLK_IDX_W'(FAR_BLOCKS));
+  logic [       CNT_W-1:0] armed_sum;
+  logic [       CNT_W-1:0] start_sum;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_late
-    assign arm_late[c] = meas.active[c] && start_late(meas.pos[c], arm_ref, arm_far);
+    assign late[c] = pending_q[c] && start_late(meas.pos[c], arm_ref_q, far_q);
   end
 
-  assign active_all = MAX_CHANNELS'(meas.active);
-  assign late_all   = MAX_CHANNELS'(arm_late);
+  assign pending_all = MAX_CHANNELS'(pending_q);
+  assign late_all    = MAX_CHANNELS'(late);
 
-  // ===========================================================================
-  // Armed and START counts, one stage after the ARM
-  // ===========================================================================
-  logic [CNT_W-1:0] armed_sum;
-  logic [CNT_W-1:0] start_sum;
+  always_ff @(posedge clk) begin
+    if (settle_q[SETTLE-1]) begin
+      for (int p = 0; p < PARTS; p++) begin
+        armed_part_q[p] <= PART_CNT_W'($countones(pending_all[p*PART_W+:PART_W]));
+        start_part_q[p] <= PART_CNT_W'($countones(late_all[p*PART_W+:PART_W]));
+      end
+    end
+  end
 
   always_comb begin
     armed_sum = '0;
@@ -185,62 +231,55 @@ module wb_meas
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (arm_accept) begin
-      for (int p = 0; p < PARTS; p++) begin
-        armed_part_q[p] <= PART_CNT_W'($countones(active_all[p*PART_W+:PART_W]));
-        start_part_q[p] <= PART_CNT_W'($countones(late_all[p*PART_W+:PART_W]));
-      end
-    end
-  end
-
   // ===========================================================================
   // Background scan after the ARM
   // ===========================================================================
-  // The scan owns the write port for NUM_CHANNELS + 1 cycles. It reads every
-  // row and writes it back with VALID clear, or writes the START record or the
-  // missed record of a channel that stopped since the ARM. Nothing else writes
-  // a row while it runs, so the read and the write of a row need no bypass.
-  // A host record read takes the read port and stalls the scan for a cycle,
-  // at most once in YIELD_GAP cycles, so the scan still ends in time.
-  logic                     scan_run_q;
-  logic                     scan_step;
-  logic                     scan_yield;
-  logic       [YIELD_W-1:0] yield_q;
-  logic       [  ROW_W-1:0] scan_row_q;
-  logic                     s1_valid_q;
-  logic       [  ROW_W-1:0] s1_row_q;
-  scan_kind_e               s1_kind_q;
-  meas_miss_e               s1_reason_q;
-  logic                     scan_busy;
-  scan_kind_e               scan_kind;
-  logic       [  POS_W-1:0] scan_ref;
+  // The record RAM is split into even and odd channels, and the scan visits
+  // one row of each half per cycle. It owns both write ports for PAIRS + 1
+  // cycles, reading every row and writing it back with VALID clear, or writing
+  // the START record or the missed record of a channel that stopped since the
+  // ARM. Nothing else writes a row while it runs, so the read and the write of
+  // a row need no bypass. A host record read takes the read ports and stalls
+  // the scan for a cycle, at most once in YIELD_GAP cycles.
+  logic                                scan_run_q;
+  logic                                scan_step;
+  logic                                scan_yield;
+  logic       [YIELD_W-1:0]            yield_q;
+  logic       [ PAIR_W-1:0]            scan_pair_q;
+  logic                                s1_valid_q;
+  logic       [ PAIR_W-1:0]            s1_pair_q;
+  scan_kind_e [ HALVES-1:0]            s1_kind_q;
+  meas_miss_e [ HALVES-1:0]            s1_reason_q;
+  scan_kind_e [ HALVES-1:0]            scan_kind;
+  logic       [ HALVES-1:0][ROW_W-1:0] scan_row;
 
   assign scan_busy = scan_run_q || s1_valid_q;
-  assign scan_ref  = POS_W'(arm_blk_q - BLK_IDX_W'(START_BACK));
 
   // the START count was taken at the ARM, so the position decides first
   always_comb begin
-    scan_kind = SCAN_CLEAR;
-    if (pending_q[scan_row_q]) begin
-      if (start_late(meas.pos[scan_row_q], scan_ref, far_q)) scan_kind = SCAN_START;
-      else if (!meas.active[scan_row_q]) scan_kind = SCAN_MISSED;
+    for (int h = 0; h < HALVES; h++) begin
+      scan_row[h]  = {scan_pair_q, 1'(h)};
+      scan_kind[h] = SCAN_CLEAR;
+      if (pending_q[scan_row[h]]) begin
+        if (start_late(meas.pos[scan_row[h]], arm_ref_q, far_q)) scan_kind[h] = SCAN_START;
+        else if (!meas.active[scan_row[h]]) scan_kind[h] = SCAN_MISSED;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scan_run_q <= 1'b0;
-      scan_row_q <= '0;
-      s1_valid_q <= 1'b0;
+      scan_run_q  <= 1'b0;
+      scan_pair_q <= '0;
+      s1_valid_q  <= 1'b0;
     end else begin
-      s1_valid_q <= scan_step && !arm_accept;
+      s1_valid_q <= scan_step;
       if (arm_accept) begin
-        scan_run_q <= 1'b1;
-        scan_row_q <= '0;
+        scan_run_q  <= 1'b1;
+        scan_pair_q <= '0;
       end else if (scan_step) begin
-        scan_run_q <= (32'(scan_row_q) != NUM_CHANNELS - 1);
-        scan_row_q <= scan_row_q + 1'b1;
+        scan_run_q  <= (32'(scan_pair_q) != PAIRS - 1);
+        scan_pair_q <= scan_pair_q + 1'b1;
       end
     end
   end
@@ -257,26 +296,37 @@ module wb_meas
 
   always_ff @(posedge clk) begin
     if (scan_step) begin
-      s1_row_q <= scan_row_q;
-      s1_kind_q <= scan_kind;
-      s1_reason_q <= (scan_kind == SCAN_START) ? MISS_START
-                     : (meas.overrun[scan_row_q] ? MISS_OVERRUN : MISS_DISABLE);
+      s1_pair_q <= scan_pair_q;
+      for (int h = 0; h < HALVES; h++) begin
+        s1_kind_q[h] <= scan_kind[h];
+        s1_reason_q[h] <= (scan_kind[h] == SCAN_START) ? MISS_START
+                          : (meas.overrun[scan_row[h]] ? MISS_OVERRUN : MISS_DISABLE);
+      end
     end
   end
 
   // ===========================================================================
   // Missed records of channels that stop after the scan
   // ===========================================================================
+  // The row offered in this cycle is left out of the next choice whenever the
+  // write port is free for it, without waiting for the flags that confirm the
+  // write. This keeps the flag multiplexer out of the priority encoder. A row
+  // left out but not written is chosen again one cycle later.
   logic [NUM_CHANNELS-1:0] stopped;
+  logic [NUM_CHANNELS-1:0] sel_taken;
   logic                    sel_valid_q;
   logic [       ROW_W-1:0] sel_row_q;
-  logic                    sel_live;
+  logic                    sel_free;
   logic                    sel_write;
 
-  logic [NUM_CHANNELS-1:0] sel_clr;
+  assign sel_free = sel_valid_q && !scan_busy && !meas.rec_valid;
 
-  // the record written in this cycle is left out, so it is not selected twice
-  assign stopped = pending_q & ~sel_clr & ~meas.active;
+  always_comb begin
+    sel_taken = '0;
+    if (sel_free) sel_taken[sel_row_q] = 1'b1;
+  end
+
+  assign stopped = pending_q & ~sel_taken & ~meas.active;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -290,41 +340,42 @@ module wb_meas
     end
   end
 
-  // the selection is one cycle old, so the flags are read again
-  assign sel_live = sel_valid_q && pending_q[sel_row_q] && !meas.active[sel_row_q];
+  // the choice is one cycle old, so the flags are read again
+  assign sel_write = sel_free && pending_q[sel_row_q] && !meas.active[sel_row_q];
 
   // ===========================================================================
   // Record RAM
   // ===========================================================================
-  logic                 wr_en;
-  logic     [ROW_W-1:0] wr_addr;
-  rec_row_t             wr_data;
-  logic                 rd_en;
-  logic     [ROW_W-1:0] rd_addr;
-  rec_row_t             rd_data;
-  logic                 eng_write;
-  logic                 host_want;
-  logic                 host_read;
+  logic                              eng_write;
+  logic                              host_want;
+  logic                              host_read;
+  logic     [HALVES-1:0]             wr_en;
+  logic     [HALVES-1:0][PAIR_W-1:0] wr_addr;
+  rec_row_t [HALVES-1:0]             wr_data;
+  logic     [HALVES-1:0]             rd_en;
+  logic     [HALVES-1:0][PAIR_W-1:0] rd_addr;
+  rec_row_t [HALVES-1:0]             rd_data;
 
   assign eng_write = meas.rec_valid && (32'(meas.rec_ch) < NUM_CHANNELS)
                      && pending_q[meas.rec_ch[ROW_W-1:0]] && !scan_busy;
-  assign sel_write = sel_live && !scan_busy && !eng_write;
   assign host_want = regs.req
                      && (((bus_state_q == BUS_IDLE) && req_rec_read) || (bus_state_q == BUS_REC));
   assign host_read = host_want && (!scan_run_q || (yield_q == '0));
   assign scan_step = scan_run_q && !host_read;
   assign scan_yield = scan_run_q && host_read;
 
-  // read port: host, then scan
-  assign rd_en = scan_step || host_read;
-  assign rd_addr = host_read ? req_row : scan_row_q;
+  // read ports: host, then scan
+  for (genvar h = 0; h < HALVES; h++) begin : g_read
+    assign rd_en[h]   = scan_step || (host_read && (req_half == 1'(h)));
+    assign rd_addr[h] = host_read ? req_pair : scan_pair_q;
+  end
 
   // ===========================================================================
   // Host view of rows the scan has not written
   // ===========================================================================
-  // A row at or past the scan, or the one it writes in the read cycle, is
-  // returned as the scan will leave it. A missed record of a channel that
-  // stopped after the ARM is not counted yet, so that row reads as cleared.
+  // A row at or past the scan, or one it writes in the read cycle, is returned
+  // as the scan will leave it. A missed record of a channel that stopped after
+  // the ARM is not counted yet, so that row reads as cleared.
   logic     host_ahead;
   logic     host_fresh;
   logic     host_late;
@@ -333,10 +384,10 @@ module wb_meas
   logic     host_start_q;
   rec_row_t host_rec;
 
-  assign host_ahead = scan_run_q && (req_row >= scan_row_q);
-  assign host_fresh = s1_valid_q && (req_row == s1_row_q);
-  assign host_late = start_late(meas.pos[req_row], scan_ref, far_q);
-  assign host_start = (host_fresh && (s1_kind_q == SCAN_START))
+  assign host_ahead = scan_run_q && (req_pair >= scan_pair_q);
+  assign host_fresh = s1_valid_q && (req_pair == s1_pair_q);
+  assign host_late = start_late(meas.pos[req_row], arm_ref_q, far_q);
+  assign host_start = (host_fresh && (s1_kind_q[req_half] == SCAN_START))
                       || (host_ahead && pending_q[req_row] && host_late);
 
   always_ff @(posedge clk) begin
@@ -347,7 +398,7 @@ module wb_meas
   end
 
   always_comb begin
-    host_rec = rd_data;
+    host_rec = rd_data[req_half];
     if (host_start_q) begin
       host_rec        = '0;
       host_rec.valid  = 1'b1;
@@ -361,80 +412,105 @@ module wb_meas
     end
   end
 
-  // write port: scan, then engine record, then missed record
+  // ===========================================================================
+  // Write ports: scan, then engine record, then missed record
+  // ===========================================================================
+  rec_row_t             missed_rec;
+  rec_row_t             engine_rec;
+  logic                 single_write;
+  logic     [ROW_W-1:0] single_row;
+  rec_row_t             single_rec;
+
   always_comb begin
-    wr_en     = 1'b0;
-    wr_addr   = s1_row_q;
-    wr_data   = '0;
-    rec_write = 1'b0;
-    if (s1_valid_q) begin
-      wr_en = 1'b1;
-      if (s1_kind_q == SCAN_CLEAR) begin
-        wr_data       = rd_data;
-        wr_data.valid = 1'b0;
-      end else begin
-        wr_data.valid  = 1'b1;
-        wr_data.missed = 1'b1;
-        wr_data.reason = s1_reason_q;
-        wr_data.gen    = gen_q;
-        wr_data.blk    = arm_blk_q;
-        wr_data.sample = arm_sample_q;
-        rec_write      = (s1_kind_q == SCAN_MISSED);
-      end
-    end else if (eng_write) begin
-      wr_en            = 1'b1;
-      wr_addr          = meas.rec_ch[ROW_W-1:0];
-      wr_data.valid    = 1'b1;
-      wr_data.gen      = gen_q;
-      wr_data.chip     = meas.rec_chip;
-      wr_data.frac     = meas.rec_frac;
-      wr_data.prim_cnt = meas.rec_prim_cnt;
-      wr_data.sec_idx  = meas.rec_sec_idx;
-      wr_data.cycles   = meas.rec_cycles;
-      wr_data.phase    = meas.rec_phase;
-      wr_data.blk      = arm_blk_q;
-      wr_data.sample   = arm_sample_q;
-      rec_write        = 1'b1;
+    missed_rec        = '0;
+    missed_rec.valid  = 1'b1;
+    missed_rec.missed = 1'b1;
+    missed_rec.gen    = gen_q;
+    missed_rec.blk    = arm_blk_q;
+    missed_rec.sample = arm_sample_q;
+  end
+
+  always_comb begin
+    engine_rec          = '0;
+    engine_rec.valid    = 1'b1;
+    engine_rec.gen      = gen_q;
+    engine_rec.chip     = meas.rec_chip;
+    engine_rec.frac     = meas.rec_frac;
+    engine_rec.prim_cnt = meas.rec_prim_cnt;
+    engine_rec.sec_idx  = meas.rec_sec_idx;
+    engine_rec.cycles   = meas.rec_cycles;
+    engine_rec.phase    = meas.rec_phase;
+    engine_rec.blk      = arm_blk_q;
+    engine_rec.sample   = arm_sample_q;
+  end
+
+  // one engine or missed record, into the half of its channel
+  always_comb begin
+    single_write = 1'b0;
+    single_row   = sel_row_q;
+    single_rec   = missed_rec;
+    if (eng_write) begin
+      single_write = 1'b1;
+      single_row   = meas.rec_ch[ROW_W-1:0];
+      single_rec   = engine_rec;
     end else if (sel_write) begin
-      wr_en          = 1'b1;
-      wr_addr        = sel_row_q;
-      wr_data.valid  = 1'b1;
-      wr_data.missed = 1'b1;
-      wr_data.reason = meas.overrun[sel_row_q] ? MISS_OVERRUN : MISS_DISABLE;
-      wr_data.gen    = gen_q;
-      wr_data.blk    = arm_blk_q;
-      wr_data.sample = arm_sample_q;
-      rec_write      = 1'b1;
+      single_write      = 1'b1;
+      single_rec.reason = meas.overrun[sel_row_q] ? MISS_OVERRUN : MISS_DISABLE;
     end
   end
 
-  wb_ram_1r1w #(
-      .DEPTH(NUM_CHANNELS),
-      .WIDTH(REC_W),
-      .MACRO("fakeregfile_64x64")
-  ) u_rec_ram (
-      .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data)
-  );
+  always_comb begin
+    rec_count = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      wr_en[h]   = 1'b0;
+      wr_addr[h] = s1_pair_q;
+      wr_data[h] = missed_rec;
+      if (s1_valid_q) begin
+        wr_en[h] = 1'b1;
+        if (s1_kind_q[h] == SCAN_CLEAR) begin
+          wr_data[h]       = rd_data[h];
+          wr_data[h].valid = 1'b0;
+        end else begin
+          wr_data[h].reason = s1_reason_q[h];
+          if (s1_kind_q[h] == SCAN_MISSED) rec_count = rec_count + 1'b1;
+        end
+      end else if (single_write && (single_row[0] == 1'(h))) begin
+        wr_en[h]   = 1'b1;
+        wr_addr[h] = single_row[ROW_W-1:1];
+        wr_data[h] = single_rec;
+        rec_count  = 2'd1;
+      end
+    end
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    wb_ram_1r1w #(
+        .DEPTH(PAIRS),
+        .WIDTH(REC_W),
+        .MACRO("fakeregfile_32x46")
+    ) u_rec_ram (
+        .clk    (clk),
+        .wr_en  (wr_en[h]),
+        .wr_addr(wr_addr[h]),
+        .wr_data(wr_data[h]),
+        .rd_en  (rd_en[h]),
+        .rd_addr(rd_addr[h]),
+        .rd_data(rd_data[h])
+    );
+  end
 
   // ===========================================================================
   // Pending flags
   // ===========================================================================
+  // The scan clears the flags of its rows from the registered stage, one cycle
+  // after it reads them, to keep its row decoder off the flag inputs.
   logic [NUM_CHANNELS-1:0] pending_clr;
 
   always_comb begin
-    sel_clr = '0;
-    if (sel_write) sel_clr[sel_row_q] = 1'b1;
-  end
-
-  always_comb begin
     pending_clr = '0;
-    if (scan_step && (scan_kind != SCAN_CLEAR)) pending_clr[scan_row_q] = 1'b1;
+    for (int h = 0; h < HALVES; h++) begin
+      if (s1_valid_q && (s1_kind_q[h] != SCAN_CLEAR)) pending_clr[{s1_pair_q, 1'(h)}] = 1'b1;
+    end
     if (meas.rec_valid) pending_clr[meas.rec_ch[ROW_W-1:0]] = 1'b1;
     if (sel_write) pending_clr[sel_row_q] = 1'b1;
   end
@@ -455,7 +531,7 @@ module wb_meas
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed_cnt_q <= '0;
-    end else if (settle_q[SETTLE-1]) begin
+    end else if (settle_q[SETTLE-2]) begin
       armed_cnt_q <= armed_sum;
     end
   end
@@ -472,6 +548,7 @@ module wb_meas
       sample_q     <= '0;
       arm_blk_q    <= '0;
       arm_sample_q <= '0;
+      arm_ref_q    <= '0;
       far_q        <= 1'b0;
     end else begin
       settle_q  <= {arm_accept, settle_q[SETTLE-1:1]};
@@ -488,18 +565,19 @@ module wb_meas
         gen_q        <= gen_q + 1'b1;
         arm_blk_q    <= blk_q;
         arm_sample_q <= sample_q;
+        arm_ref_q    <= POS_W'(blk_q - BLK_IDX_W'(START_BACK));
         far_q        <= arm_far;
       end
 
       // the START records count from the ARM, the scan only stores them
-      if (settle_q[SETTLE-1]) begin
-        written_q <= start_sum + CNT_W'(rec_write);
-      end else if (rec_write) begin
-        written_q <= written_q + 1'b1;
+      if (settle_q[SETTLE-2]) begin
+        written_q <= start_sum + CNT_W'(rec_count);
+      end else begin
+        written_q <= written_q + CNT_W'(rec_count);
       end
 
-      // the counts are loaded one cycle after the ARM
-      if (armed_q && !done_q && !settle_q[SETTLE-1] && (written_q == armed_cnt_q)) begin
+      // the counts are loaded two cycles after the ARM
+      if (armed_q && !done_q && !counting && (written_q == armed_cnt_q)) begin
         done_q    <= 1'b1;
         ev_meas_q <= 1'b1;
       end

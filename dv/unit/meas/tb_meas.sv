@@ -12,8 +12,8 @@ module tb_meas;
   localparam int ARM_WAIT_MAX = 3;
   localparam int STATUS_WAIT_MAX = 4;
   localparam int REC_WAIT_MAX = 8;
-  // the scan yields at most one cycle in eight to record reads
-  localparam int SCAN_MAX = NUM_CHANNELS + (NUM_CHANNELS + 6) / 7 + 1;
+  // two rows per cycle, and at most one cycle in eight yielded to record reads
+  localparam int SCAN_MAX = NUM_CHANNELS / 2 + (NUM_CHANNELS / 2 + 6) / 7 + 1;
   localparam int REG_READ_WAIT_MAX = 1;
   localparam int REG_WRITE_WAIT_MAX = 2;
   localparam logic [HADDR_W-1:0] BASE = MEAS_BASE;
@@ -286,6 +286,14 @@ module tb_meas;
     reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
     reg_write(MEAS_BLK, head - 1, 1'b0, REG_WRITE_WAIT_MAX);
     reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    // the same limits where the difference borrows from bit 16
+    set_head(32'h1234_FFFC);
+    reg_write(MEAS_BLK, head + 7, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    reg_write(MEAS_BLK, head + 32'h8000_0000, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    reg_write(MEAS_BLK, head + 32'hFFFF_0000, 1'b0, REG_WRITE_WAIT_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
     reg_write(MEAS_CMD, 32'd2, 1'b1, REG_WRITE_WAIT_MAX);
     reg_read(MEAS_CMD, word, 1'b0, REG_READ_WAIT_MAX);
     expect_eq("MEAS_CMD reads zero", word, 0);
@@ -303,18 +311,35 @@ module tb_meas;
 
   task automatic case_no_channel();
     int events;
+    logic [31:0] word;
     begin_case();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+    // the index crosses bit 16 of the head
+    set_head(32'h0001_FFFB);
     events = ev_count;
     arm(head + 8, 3'd5, 0, 0);
     check_status(1'b1, STATUS_WAIT_MAX);
     wait_cycles(4);
     expect_eq("one event for an ARM without channels", ev_count - events, 1);
-    // an ARM right after, while the scan of the first still runs
-    arm(head + 9, 3'd1, 0, 0);
-    check_status(1'b1, STATUS_WAIT_MAX);
     learn_records();
     end_case("meas_no_channel");
+
+    // an ARM while the scan of the previous ARM runs is refused
+    begin_case();
+    events = ev_count;
+    arm(head + 9, 3'd1, 0, 0);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    expect_eq("ARM refused during the scan", dut.scan_busy, 1);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    reg_read(MEAS_BLK, word, 1'b0, REG_READ_WAIT_MAX);
+    expect_eq("MEAS_BLK unchanged", word, meas_blk);
+    wait_cycles(SCAN_MAX);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b0, ARM_WAIT_MAX);
+    gen++;
+    check_status(1'b1, STATUS_WAIT_MAX);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    expect_eq("one event per accepted ARM", ev_count - events, 2);
+    end_case("meas_arm_in_scan");
   endtask
 
   task automatic case_records();
@@ -331,7 +356,7 @@ module tb_meas;
     // channel 1 and 2 start late, 3 stops before the scan reaches it, the
     // rest are latched by the engine or stop later
     late          = 1;
-    stopped_early = 3;
+    stopped_early = NUM_CHANNELS - 2;
     stopped_late  = 4;
     overrun_ch    = NUM_CHANNELS - 1;
     meas_blk      = head + 40;
@@ -459,7 +484,7 @@ module tb_meas;
 
     reads_in_scan  = 0;
     for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) begin
-      if (dut.scan_run_q && (ch >= int'(dut.scan_row_q))) reads_in_scan++;
+      if (dut.scan_run_q && (ch / 2 >= int'(dut.scan_pair_q))) reads_in_scan++;
       check_record(ch);
     end
     expect_eq("record reads ahead of the scan", reads_in_scan > 0, 1);
@@ -479,20 +504,51 @@ module tb_meas;
     end_case("meas_read_during_scan");
   endtask
 
-  // every armed channel starts late, so the ARM completes the measurement
+  // Every armed channel starts late, so the ARM completes the measurement,
+  // and an ARM right after it is refused while the scan stores the records.
   task automatic case_all_start();
     int events;
     begin_case();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      set_channel(ch, ch < 3, 1'b0, POS_W'(head + 500));
+      set_channel(ch, (ch < 3) || (ch == NUM_CHANNELS - 1), 1'b0, POS_W'(head + 500));
     end
     events = ev_count;
-    arm(head + 10, 3'd7, 3, 3);
+    arm(head + 10, 3'd7, 4, 4);
+    reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+    expect_eq("ARM refused during the scan", dut.scan_busy, 1);
     check_status(1'b1, STATUS_WAIT_MAX);
-    for (int ch = 0; ch < 3; ch++) expected[ch] = missed_record(MISS_START);
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if ((ch < 3) || (ch == NUM_CHANNELS - 1)) expected[ch] = missed_record(MISS_START);
+    end
+    for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) check_record(ch);
     expect_eq("one event", ev_count - events, 1);
     end_case("meas_all_start");
+  endtask
+
+  // An index 2056 blocks or more ahead of the head cannot have a START record,
+  // even where the 13-bit positions would compare as ahead of it.
+  task automatic case_far();
+    int events;
+    logic [POS_W-1:0] alias_pos;
+    begin_case();
+    set_head(32'h0042_FFF0);
+    meas_blk  = head + 32'd5000;
+    alias_pos = POS_W'(meas_blk - 4 + 10);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, ch < 2, 1'b0, alias_pos);
+    events = ev_count;
+    arm(meas_blk, 3'd3, 2, 0);
+    check_status(1'b0, STATUS_WAIT_MAX);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    set_channel(0, 1'b0, 1'b0, '0);
+    set_channel(1, 1'b0, 1'b1, '0);
+    expected[0] = missed_record(MISS_DISABLE);
+    expected[1] = missed_record(MISS_OVERRUN);
+    written_cnt = 2;
+    wait_cycles(SCAN_MAX + 4);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    expect_eq("one event", ev_count - events, 1);
+    end_case("meas_far");
   endtask
 
   // a core reset clears the status and keeps the records
@@ -542,6 +598,7 @@ module tb_meas;
     case_burst();
     case_read_during_scan();
     case_all_start();
+    case_far();
     case_reset();
 
     $display("%0d errors", errors);
