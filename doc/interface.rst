@@ -728,8 +728,7 @@ the package by ``sw/gen_regs.py``.
    ARM and a measurement record   cannot meet, because an ARM is accepted only
    write                          when every record of the previous ARM has been
                                   counted. An ARM during the scan of the previous
-                                  ARM restarts the scan, and START records that the
-                                  old scan had not stored are not stored
+                                  ARM is refused (section 13.1)
    disable and a measurement      the record is written when the block that holds
    latch                          m was issued before the stop, because it reaches
                                   the measurement unit before the write-back that
@@ -986,10 +985,10 @@ blocks.
 The host writes a measurement index, the block ``MEAS_BLK`` and the sample
 ``MEAS_SAMPLE`` within it, so that m = 8 ``MEAS_BLK`` + ``MEAS_SAMPLE``, and
 writes ARM to ``MEAS_CMD``. An ARM is refused with an ERROR response and
-changes nothing when a measurement is armed and not done, or when
-(``MEAS_BLK`` - head) mod 2^32 is not in [8, 2^31) for the head of any band
-of the build. A margin of 8 blocks covers the prompt offset of up to 32
-samples and the pipeline.
+changes nothing when a measurement is armed and not done, while the scan of
+the previous ARM still runs (see below), or when (``MEAS_BLK`` - head) mod
+2^32 is not in [8, 2^31) for the head of any band of the build. A margin of
+8 blocks covers the prompt offset of up to 32 samples and the pipeline.
 
 An accepted ARM clears the VALID bit of every record, increments
 ``MEAS_STATUS.GEN``, and arms every channel that is not INACTIVE at that
@@ -1034,24 +1033,27 @@ is dropped, so ``meas_code_valid`` is written back as zero. The record is sent
 to the measurement unit two cycles after the engine issues the block that
 holds m, and it is written into the record RAM in the cycle it arrives.
 
-After an accepted ARM a background scan visits one record per cycle for
-NUM_CHANNELS + 1 cycles. It rewrites each record with VALID clear and its
-other bits unchanged, stores the START records, and writes the missed record
-of an armed channel that became INACTIVE since the ARM. Missed records of
-channels that become INACTIVE later are written one per cycle, lowest channel
-first.
+After an accepted ARM a background scan rewrites each record with VALID
+clear and its other bits unchanged, stores the START records, and writes the
+missed record of an armed channel that became INACTIVE since the ARM. The
+record RAM is split into even and odd channels, and the scan visits one
+record of each per cycle, so it takes NUM_CHANNELS / 2 + 1 cycles. An ARM
+while the scan runs is refused, so the scan of every accepted ARM completes.
+Missed records of channels that become INACTIVE later are written one per
+cycle, lowest channel first.
 
-A host record read has priority over the scan for the read port of the
+A host record read has priority over the scan for the read ports of the
 record RAM, and the scan then waits one cycle. After yielding, the scan keeps
-the port for the next seven cycles, so a record read waits at most six cycles
-because the previous read ends one cycle after its own RAM read. The scan
-therefore loses at most one cycle in eight and ends within NUM_CHANNELS +
-ceil(NUM_CHANNELS / 7) + 1 cycles of the ARM, 75 cycles at 64 channels. A
+the ports for the next seven cycles, so a record read waits at most six
+cycles because the previous read ends one cycle after its own RAM read. The
+scan therefore loses at most one cycle in eight and ends within
+NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1 cycles of the ARM, 38 cycles
+at 64 channels, and an ARM written after that is not refused for the scan. A
 channel with a START record can be visited only once the head has passed its
 start block, at least six blocks after the ARM check, and no record can
 arrive before the head has passed ``MEAS_BLK``. Six blocks take more than 80
 core cycles because ``adc_clk`` runs at no more than half the ``clk``
-frequency, so the scan has ended by then.
+frequency, more than twice the length of the scan.
 
 A record read of a row that the scan has not yet written, or writes in the
 cycle of the read, returns what the scan leaves there: the START record of a
