@@ -255,7 +255,7 @@ module wb_meas
 
   assign scan_busy = scan_run_q || s1_valid_q;
 
-  // the START count was taken at the ARM, so the position decides first
+  // the START count is taken from the positions, so the position decides first
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       scan_row[h]  = {scan_pair_q, 1'(h)};
@@ -311,7 +311,7 @@ module wb_meas
   // The row offered in this cycle is left out of the next choice whenever the
   // write port is free for it, without waiting for the flags that confirm the
   // write. This keeps the flag multiplexer out of the priority encoder. A row
-  // left out but not written is chosen again one cycle later.
+  // left out but not written is chosen again in a later cycle.
   logic [NUM_CHANNELS-1:0] stopped;
   logic [NUM_CHANNELS-1:0] sel_taken;
   logic                    sel_valid_q;
