@@ -178,6 +178,11 @@ bit. Each also reads every field of the final loop row.
                                           the software loop and back
    sched_cx_simultaneous_dumps      large two hardware-loop channels dumping in     pass
                                           one block
+   loop_clamps                      large gains and seeded integrators that clamp   pass
+                                          ``int_freq``, carr_out, ``int_accel``,
+                                          ``int_code`` and code_out on six
+                                          channels, a control channel, a ``sat``
+                                          bit written by the host kept
    ================================ ===== ========================================= ======
 
 The status is that of the last run of ``make test_top`` against the
@@ -211,8 +216,10 @@ known.
    it (request served).
 7. The loop cases run 2.3 to 4.3 ms of signal, so a loop makes two to four
    updates. Pull-in and jitter are shown on the model alone (``make
-   unit_model`` and ``make loop_jitter``), and the clamps of the filters are
-   reached only in the loop assist unit test.
+   unit_model`` and ``make loop_jitter``). The clamps are reached at the top
+   level only in ``loop_clamps``, whose integrators are seeded near their
+   limits, and only the final loop row of each channel is read, so a ``sat``
+   bit set and then lost between updates would show only in the records.
 
 4. Measurement and acquisition tests
 ====================================
@@ -251,4 +258,39 @@ reference model.
    acq_track64                large a search while 64 channels track, records unchanged (DR-3)             pass
    acq_gap                    large an ADC gap during capture ends the search with ERROR, ABORT of a       pass
                                     search and of a capture
+   meas_enable_pending        large ENABLE refused while the channel's missed record is pending, STATUS    pass
+                                    and measurement state unchanged, taken once the record is written
+   meas_scan_arm              large an ARM during the scan of an ARM that is done at once is refused, with  fail
+                                    no channel and with 64 START records, status and records unchanged
+   meas_scan_arm_small        small the same in the small build                                            fail
+   meas_scan_margin           large ARM at head + 8 with 64 channels, 16 START records, records read       pass
+                                    during the scan, every record and status bit
+   acq_busy_fill              large code fill of a 10,240-chip memory code while the host and the engine   pass
+                                    use the code RAM, ``ACQ_CYCLES`` within 10,240 + P (K N + 16)
    ========================== ===== ====================================================================== ======
+
+The measurement cases above rest on the following timing, which the script
+checks with cycle marks.
+
+* The scan after an ARM lasts at least NUM_CHANNELS + 1 cycles. Section
+  13.1 does not state the order in which it visits the records, and the case
+  takes it to be channel order, so the scan reaches channel 63 at least 64
+  cycles after the ARM. ``meas_enable_pending`` stops channel 63 with
+  ``RUN`` clear, so that it becomes INACTIVE at once, and issues the ENABLE
+  within 40 cycles of the ARM, while the missed record is still pending.
+* A channel that stops after the scan has passed it gets its missed record
+  about one cycle after it becomes INACTIVE. A ``STATUS`` read cannot resolve
+  that window, so channel 62 is enabled directly after INACTIVE is read, and
+  the ENABLE is repeated while it gets ERROR. Every refusal must leave
+  ``STATUS`` unchanged, and the record must be the missed DISABLE record. In
+  the last run the first ENABLE was taken.
+* The refused ARMs of ``meas_scan_arm`` complete within NUM_CHANNELS cycles of
+  the accepted ARM, so they fall in its scan.
+* ``meas_scan_margin`` reads ``HEAD_L1`` back to back and writes ARM within a
+  block of the head reaching ``MEAS_BLK`` - 8, at the fastest ADC rate that
+  the specification allows (``halfclk=4``). The ARM must be accepted. The
+  records read with VALID clear during the scan are followed by a read of
+  ``HEAD_L1`` that must not be past ``MEAS_BLK``.
+
+In the last run the code fill of ``acq_busy_fill`` with one pass of 48
+cycles gave ``ACQ_CYCLES`` = 747, against the bound of 10,288.

@@ -37,6 +37,9 @@ class wb_tb_script;
   int              replicate                      = 1;
   int              stride                         = 8;
 
+  // cycle of the last MARK
+  longint          mark;
+
   bit              abort;
   bit              running;
   bit              ended;
@@ -263,6 +266,44 @@ class wb_tb_script;
           #(CLK_PS);
         end
       end
+      "POLL_GAP": begin
+        if (tokens.size() != 2) begin
+          bad(number, go_on);
+          return;
+        end
+        poll_gap = tokens[1].atoi();
+      end
+      "MARK":  mark = master.cycle;
+      "WITHIN": begin
+        if (tokens.size() != 2) begin
+          bad(number, go_on);
+          return;
+        end
+        if (master.cycle - mark > longint'(tokens[1].atoi()))
+          tb_error($sformatf(
+                   "%s: %0d cycles since MARK, the case needs at most %s",
+                   where(
+                       number
+                   ),
+                   master.cycle - mark,
+                   tokens[1]
+                   ));
+        else tb_note($sformatf("%s: %0d cycles since MARK", where(number), master.cycle - mark));
+      end
+      "WAIT_HEAD": begin
+        if (tokens.size() != 3) begin
+          bad(number, go_on);
+          return;
+        end
+        wait_head(tokens[1].atoi(), tokens[2].atoi(), number);
+      end
+      "ENABLE_RETRY": begin
+        if (tokens.size() != 3) begin
+          bad(number, go_on);
+          return;
+        end
+        enable_retry(tokens[1].atoi(), tokens[2].atoi(), number);
+      end
       "WAIT_CLK": begin
         longint limit = master.cycle + tokens[1].atoi();
         while (master.cycle < limit && !abort) #(CLK_PS);
@@ -311,6 +352,76 @@ class wb_tb_script;
       end
       default: bad(number, go_on);
     endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Head transition: back-to-back reads of HEAD_L1 until it reaches a block
+  // ---------------------------------------------------------------------------
+  // The reads must see the block before the wanted one, so that the next
+  // access follows the head change by a few cycles only.
+  task automatic wait_head(bit [31:0] block, int timeout, int number);
+    longint limit = master.cycle + timeout;
+    bit [31:0] head;
+    bit [31:0] previous;
+    bit seen_before;
+    forever begin
+      master.rd(32'(REG_HEAD_L1), head);
+      if (head == block) break;
+      if (head - block < 32'h8000_0000) begin
+        tb_error($sformatf("%s: head %0d passed block %0d unseen", where(number), head, block));
+        return;
+      end
+      if (master.cycle > limit) begin
+        tb_error($sformatf("%s: head %0d short of block %0d", where(number), head, block));
+        return;
+      end
+      seen_before = head == block - 1;
+      previous = head;
+    end
+    if (!seen_before)
+      tb_error($sformatf(
+               "%s: head went from %0d to %0d without the read of block %0d",
+               where(
+                   number
+               ),
+               previous,
+               head,
+               block - 1
+               ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ENABLE of an inactive channel, repeated while it gets ERROR
+  // ---------------------------------------------------------------------------
+  // A refused ENABLE must leave the channel inactive with its cause, and the
+  // refusal must end after a bounded number of attempts.
+  task automatic enable_retry(int channel, int attempts, int number);
+    bit [31:0] first_status;
+    bit [31:0] status;
+    bit error;
+    master.rd(chan_addr(channel, PAGE_STATUS), first_status);
+    for (int attempt = 1; attempt <= attempts; attempt++) begin
+      master.write(chan_addr(channel, PAGE_CMD), CMD_ENABLE, error);
+      if (!error) begin
+        enabled[channel] = 1'b1;
+        tb_note($sformatf(
+                "%s: ENABLE of channel %0d taken at attempt %0d", where(number), channel, attempt));
+        return;
+      end
+      master.rd(chan_addr(channel, PAGE_STATUS), status);
+      if (status != first_status)
+        tb_error($sformatf(
+                 "%s: refused ENABLE changed STATUS of channel %0d from %08h to %08h",
+                 where(
+                     number
+                 ),
+                 channel,
+                 first_status,
+                 status
+                 ));
+    end
+    tb_error($sformatf(
+             "%s: ENABLE of channel %0d refused %0d times", where(number), channel, attempts));
   endtask
 
   function automatic void bad(int number, output bit go_on);

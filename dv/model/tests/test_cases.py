@@ -13,11 +13,13 @@ SCRIPT_LINE = re.compile(
     r"(#.*|W [0-9a-f]{5} [0-9a-f]{8}|WE [0-9a-f]{5} [0-9a-f]{8}|R [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
     r"|RE [0-9a-f]{5}|RANY [0-9a-f]{5} [0-9a-f]{8}(?: [0-9a-f]{8})+"
     r"|POLL [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8} \d+|PLAY|WAIT_BLOCK \d+|WAIT_CLK \d+"
-    r"|IRQ (?:result|meas|acq|error) [01]|RESET \d+|RANGE [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}|END)")
+    r"|IRQ (?:result|meas|acq|error) [01]|RESET \d+|RANGE [0-9a-f]{5} [0-9a-f]{8} [0-9a-f]{8}"
+    r"|POLL_GAP \d+|MARK|WITHIN \d+|WAIT_HEAD \d+ \d+|ENABLE_RETRY \d+ \d+|END)")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
-# measurement cases whose channels stop before a dump, so that no record is cut
-NO_DUMP_CASES = ("meas_visit_disable", "meas_reset")
+# measurement cases whose channels stop before a dump or never run, so that no
+# record is cut
+NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm")
 # written by make accept outside CI, because it takes minutes and 600 MB
 OUTSIDE_CI_CASES = ("accept_100ms",)
 

@@ -612,7 +612,7 @@ CASES.update(cases_meas.CASES)
 # because cases_acq imports this module
 from . import cases_acq  # noqa: E402
 
-for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track"):
+for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track", "acq_busy_fill"):
     CASES[_name] = lambda name=_name: cases_acq.CASES[name]()
 
 # acceptance cases, built on the loop, measurement and acquisition cases

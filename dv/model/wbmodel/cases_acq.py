@@ -360,9 +360,105 @@ def acq_track_case():
     return TrackAcqCase(base, searches)
 
 
+
+# -----------------------------------------------------------------------------
+# Code fill against a busy code RAM
+# -----------------------------------------------------------------------------
+
+LONG_SLOT = 0
+SPARE_SLOT = 10
+HAMMER_READS = 1800
+HAMMER_WRITES = 600
+
+
+class BusyFillCase(TrackAcqCase):
+    """Memory-code channels tracking, a capture and search, then a search of
+    the longest memory code while the host keeps accessing the code RAM."""
+
+    def write(self, directory):
+        directory = Path(directory)
+        base = self.base
+        records = cases.write_case(base, directory)
+        _, decoded = cases.file_levels(base, cases.case_levels(base))
+        ram = cases.code_ram(base)
+        parts = list(search_lines(base.name, self.searches, decoded, ram, base.build,
+                                  capture_cycles(self.searches)))
+        (first_before, first_after, first), (second_before, second_after, second) = parts
+        lines = (directory / "host.txt").read_text().splitlines()
+        play = lines.index("PLAY")
+        run = next(index for index in range(play, len(lines))
+                   if lines[index].startswith(f"W {regs.CTRL:05x}"))
+        mask = [f"W {regs.IRQ_MASK:05x} {regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_ACQ:08x}"]
+        # short visits, so that the engine fetches code words as often as it can
+        threshold = [f"W {regs.THRESHOLD:05x} {1:08x}"]
+        lines = (lines[:play] + mask + first_before + lines[play: run + 1] + threshold
+                 + first_after + second_before + hammer_lines(ram) + second_after
+                 + lines[run + 1:])
+        (directory / "host.txt").write_text("\n".join(lines) + "\n")
+        info = json.loads((directory / "case.json").read_text())
+        info["searches"] = describe_searches(self.searches, [first, second])
+        (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
+        return records
+
+
+def hammer_lines(ram):
+    """Back-to-back code RAM reads of the filled code and the channels' codes,
+    and writes of a slot that no one uses, read back afterwards."""
+    script = program.Script()
+    script.comment("code RAM accesses during the code fill")
+    script.command("POLL_GAP", 0)
+    used = sorted(ram)
+    spare = SPARE_SLOT * codes.SLOT_WORDS
+    writes = []
+    for index in range(HAMMER_READS):
+        word_address = used[(index * 37) % len(used)]
+        script.read(regs.CODE_BASE + 4 * word_address, ram[word_address])
+        if index % 3 == 2 and len(writes) < HAMMER_WRITES:
+            target = spare + len(writes) % codes.SLOT_WORDS
+            value = (0x9E37_79B9 * (len(writes) + 1)) & 0xFFFF_FFFF
+            script.write(regs.CODE_BASE + 4 * target, value)
+            writes.append((target, value))
+    last = {}
+    for target, value in writes:
+        last[target] = value
+    for target, value in sorted(last.items()):
+        script.read(regs.CODE_BASE + 4 * target, value)
+    script.command("POLL_GAP", 32)
+    return script.lines
+
+
+def acq_busy_fill():
+    kind = signal.galileo_e1(pilot_seed=401, data_seed=402)
+    chips_per_sample = 1.023e6 / SAMPLE_RATE
+    start = 40
+    code_phase = kind.length - 30000.0 * chips_per_sample - 8 * start * chips_per_sample
+    sat = Satellite(kind, doppler_hz=-1730.0, code_phase=code_phase, cn0_dbhz=45.0,
+                    carrier_phase=0.6, data_seed=first_equal_symbols(5))
+    blocks = start + acq.SNAPSHOT_BLOCKS + 1700
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=75)
+    intermediate = scenario.intermediate_hz[BAND_L1]
+    long_code = codes.memory_code(503, length=acq.MAX_CODE_LEN)
+    memory = {4: kind.pilot.chips, 5: kind.data.chips, LONG_SLOT: long_code}
+    setups = [program.ChannelSetup(index, sat, track_slot=4, data_slot=5, boc=True,
+                                   secondary=codes.SECONDARY["CS25"], data_en=True,
+                                   el_spacing=2 + index, vv_spacing=10 + index % 7,
+                                   code_offset=0.29 * index)
+              for index in range(8)]
+    base = cases.Case("acq_busy_fill", "memory-code search while the host and the engine use "
+                      "the code RAM", tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG),
+                      blocks, scenario, setups, memory=memory)
+    pilot = acq.code_config(None, kind.length, boc=True, track_slot=4, data_slot=5)
+    first, truth = grid(sat, intermediate, start, pilot, 8, 32, 65535, 500.0, 1)
+    # the longest memory code on the held snapshot, one short pass after the fill
+    long_config = acq.code_config(None, acq.MAX_CODE_LEN, track_slot=LONG_SLOT)
+    second, _ = grid(sat, intermediate, start, long_config, 5, 16, 65535, 500.0, 1,
+                     coh_len=acq.MIN_COH_LEN, capture=0)
+    return BusyFillCase(base, [Search(first, truth), Search(second, check_cycles=True)])
+
 CASES = {
     "acq_l1ca": acq_l1ca,
     "acq_e1": acq_e1,
     "acq_l5": acq_l5,
     "acq_track": acq_track_case,
+    "acq_busy_fill": acq_busy_fill,
 }

@@ -346,6 +346,63 @@ def loop_dr1():
     return case
 
 
+
+def loop_clamps():
+    """Gains and seeded integrators that drive the filters into their clamps."""
+    m7 = cases.M7
+    sat_l1 = Satellite(signal.custom_lfsr(m7, BAND_L1, 10.23e6), doppler_hz=1200.0,
+                       code_phase=44.4, cn0_dbhz=55.0, carrier_phase=0.3)
+    sat_l5 = Satellite(signal.custom_lfsr(m7, BAND_L5, 10.23e6), doppler_hz=-800.0,
+                       code_phase=90.9, cn0_dbhz=55.0, carrier_phase=0.6)
+    blocks = 2000
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=74)
+    top48 = (1 << 47) - (1 << 20)
+    top32 = (1 << 31) - (1 << 12)
+    biggest = loop.unsigned(0x7FFF, 16)
+    most_negative = loop.unsigned(-0x8000, 16)
+    plans = [
+        # control channel, no clamp
+        (sat_l1, MODE_HW | MODE_AID, {}, 0),
+        # carrier integrator seeded at its top
+        (sat_l1, MODE_HW, {"int_freq": top48, "coef_pll_k2": biggest, "coef_pll_s2": 0},
+         loop.SAT_FREQ),
+        # acceleration integrator seeded at its top
+        (sat_l5, MODE_HW | MODE_CARR3 | MODE_PLL4Q,
+         {"int_accel": top32, "coef_pll_k3": biggest, "coef_pll_s3": 8}, loop.SAT_ACCEL),
+        # code integrator seeded at its top
+        (sat_l1, MODE_HW | MODE_DLL2, {"int_code": top48, "coef_dll_k2": biggest,
+                                       "coef_dll_s2": 0}, loop.SAT_CODE),
+        # code output only, from an integrator seeded at its top
+        (sat_l5, MODE_HW | MODE_DLLPOW, {"int_code": top48, "coef_dll_k1": biggest,
+                                         "coef_dll_s1": 0}, loop.SAT_CODE),
+        # carrier output only, negative, from a seeded integrator
+        (sat_l1, MODE_HW | MODE_FLL2Q, {"int_freq": loop.unsigned(-top48, 48),
+                                        "coef_pll_k1": most_negative, "coef_pll_s1": 0},
+         loop.SAT_FREQ),
+        # a bit written by the host stays set
+        (sat_l1, MODE_HW | MODE_AID, {"sat": loop.SAT_ACCEL}, loop.SAT_ACCEL),
+        # every filter at once
+        (sat_l5, MODE_HW | MODE_CARR3 | MODE_DLL2 | MODE_PLL4Q,
+         {"int_freq": loop.unsigned(-top48, 48), "int_accel": loop.unsigned(-top32, 32),
+          "int_code": top48, "coef_pll_k2": biggest, "coef_pll_s2": 1,
+          "coef_pll_k3": most_negative, "coef_pll_s3": 0, "coef_dll_k2": biggest,
+          "coef_dll_s2": 0}, loop.SAT_FREQ | loop.SAT_ACCEL | loop.SAT_CODE),
+    ]
+    setups = []
+    expected = {}
+    for index, (sat, mode, changes, bits) in enumerate(plans):
+        setup = ChannelSetup(index, sat, code=m7, track_len=1 + index % 2, el_spacing=2 + index,
+                             vv_spacing=9 + index)
+        with_loop(setup, scenario, mode, pll_bw=15.0, pll_order=3 if mode & MODE_CARR3 else 2,
+                  dll_bw=2.0, dll_order=2 if mode & MODE_DLL2 else 1)
+        setup.loop.update(changes)
+        setups.append(setup)
+        expected[index] = bits
+    case = LoopCase("loop_clamps", "carrier and code filters driven into their clamps",
+                    tlm.LARGE, formats(), blocks, scenario, setups)
+    case.sat_bits = expected
+    return case
+
 CASES = {
     "loop_pull_in": loop_pull_in,
     "loop_doppler_rate": loop_doppler_rate,
@@ -363,6 +420,7 @@ CASES = {
     "loop_visit_apply": visit_during_apply,
     "loop_simultaneous": simultaneous_dumps,
     "loop_disable_service": disable_in_service,
+    "loop_clamps": loop_clamps,
 }
 cases.CASES.update(CASES)
 
@@ -620,6 +678,13 @@ def write_loop_case(case, directory):
     if case.same_dump_block:
         check_same_block(case, [record for record in records
                                 if record.channel not in {stop.channel for stop in stops}])
+    sat_bits = getattr(case, "sat_bits", None)
+    if sat_bits is not None:
+        for index, bits in sat_bits.items():
+            row = final[index]["loop"]
+            if row["sat"] != bits:
+                raise AssertionError(f"{case.name}: channel {index} ends with sat {row['sat']}, "
+                                     f"the case is built for {bits}")
     (directory / "host.txt").write_text(loop_script(case, model_channels, records, final, stops))
 
     lines = [f"# {case.name}: {case.description}",

@@ -27,6 +27,11 @@ MEAS_FIELDS = ("meas_code_valid", "meas_chip", "meas_frac", "meas_sec_idx")
 WRAP_ARMS = 255
 
 M7 = cases.M7
+# cycles after an ARM by which its scan has ended (75 at 64 channels)
+SCAN_WAIT = 100
+FAST_POLL = 400
+STATUS_FIELDS = (cases.STATUS_STATE | cases.STATUS_STOPPING | cases.STATUS_COMMIT
+                 | cases.STATUS_WAITING | cases.STATUS_CAUSE)
 MEMORY_255 = codes.memory_code(301, length=255)
 
 
@@ -176,6 +181,8 @@ def refusal_lines(script, case):
     script.read(regs.IRQ_STATUS, IRQ_MEAS, IRQ_MEAS)
     script.command("WAIT_CLK", 4)
     script.command("IRQ", "meas", 1)
+    # an ARM during the scan of the previous one is refused
+    script.command("WAIT_CLK", SCAN_WAIT)
     script.write(MEAS_BLK, 8)
     script.write(MEAS_SAMPLE, 0)
     script.write(MEAS_CMD, MEAS_ARM)
@@ -184,8 +191,9 @@ def refusal_lines(script, case):
     script.read(regs.IRQ_STATUS, 0, IRQ_MEAS)
     script.command("WAIT_CLK", 4)
     script.command("IRQ", "meas", 0)
-    script.comment(f"GEN wraps after {WRAP_ARMS} more ARMs")
+    script.comment(f"GEN wraps after {WRAP_ARMS} more ARMs, each after the scan of the last")
     for _ in range(WRAP_ARMS):
+        script.command("WAIT_CLK", SCAN_WAIT)
         script.write(MEAS_CMD, MEAS_ARM)
     script.read(MEAS_STATUS, meas.Arm(8, 0, 2 + WRAP_ARMS).status())
     script.write(regs.IRQ_STATUS, IRQ_MEAS)
@@ -668,6 +676,289 @@ def meas_64():
     return with_plan(case, Plan([(300, 5), (700, 1)]))
 
 
+
+# -----------------------------------------------------------------------------
+# Rules around the scan after an ARM
+# -----------------------------------------------------------------------------
+
+
+def lfsr_setups(sat_l1, sat_l5, indices, build, start_blocks=None):
+    """Channels of the short code on both bands with assorted spacings."""
+    spacings = [(1, 1), (2, 3), (4, 8), (8, 16), (3, 7), (16, 16), (6, 12), (11, 16)]
+    setups = []
+    for number, index in enumerate(indices):
+        el, vv = spacings[number % len(spacings)]
+        sat = sat_l5 if build.bands > 1 and number % 2 else sat_l1
+        start = start_blocks[number] if start_blocks else 0
+        setups.append(ChannelSetup(index, sat, code=M7, track_len=1 + number % 3, el_spacing=el,
+                                   vv_spacing=vv, start_block=start,
+                                   code_offset=0.1 * (number % 8) + 0.013 * (number // 8)))
+    return setups
+
+
+def drain_lines(script, case, running, records, final, last_arm):
+    """Playback end, drain, stop and final state, as in the other measurement cases."""
+    page = regs.page
+    block_cycles = 8 * cases.CYCLES_PER_SAMPLE
+    script.comment("end of playback")
+    script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF,
+                case.blocks * block_cycles + cases.POLL_MARGIN)
+    if case.build.bands > 1:
+        script.read(regs.HEAD_L5, case.blocks)
+    script.write(regs.THRESHOLD, 1)
+    script.comment("drain, stop and check the final state")
+    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
+    for channel in running:
+        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
+                    0xFFFFFFFF, cases.POLL_MARGIN)
+    for channel in running:
+        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
+        script.poll(page(channel.index, "STATUS"), cases.STATE_INACTIVE,
+                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
+    script.read(regs.ACTIVE_LO, 0)
+    if case.build.channels > 32:
+        script.read(ACTIVE_HI, 0)
+    for channel in running:
+        final_lines(script, case, channel, records, final[channel.index])
+    for index in last_arm.armed:
+        script.read(record_address(index), last_arm.records[index].words()[0])
+    script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR)
+    script.read(regs.BAND_STATUS, 0, 0xF)
+    script.command("END")
+
+
+def meas_enable_pending():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=1400.0,
+                       code_phase=33.3, cn0_dbhz=55.0, carrier_phase=0.25)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=-900.0,
+                       code_phase=81.9, cn0_dbhz=55.0, carrier_phase=0.75)
+    blocks = 300
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=71)
+    indices = (0, 1, 2, 3, 60, 61, 62, 63)
+    case = cases.Case("meas_enable_pending", "ENABLE refused while a missed record is pending",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_OFFSET_BIN), blocks, scenario,
+                      lfsr_setups(sat_l1, sat_l5, indices, tlm.LARGE))
+    case.script = functools.partial(pending_script, (150, 6), 63, 62)
+    return case
+
+
+def pending_script(position, in_scan, after_scan, case, directory, model_channels, records, final,
+                   levels, ram):
+    """DISABLE and ENABLE of one channel before the scan reaches it, and of one after it."""
+    script = program.Script()
+    page = regs.page
+    count = case.build.channels
+    block, sample = position
+    indices = sorted(channel.index for channel in model_channels)
+    missed = {index: meas.MeasRecord(index, 1, block, sample, reason=meas.REASON_DISABLE)
+              for index in (in_scan, after_scan)}
+    arm, = meas.measure(case.build, model_channels, levels, ram,
+                        [meas.Arm(block, sample, 1, armed=indices, records=dict(missed))])
+    block_cycles = 8 * cases.CYCLES_PER_SAMPLE
+
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    for channel in model_channels:
+        enable_lines(script, case, channel)
+    script.write(MEAS_BLK, block)
+    script.write(MEAS_SAMPLE, sample)
+    script.command("POLL_GAP", 0)
+
+    # RUN is clear, so the channel stops at once and only the scan decides
+    # when its missed record is written. The scan reaches the last channel
+    # NUM_CHANNELS cycles after the ARM at the earliest.
+    script.comment(f"channel {in_scan}: stopped and enabled again before the scan reaches it")
+    script.command("MARK")
+    script.write(MEAS_CMD, MEAS_ARM)
+    script.write(page(in_scan, "CMD"), regs.CMD_DISABLE)
+    script.poll(page(in_scan, "STATUS"), cases.STATE_INACTIVE,
+                cases.STATUS_STATE | cases.STATUS_STOPPING, FAST_POLL)
+    script.command("WITHIN", count // 2 + 8)
+    script.write(page(in_scan, "CMD"), regs.CMD_ENABLE, error=True)
+    script.read(page(in_scan, "STATUS"), cases.STATE_INACTIVE, STATUS_FIELDS)
+    script.read(ACTIVE_HI if in_scan >= 32 else regs.ACTIVE_LO, 0, 1 << (in_scan % 32))
+    script.poll(record_address(in_scan), 1, 1, FAST_POLL)
+    record_lines(script, missed[in_scan])
+    script.write(page(in_scan, "CMD"), regs.CMD_ENABLE)
+    script.read(page(in_scan, "STATUS"), cases.STATE_IDLE, cases.STATUS_STATE | cases.STATUS_CAUSE)
+    script.read(MEAS_STATUS, meas.Arm(block, sample, 1, armed=indices,
+                                      records={in_scan: missed[in_scan]}).status())
+
+    # After the scan the record follows the stop by a cycle or so, which a
+    # STATUS read cannot resolve. Any refusal must change nothing.
+    script.comment(f"channel {after_scan}: stopped and enabled again after the scan")
+    script.command("WAIT_CLK", SCAN_WAIT)
+    script.write(page(after_scan, "CMD"), regs.CMD_DISABLE)
+    script.poll(page(after_scan, "STATUS"), cases.STATE_INACTIVE,
+                cases.STATUS_STATE | cases.STATUS_STOPPING, FAST_POLL)
+    script.command("ENABLE_RETRY", after_scan, 8)
+    script.read(page(after_scan, "STATUS"), cases.STATE_IDLE,
+                cases.STATUS_STATE | cases.STATUS_CAUSE)
+    script.command("POLL_GAP", 32)
+    record_lines(script, missed[after_scan])
+    script.read(MEAS_STATUS, meas.Arm(block, sample, 1, armed=indices, records=missed).status())
+
+    script.comment("play the samples")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    done_lines(script, arm, count, (block + 64) * block_cycles + cases.POLL_MARGIN)
+    drain_lines(script, case, model_channels, records, final, arm)
+    return script.text()
+
+
+def meas_scan_arm():
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=700.0,
+                    code_phase=12.5, cn0_dbhz=55.0)
+    # every channel starts at the end of the file, which is never played
+    blocks = 100
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=72)
+    starts = [blocks] * 64
+    case = cases.Case("meas_scan_arm", "ARM during the scan of an ARM that is done at once",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_SIGN_MAG), blocks, scenario,
+                      lfsr_setups(sat, sat, range(64), tlm.LARGE, starts))
+    case.script = scan_arm_script
+    return case
+
+
+def scan_arm_script(case, directory, model_channels, records, final, levels, ram):
+    """ARMs refused during the scan, then taken after it, with status and records."""
+    if records:
+        raise AssertionError("the scan case plays no samples")
+    script = program.Script()
+    count = case.build.channels
+    channels = [channel for channel in model_channels if channel.index < count]
+
+    def arm_pair(gen, block, sample, armed, change=None):
+        """An accepted ARM and a refused one during its scan, then the records."""
+        arm, = meas.measure(case.build, channels, levels, ram,
+                            [meas.Arm(block, sample, gen, armed=armed)])
+        if len(arm.records) != len(armed):
+            raise AssertionError("every armed channel must have a START record")
+        script.comment(f"arm {gen} at block {block} sample {sample}, done at once")
+        script.write(MEAS_BLK, block)
+        script.write(MEAS_SAMPLE, sample)
+        script.command("MARK")
+        script.write(MEAS_CMD, MEAS_ARM)
+        if change is not None:
+            # registers may change once the measurement is done, the records keep the ARM's
+            script.write(MEAS_BLK, change[0])
+            script.write(MEAS_SAMPLE, change[1])
+        script.write(MEAS_CMD, MEAS_ARM, error=True)
+        script.command("WITHIN", count)
+        script.read(MEAS_STATUS, arm.status())
+        for index in reversed(range(count)):
+            if index in arm.records:
+                script.read(record_address(index), arm.records[index].words()[0])
+        script.command("WAIT_CLK", SCAN_WAIT)
+        script.read(MEAS_STATUS, arm.status())
+        script.read(regs.IRQ_STATUS, IRQ_MEAS, IRQ_MEAS)
+        for index in range(count):
+            if index in arm.records:
+                record_lines(script, arm.records[index])
+            else:
+                script.read(record_address(index), 0, 1)
+        script.write(regs.IRQ_STATUS, IRQ_MEAS)
+        if change is not None:
+            script.read(MEAS_BLK, change[0])
+            script.read(MEAS_SAMPLE, change[1])
+        return arm
+
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    script.comment("no channel armed")
+    arm_pair(1, 8, 0, [])
+    script.command("WAIT_CLK", SCAN_WAIT)
+    arm_pair(2, 9, 1, [])
+
+    script.comment("every channel waits for a start block past the index")
+    for channel in channels:
+        enable_lines(script, case, channel)
+    indices = [channel.index for channel in channels]
+    arm_pair(3, 8, 0, indices, change=(20, 5) if count > 32 else None)
+    script.command("WAIT_CLK", SCAN_WAIT)
+    arm_pair(4, 20, 5, indices)
+
+    script.comment("the file ends at the start block, so no channel runs")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF,
+                case.blocks * 8 * cases.CYCLES_PER_SAMPLE + cases.POLL_MARGIN)
+    script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR | regs.IRQ_RESULT)
+    script.command("END")
+    return script.text()
+
+
+def meas_scan_margin():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-2400.0,
+                       code_phase=71.4, cn0_dbhz=55.0, carrier_phase=0.4)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=1750.0,
+                       code_phase=19.6, cn0_dbhz=55.0, carrier_phase=0.1)
+    head, sample = 40, 3
+    block = head + meas.ARM_MARGIN
+    blocks = block + 56
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=73)
+    # 48 channels start at MEAS_BLK - 7 to MEAS_BLK - 4 and latch, the last
+    # 16 start after MEAS_BLK - 4 and get START records
+    starts = [block - 4 - index % 4 for index in range(48)]
+    starts += [block - 3 + index for index in range(16)]
+    case = cases.Case("meas_scan_margin", "ARM at head + 8 with 64 channels and reads in the scan",
+                      tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG), blocks, scenario,
+                      lfsr_setups(sat_l1, sat_l5, range(64), tlm.LARGE, starts))
+    case.script = functools.partial(margin_script, head, sample)
+    return case
+
+
+def margin_script(head, sample, case, directory, model_channels, records, final, levels, ram):
+    """The earliest index the ARM takes, with records due as soon as the head passes it."""
+    script = program.Script()
+    count = case.build.channels
+    block = head + meas.ARM_MARGIN
+    indices = [channel.index for channel in model_channels]
+    arm, = meas.measure(case.build, model_channels, levels, ram,
+                        [meas.Arm(block, sample, 1, armed=indices)])
+    started = {index: record for index, record in arm.records.items()
+               if record.reason == meas.REASON_START}
+    if not 0 < len(started) < count:
+        raise AssertionError("the case needs channels with and without START records")
+    block_cycles = 8 * cases.CYCLES_PER_SAMPLE
+
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    for channel in model_channels:
+        enable_lines(script, case, channel)
+    script.write(regs.THRESHOLD, 1)
+    script.write(MEAS_BLK, block)
+    script.write(MEAS_SAMPLE, sample)
+
+    script.comment("play, and ARM as the head reaches MEAS_BLK - 8")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    script.command("WAIT_HEAD", head, head * block_cycles + cases.POLL_MARGIN)
+    script.write(MEAS_CMD, MEAS_ARM)
+
+    # Reads during the scan, from the last channel down, so that they meet
+    # rows the scan has not reached yet. A record without START must read
+    # VALID clear while the head has not passed MEAS_BLK.
+    script.comment("records during the scan")
+    script.read(MEAS_STATUS, meas.Arm(block, sample, 1, armed=indices, records=started).status())
+    waiting = sorted((index for index in indices if index not in started), reverse=True)
+    for index in sorted(started, reverse=True)[:8]:
+        script.read(record_address(index), started[index].words()[0])
+    for index in waiting[:4]:
+        script.read(record_address(index), 0, 1)
+    script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{head:08x}", f"{block:08x}")
+    for index in sorted(started, reverse=True):
+        record_lines(script, started[index])
+    done_lines(script, arm, count, (block + 64) * block_cycles + cases.POLL_MARGIN)
+    drain_lines(script, case, model_channels, records, final, arm)
+    return script.text()
+
 CASES = {
     "meas_samples": meas_samples,
     "meas_visit": meas_visit,
@@ -679,4 +970,7 @@ CASES = {
     "meas_halt": meas_halt,
     "meas_race": meas_race,
     "meas_64": meas_64,
+    "meas_enable_pending": meas_enable_pending,
+    "meas_scan_arm": meas_scan_arm,
+    "meas_scan_margin": meas_scan_margin,
 }

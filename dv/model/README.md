@@ -75,6 +75,11 @@ The commands are listed in the table below.
 | `WAIT_CLK` | n | wait n core cycles |
 | `IRQ` | name level | check that pin `irq_<name>` (result, meas, acq or error) is at `level` now |
 | `RESET` | n | hold `rst_n` low for n core cycles, with record collection paused |
+| `POLL_GAP` | n | idle core cycles between the reads of a `POLL` from now on (32 at the start) |
+| `MARK` | | note the current core cycle |
+| `WITHIN` | n | fail unless at most n core cycles have passed since the last `MARK` |
+| `WAIT_HEAD` | block timeout | read `HEAD_L1` back to back until it reads `block` (decimal), fail unless the read before read `block` - 1 |
+| `ENABLE_RETRY` | channel attempts | write ENABLE to the channel until it gets OKAY, fail if a refusal changes `STATUS` or if all attempts are refused |
 | `END` | | end of the script, compare the collected records with `expect.txt` |
 
 A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
@@ -160,10 +165,15 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
 | `meas_race` | no | THRESHOLD 1 and eight channels, each disabled at its own sample line between 12 before and 16 after the block of the index |
 | `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
+| `meas_enable_pending` | no | eight channels with RUN clear: channel 63 stopped right after an ARM and its ENABLE refused before the scan reaches it, channel 62 stopped after the scan and enabled again, then both unarmed while the others latch |
+| `meas_scan_arm` | no | ARMs with no channel and with 64 channels whose start blocks give START records, each done at once, followed by an ARM during its scan that must be refused, and a `MEAS_BLK` write during the scan that the records must not show |
+| `meas_scan_margin` | no | 64 channels, 48 starting four to seven blocks before the index and 16 with START records, `THRESHOLD` 1, ARM as the head reaches `MEAS_BLK` - 8, records read during the scan |
+| `loop_clamps` | no | eight hardware-loop channels of short codes whose gains and seeded integrators drive the carrier, acceleration and code filters into their clamps, one control channel and one with a `sat` bit written by the host |
 | `acq_l1ca` | no | search for GPS L1 C/A PRN 4 at 44 dB-Hz, then a finer search of the held snapshot with K = 5 |
 | `acq_e1` | no | search for the Galileo E1 pilot (memory code, BOC(1,1)) at 45 dB-Hz, then for its data code |
 | `acq_l5` | no | both bands captured, search for GPS L5 Q5 at 45 dB-Hz, then for a C/A signal in the held L1 snapshot |
 | `acq_track` | no | `multi8` with a search for its first C/A signal during playback, run with 64 channels |
+| `acq_busy_fill` | no | eight E1 channels on memory codes with `THRESHOLD` 1, a capture and search of the E1 pilot, then a search of a 10,240-chip memory code during 1,800 host reads and 600 host writes of the code RAM, with `ACQ_CYCLES` bounded |
 | `accept_short` | no | 4 ms: eight hardware-loop channels of C/A and L5 with their tracking dumps on one block, run as 64 by the testbench, a search during tracking and measurements at 1, 2 and 3 ms |
 | `accept_100ms` | no | the same mix over 100 ms with searches throughout and a measurement every 10 ms, written and run by `make accept` outside CI |
 
