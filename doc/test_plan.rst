@@ -265,6 +265,8 @@ reference model.
    meas_scan_arm_small        small the same in the small build                                            fail
    meas_scan_margin           large ARM at head + 8 with 64 channels, 16 START records, records read       pass
                                     during the scan, every record and status bit
+   meas_scan_early            large the same with six running channels, so that the records follow the     pass
+                                    head past ``MEAS_BLK`` within a few blocks, 60 START records
    acq_busy_fill              large code fill of a 10,240-chip memory code while the host and the engine   pass
                                     use the code RAM, ``ACQ_CYCLES`` within 10,240 + P (K N + 16)
    ========================== ===== ====================================================================== ======
@@ -290,7 +292,9 @@ checks with cycle marks.
   block of the head reaching ``MEAS_BLK`` - 8, at the fastest ADC rate that
   the specification allows (``halfclk=4``). The ARM must be accepted. The
   records read with VALID clear during the scan are followed by a read of
-  ``HEAD_L1`` that must not be past ``MEAS_BLK``.
+  ``HEAD_L1`` that must not be past ``MEAS_BLK``. In the last run of
+  ``meas_scan_early`` DONE was read 181 cycles after the ARM, and the first
+  record cannot arrive before the ninth block, 144 cycles after it.
 
 In the last run the code fill of ``acq_busy_fill`` with one pass of 48
 cycles gave ``ACQ_CYCLES`` = 747, against the bound of 10,288.

@@ -892,7 +892,7 @@ def scan_arm_script(case, directory, model_channels, records, final, levels, ram
     return script.text()
 
 
-def meas_scan_margin():
+def meas_scan_margin(early=False):
     sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-2400.0,
                        code_phase=71.4, cn0_dbhz=55.0, carrier_phase=0.4)
     sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=1750.0,
@@ -901,13 +901,22 @@ def meas_scan_margin():
     block = head + meas.ARM_MARGIN
     blocks = block + 56
     scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=73)
-    # 48 channels start at MEAS_BLK - 7 to MEAS_BLK - 4 and latch, the last
-    # 16 start after MEAS_BLK - 4 and get START records
-    starts = [block - 4 - index % 4 for index in range(48)]
-    starts += [block - 3 + index for index in range(16)]
-    case = cases.Case("meas_scan_margin", "ARM at head + 8 with 64 channels and reads in the scan",
-                      tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG), blocks, scenario,
-                      lfsr_setups(sat_l1, sat_l5, range(64), tlm.LARGE, starts))
+    if early:
+        # Four channels latch and two START channels run, so the engine keeps
+        # up and the first records follow the head past MEAS_BLK closely. The
+        # other START channels start at the end of the file and never run.
+        name, description = "meas_scan_early", "ARM at head + 8 with records due at once"
+        starts = [block - 4, block - 4, block - 5, block - 7, block - 3, block - 2]
+        starts += [blocks] * 58
+    else:
+        # 48 channels start at MEAS_BLK - 7 to MEAS_BLK - 4 and latch, the
+        # last 16 start after MEAS_BLK - 4 and get START records
+        name = "meas_scan_margin"
+        description = "ARM at head + 8 with 64 channels and reads in the scan"
+        starts = [block - 4 - index % 4 for index in range(48)]
+        starts += [block - 3 + index for index in range(16)]
+    case = cases.Case(name, description, tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG),
+                      blocks, scenario, lfsr_setups(sat_l1, sat_l5, range(64), tlm.LARGE, starts))
     case.script = functools.partial(margin_script, head, sample)
     return case
 
@@ -953,9 +962,11 @@ def margin_script(head, sample, case, directory, model_channels, records, final,
     for index in waiting[:4]:
         script.read(record_address(index), 0, 1)
     script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{head:08x}", f"{block:08x}")
-    for index in sorted(started, reverse=True):
+    for index in sorted(started, reverse=True)[:2]:
         record_lines(script, started[index])
+    script.command("POLL_GAP", 0)
     done_lines(script, arm, count, (block + 64) * block_cycles + cases.POLL_MARGIN)
+    script.command("POLL_GAP", 32)
     drain_lines(script, case, model_channels, records, final, arm)
     return script.text()
 
@@ -973,4 +984,5 @@ CASES = {
     "meas_enable_pending": meas_enable_pending,
     "meas_scan_arm": meas_scan_arm,
     "meas_scan_margin": meas_scan_margin,
+    "meas_scan_early": lambda: meas_scan_margin(early=True),
 }
