@@ -189,11 +189,24 @@ The status is that of the last run of ``make test_top`` against the
 assembled top level. A failing test stays in the suite until the design or
 the specification is fixed.
 
+The proofs of ``make formal`` also run under ``make test`` (``dv/run_tests.py``),
+with a limit of 900 s. On two cores (``taskset -c 0,1 make formal``) they
+took 143 s, and 102 s through ``dv/run_tests.py``. Only the scheduler proofs
+print ``PASS`` lines that the summary counts, and a failing epoch split proof
+fails the target through its exit code.
+
 3. Known issues
 ===============
 
-Every test of the last run passed. The following limits of the suite are
-known.
+In the last run every test passed except ``meas_scan_arm`` and
+``meas_scan_arm_small``. They test the rule that an ARM during the scan of
+the previous ARM is refused, which the design does not have yet. The design
+accepts the ARM, increments GEN and restarts the scan, as section 10 of the
+interface specification still states. Four long tests (``l1_ca``,
+``multi64``, ``loop_sync64`` and ``sched_cx_disable_during_apply``) exceeded
+the limit of 240 s on a shared machine with a load average of about 30, and
+passed in 148 to 214 s when run again with a longer limit. The following
+limits of the suite are known.
 
 1. An ENABLE to a channel that is still stopping is not tested, because the
    window in which the channel is stopping but not yet inactive is too short
@@ -220,6 +233,15 @@ known.
    level only in ``loop_clamps``, whose integrators are seeded near their
    limits, and only the final loop row of each channel is read, so a ``sat``
    bit set and then lost between updates would show only in the records.
+8. The ENABLE of a channel whose missed record is pending is refused at the
+   top level only in the scan after an ARM, and the case relies on the scan
+   visiting the records in channel order. The small build is left out,
+   because its scan reaches the last channel 16 cycles after the ARM, which is
+   shorter than the DISABLE, the ``STATUS`` read and the ENABLE.
+9. The code fill of ``acq_busy_fill`` competes with one host access of the
+   code RAM in about five cycles, which is as often as the script can issue
+   them, and with the engine fetches of eight memory-code channels. How often
+   the engine fetches cannot be seen at the ports.
 
 4. Measurement and acquisition tests
 ====================================
