@@ -794,8 +794,8 @@ and the ARM itself takes a fixed number of cycles whatever the channel count.
 
 The loop assist closes the carrier and code loops of every channel whose
 loop mode has the ``HW`` bit set. It owns one iterative CORDIC, one divider
-on the same datapath and one 16 x 16 multiplier, and serves one channel at
-a time from a queue of requests.
+with its own subtractor, one 16 x 16 multiplier and one accumulator, and
+serves one channel at a time from a queue of requests.
 
 A loop request of a channel is posted when the write-back of a visit that
 holds a tracking dump has landed in the banks, including any shadow apply of
@@ -880,7 +880,7 @@ which is not compensated, because magnitudes enter the loop only as ratios.
 
 *Divider.* For d >= 0 and abs(n) <= d, div(n, d) is 0 when d = 0 and otherwise
 sign(n) x min(floor(abs(n) x 2^15 / d), 32767), a signed 16-bit value in units
-of 2^-15. It runs as 16 restoring steps on the CORDIC's adders.
+of 2^-15. It runs as 16 restoring steps.
 
 *Discriminators.* They are computed from the tracking record of the dump
 (prompt P, early E, late L; VE and VL in the large build).

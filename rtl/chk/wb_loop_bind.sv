@@ -19,7 +19,7 @@ bind wb_loop_assist wb_loop_chk #(
     .writing(writing),
     .update_end(update_end),
     .idle(state_q == SEQ_IDLE),
-    .hw_mode(loop_q.coef.mode[MODE_HW]),
+    .hw_mode(u_core.hw_mode),
     .rate_req(rate_port.req),
     .rate_we(rate_port.we),
     .rate_ch(rate_port.ch),
@@ -39,20 +39,24 @@ bind wb_loop_assist wb_loop_chk #(
     .cordic_start(u_core.cordic_start),
     .cordic_busy(u_core.u_cordic.busy_q),
     .cordic_last(u_core.cordic_last),
+    .divide_start(u_core.divide_start),
+    .divide_busy(u_core.u_cordic.divide_busy_q),
     .accel_check(u_core.u_filter.at(wb_loop_pkg::SAT_ACCEL_STEP) && u_core.u_filter.mode_carr3),
     .freq_check(u_core.u_filter.at(wb_loop_pkg::SAT_FREQ_STEP) && !u_core.u_filter.carr_applied),
     .carr_check(u_core.u_filter.at(wb_loop_pkg::SAT_CARR_STEP) && !u_core.u_filter.carr_applied),
-    .code_check(u_core.u_filter.at(
+    .code_check((u_core.u_filter.at(
         wb_loop_pkg::SAT_CODE_STEP
-    ) && (u_core.u_filter.code_applied || u_core.u_filter.mode_dll2)),
+    ) && !u_core.u_filter.code_applied && u_core.u_filter.mode_dll2) || (u_core.u_filter.at(
+        wb_loop_pkg::SAT_OUT_STEP
+    ) && u_core.u_filter.code_applied)),
     .out_check(u_core.u_filter.at(wb_loop_pkg::SAT_OUT_STEP) && !u_core.u_filter.code_applied),
-    .sum_fits_48(u_core.u_filter.sum_fits_48),
-    .sum_fits_32(u_core.u_filter.sum_fits_32),
-    .code_fits   (u_core.u_filter.code_applied ? !u_core.u_filter.shadow_clamp_q : u_core.u_filter.sum_fits_48),
+    .sum_fits_48(u_core.u_filter.fits_48),
+    .sum_fits_32(u_core.u_filter.fits_32),
+    .code_fits(u_core.u_filter.fits_48),
     .accel(u_core.u_filter.accel_q),
     .freq(u_core.u_filter.freq_q),
     .code(u_core.u_filter.code_q),
     .sat(u_core.u_filter.sat_q),
     .core_busy(u_core.busy),
-    .sat_load(u_core.u_filter.at(wb_loop_pkg::RUN_ME))
+    .sat_load(loop_load)
 );

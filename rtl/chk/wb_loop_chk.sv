@@ -53,6 +53,10 @@ module wb_loop_chk
     input logic cordic_busy,
     input logic cordic_last,
 
+    // divider
+    input logic divide_start,
+    input logic divide_busy,
+
     // integrators at their clamp steps
     input logic                           accel_check,
     input logic                           freq_check,
@@ -226,7 +230,10 @@ module wb_loop_chk
   // CORDIC
   // ---------------------------------------------------------------------------
   a_cordic_iterations :
-  assert property (disable iff (!rst_n) cordic_start |=> cordic_busy [* 16] ##1 !cordic_busy)
+  assert property (disable iff (!rst_n) cordic_start |=> cordic_busy [* 16] ##1
+                   (!cordic_busy || $past(
+      cordic_start
+  )))
   else $error("CORDIC run not exactly 16 iterations");
 
   a_cordic_last :
@@ -234,8 +241,16 @@ module wb_loop_chk
   else $error("CORDIC last iteration out of place");
 
   a_cordic_idle_start :
-  assert property (disable iff (!rst_n) cordic_start |-> !cordic_busy)
+  assert property (disable iff (!rst_n) cordic_start |-> !cordic_busy || cordic_last)
   else $error("CORDIC started while running");
+
+  a_divide_idle_start :
+  assert property (disable iff (!rst_n) divide_start |-> !divide_busy)
+  else $error("divider started while running");
+
+  a_divide_iterations :
+  assert property (disable iff (!rst_n) divide_start |=> divide_busy [* 16] ##1 !divide_busy)
+  else $error("division not exactly 16 steps");
 
   a_cordic_in_update :
   assert property (disable iff (!rst_n) cordic_start |-> core_busy)

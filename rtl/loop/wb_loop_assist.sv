@@ -44,17 +44,24 @@ module wb_loop_assist
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
-  entry_t push_entry;
+  // Requests and grants of the scheduler are registered before any decision,
+  // so no path runs from its arbitration into the sequencer state.
+  logic   push_q;
+  entry_t push_entry_q;
   entry_t pop_entry;
   logic   pop;
   logic   pop_valid;
   logic   not_empty;
 
-  assign push_entry = '{
-          code_applied: req.req_code_applied,
-          carr_applied: req.req_carr_applied,
-          ch: req.req_ch
-      };
+  always_ff @(posedge clk) begin
+    if (!rst_n) push_q <= 1'b0;
+    else push_q <= req.req_valid;
+    push_entry_q <= '{
+        code_applied: req.req_code_applied,
+        carr_applied: req.req_carr_applied,
+        ch: req.req_ch
+    };
+  end
 
   // The queue depth is the channel count, so its fill level is only watched
   // by the checker.
@@ -65,8 +72,8 @@ module wb_loop_assist
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (req.req_valid),
-      .push_entry(push_entry),
+      .push      (push_q),
+      .push_entry(push_entry_q),
       .pop       (pop),
       .pop_valid (pop_valid),
       .pop_entry (pop_entry),
@@ -78,51 +85,42 @@ module wb_loop_assist
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
-  seq_state_e                        state_q;
-  entry_t                            entry_q;
-  logic                              rate_pending_q;
-  logic                              loop_pending_q;
-  logic                              rec_pending_q;
-  logic                              rate_wait_q;
-  logic                              loop_wait_q;
-  logic                              rec_wait_q;
-  logic                              done_q;
+  seq_state_e state_q;
+  entry_t     entry_q;
+  logic       rate_pending_q;
+  logic       loop_pending_q;
+  logic       rec_pending_q;
+  logic       rate_gnt_q;
+  logic       loop_gnt_q;
+  logic       rec_gnt_q;
+  logic       rate_got_q;
+  logic       loop_got_q;
+  logic       rec_got_q;
+  logic       done_q;
 
-  rate_row_t                         rate_q;
-  loop_row_t                         loop_q;
-  logic       [TRACK_VALS*ACC_W-1:0] values_q;
-  logic       [           SEQ_W-1:0] seq_q;
-  logic       [          FREQ_W-1:0] if_word_q;
+  logic       stopping_now;
+  logic       rate_load;
+  logic       loop_load;
+  logic       record_load;
+  logic       reads_done;
+  logic       hw_mode;
+  logic       writes_left;
+  logic       core_start;
+  logic       core_done;
+  rate_row_t  rate_new;
+  loop_row_t  loop_new;
 
-  logic                              stopping_now;
-  logic                              reads_done;
-  logic                              hw_mode;
-  loop_row_t                         loop_read;
-  logic                              write_now;
-  logic                              writes_done;
-  logic                              update_end;
-  logic                              core_start;
-  logic                              core_done;
-  rate_row_t                         rate_new;
-  loop_row_t                         loop_new;
-
-  assign pop = (state_q == SEQ_IDLE) && not_empty;
+  assign pop          = (state_q == SEQ_IDLE) && not_empty;
   assign stopping_now = req.stopping[pop_entry.ch[IDX_W-1:0]];
 
-  // The last read data arrives in this cycle, and the mode is taken from it
-  // when it is the loop row, so the update starts while the rows are stored.
-  assign reads_done = !rate_pending_q && !loop_pending_q && !rec_pending_q
-                      && (!rate_wait_q || rate_port.rvalid) && (!loop_wait_q || loop_port.rvalid)
-                      && (!rec_wait_q || rec.rvalid);
-  assign loop_read = loop_row_t'(loop_port.rdata);
-  assign hw_mode = (loop_wait_q && loop_port.rvalid) ? loop_read.coef.mode[MODE_HW]
-                                                     : loop_q.coef.mode[MODE_HW];
-  assign core_start = (state_q == SEQ_READ) && reads_done && hw_mode;
+  assign rate_load    = (state_q == SEQ_READ) && rate_port.rvalid;
+  assign loop_load    = (state_q == SEQ_READ) && loop_port.rvalid;
+  assign record_load  = (state_q == SEQ_READ) && rec.rvalid;
+  assign reads_done   = rate_got_q && loop_got_q && rec_got_q;
+  assign core_start   = (state_q == SEQ_READ) && reads_done && hw_mode;
 
-  // both rows are requested in the last step of the update
-  assign write_now = (state_q == SEQ_COMPUTE) && core_done;
-  assign writes_done = (!rate_port.req || rate_port.gnt) && (!loop_port.req || loop_port.gnt);
-  assign update_end = ((state_q == SEQ_WRITE) || write_now) && writes_done;
+  // a request is withdrawn in the cycle after its grant
+  assign writes_left  = (rate_pending_q && !rate_gnt_q) || (loop_pending_q && !loop_gnt_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,17 +128,24 @@ module wb_loop_assist
       rate_pending_q <= 1'b0;
       loop_pending_q <= 1'b0;
       rec_pending_q  <= 1'b0;
-      rate_wait_q    <= 1'b0;
-      loop_wait_q    <= 1'b0;
-      rec_wait_q     <= 1'b0;
+      rate_gnt_q     <= 1'b0;
+      loop_gnt_q     <= 1'b0;
+      rec_gnt_q      <= 1'b0;
+      rate_got_q     <= 1'b0;
+      loop_got_q     <= 1'b0;
+      rec_got_q      <= 1'b0;
       done_q         <= 1'b0;
     end else begin
-      done_q <= 1'b0;
-
-      // read data
-      if (rate_port.rvalid) rate_wait_q <= 1'b0;
-      if (loop_port.rvalid) loop_wait_q <= 1'b0;
-      if (rec.rvalid) rec_wait_q <= 1'b0;
+      done_q     <= 1'b0;
+      rate_gnt_q <= rate_port.gnt;
+      loop_gnt_q <= loop_port.gnt;
+      rec_gnt_q  <= rec.gnt;
+      if (rate_gnt_q) rate_pending_q <= 1'b0;
+      if (loop_gnt_q) loop_pending_q <= 1'b0;
+      if (rec_gnt_q) rec_pending_q <= 1'b0;
+      if (rate_load) rate_got_q <= 1'b1;
+      if (loop_load) loop_got_q <= 1'b1;
+      if (record_load) rec_got_q <= 1'b1;
 
       unique case (state_q)
         SEQ_IDLE: begin
@@ -149,6 +154,9 @@ module wb_loop_assist
 
         SEQ_FETCH: begin
           if (pop_valid) begin
+            rate_got_q <= 1'b0;
+            loop_got_q <= 1'b0;
+            rec_got_q  <= 1'b0;
             if (stopping_now) begin
               done_q  <= 1'b1;
               state_q <= SEQ_IDLE;
@@ -162,18 +170,6 @@ module wb_loop_assist
         end
 
         SEQ_READ: begin
-          if (rate_port.gnt) begin
-            rate_pending_q <= 1'b0;
-            rate_wait_q    <= 1'b1;
-          end
-          if (loop_port.gnt) begin
-            loop_pending_q <= 1'b0;
-            loop_wait_q    <= 1'b1;
-          end
-          if (rec.gnt) begin
-            rec_pending_q <= 1'b0;
-            rec_wait_q    <= 1'b1;
-          end
           if (reads_done) begin
             if (hw_mode) begin
               state_q <= SEQ_COMPUTE;
@@ -184,23 +180,17 @@ module wb_loop_assist
           end
         end
 
+        // both rows are requested once the last field is final
         SEQ_COMPUTE: begin
-          if (write_now) begin
-            rate_pending_q <= !rate_port.gnt;
-            loop_pending_q <= !loop_port.gnt;
-            if (update_end) begin
-              done_q  <= 1'b1;
-              state_q <= SEQ_IDLE;
-            end else begin
-              state_q <= SEQ_WRITE;
-            end
+          if (core_done) begin
+            rate_pending_q <= 1'b1;
+            loop_pending_q <= 1'b1;
+            state_q        <= SEQ_WRITE;
           end
         end
 
         SEQ_WRITE: begin
-          if (rate_port.gnt) rate_pending_q <= 1'b0;
-          if (loop_port.gnt) loop_pending_q <= 1'b0;
-          if (update_end) begin
+          if (!writes_left) begin
             done_q  <= 1'b1;
             state_q <= SEQ_IDLE;
           end
@@ -211,22 +201,22 @@ module wb_loop_assist
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Captured rows and record
-  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if ((state_q == SEQ_FETCH) && pop_valid) entry_q <= pop_entry;
-    if (rate_port.rvalid && rate_wait_q) begin
-      rate_q    <= rate_row_t'(rate_port.rdata);
-      if_word_q <= if_word[(NUM_BANDS > 1) ? int'(rate_port.rdata[RATE_ROW_W-1]) : 0];
-    end
-    if (loop_port.rvalid && loop_wait_q) loop_q <= loop_read;
-    if (rec.rvalid && rec_wait_q) begin
-      values_q <= rec.rdata[RECORD_W-1:HDR_W];
-      seq_q    <= rec.rdata[SEQ_W-1:0];
-    end
   end
 
+  // The last write grant ends the update. Only the checker and the testbench
+  // watch it, since the sequencer acts on the registered grants.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic update_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign update_end = (state_q == SEQ_WRITE) && (rate_port.req || loop_port.req)
+                      && (!rate_port.req || rate_port.gnt) && (!loop_port.req || loop_port.gnt);
+
+  // ---------------------------------------------------------------------------
+  // Update
+  // ---------------------------------------------------------------------------
   // block index and offset of the record are not used by the loops
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_header;
@@ -234,23 +224,25 @@ module wb_loop_assist
 
   assign unused_header = ^rec.rdata[HDR_W-1:SEQ_W];
 
-  // ---------------------------------------------------------------------------
-  // Update
-  // ---------------------------------------------------------------------------
   /* verilator lint_off PINCONNECTEMPTY */
   wb_loop_core #(
-      .NUM_ARMS(NUM_ARMS)
+      .NUM_ARMS (NUM_ARMS),
+      .NUM_BANDS(NUM_BANDS)
   ) u_core (
       .clk         (clk),
       .rst_n       (rst_n),
+      .rate_load   (rate_load),
+      .rate_in     (rate_row_t'(rate_port.rdata)),
+      .loop_load   (loop_load),
+      .loop_in     (loop_row_t'(loop_port.rdata)),
+      .record_load (record_load),
+      .values_in   (rec.rdata[RECORD_W-1:HDR_W]),
+      .seq_in      (rec.rdata[SEQ_W-1:0]),
+      .if_word     (if_word),
       .start       (core_start),
-      .rate        (rate_q),
-      .loop_in     (loop_q),
-      .values      (values_q),
-      .seq         (seq_q),
-      .if_word     (if_word_q),
       .carr_applied(entry_q.carr_applied),
       .code_applied(entry_q.code_applied),
+      .hw_mode     (hw_mode),
       .busy        (),
       .done        (core_done),
       .rate_out    (rate_new),
@@ -265,19 +257,19 @@ module wb_loop_assist
   // ---------------------------------------------------------------------------
   logic writing;
 
-  assign writing         = (state_q == SEQ_WRITE) || write_now;
+  assign writing         = (state_q == SEQ_WRITE);
 
-  assign rate_port.req   = rate_pending_q || write_now;
+  assign rate_port.req   = rate_pending_q && !rate_gnt_q;
   assign rate_port.we    = writing;
   assign rate_port.ch    = entry_q.ch;
   assign rate_port.wdata = rate_new;
 
-  assign loop_port.req   = loop_pending_q || write_now;
+  assign loop_port.req   = loop_pending_q && !loop_gnt_q;
   assign loop_port.we    = writing;
   assign loop_port.ch    = entry_q.ch;
   assign loop_port.wdata = loop_new;
 
-  assign rec.req         = rec_pending_q;
+  assign rec.req         = rec_pending_q && !rec_gnt_q;
   assign rec.ch          = entry_q.ch;
 
   assign req.done_valid  = done_q;

@@ -2,28 +2,34 @@
 // wb_loop_cordic.sv : iterative vectoring CORDIC and restoring divider
 // =============================================================================
 module wb_loop_cordic #(
-    parameter  int CORDIC_W = 26,
-    parameter  int ANGLE_W  = 16,
-    parameter  int DIV_W    = 35,
-    localparam int STEPS    = 16,
-    localparam int STEP_W   = 4
+    parameter  int CORDIC_W  = 26,
+    parameter  int ANGLE_W   = 16,
+    parameter  int DIVISOR_W = 33,
+    localparam int STEPS     = 16,
+    localparam int COUNT_W   = 4
 ) (
     input logic clk,
     input logic rst_n,
 
-    // one run per start, results held from STEPS + 1 cycles after it
+    // one run per start, results on the outputs while last is asserted
     input logic                       start,
-    input logic                       divide,
     input logic                       four_quadrant,
     input logic signed [CORDIC_W-1:0] x_in,
     input logic signed [CORDIC_W-1:0] y_in,
-    input logic        [   DIV_W-1:0] dividend,
-    input logic        [   DIV_W-1:0] divisor,
 
+    output logic                       busy,
     output logic                       last,
     output logic signed [ ANGLE_W-1:0] angle,
     output logic signed [CORDIC_W-1:0] magnitude,
-    output logic        [ ANGLE_W-1:0] quotient
+
+    // quotient held from STEPS cycles after divide_start
+    input logic                 divisor_load,
+    input logic [DIVISOR_W-1:0] divisor_in,
+    input logic                 dividend_load,
+    input logic [DIVISOR_W-1:0] dividend_in,
+    input logic                 divide_start,
+
+    output logic [ANGLE_W-1:0] quotient
 );
 
   // ---------------------------------------------------------------------------
@@ -51,36 +57,43 @@ module wb_loop_cordic #(
   localparam logic [ANGLE_W-1:0] HALF_TURN = 16'h8000;
 
   // ---------------------------------------------------------------------------
-  // State
+  // Rotation state
   // ---------------------------------------------------------------------------
-  logic                      busy_q;
-  logic                      divide_q;
-  logic                      zero_q;
-  logic        [ STEP_W-1:0] step_q;
-  logic signed [  DIV_W-1:0] x_q;
-  logic signed [  DIV_W-1:0] y_q;
-  logic        [ANGLE_W-1:0] z_q;
+  // The iteration index is kept one-hot, so the shifters select on register
+  // outputs.
+  logic                       busy_q;
+  logic                       zero_q;
+  logic        [   STEPS-1:0] index_q;
+  logic signed [CORDIC_W-1:0] x_q;
+  logic signed [CORDIC_W-1:0] y_q;
+  logic        [ ANGLE_W-1:0] z_q;
 
-  // ---------------------------------------------------------------------------
-  // Shared adders
-  // ---------------------------------------------------------------------------
-  // The divider runs on the x adder with the divisor held in y, so both
-  // registers are as wide as the remainder of the power discriminator.
-  logic signed [  DIV_W-1:0] y_shift;
-  logic signed [  DIV_W-1:0] x_shift;
-  logic signed [  DIV_W-1:0] x_operand;
-  logic                      x_subtract;
-  logic signed [  DIV_W-1:0] x_sum;
-  logic signed [  DIV_W-1:0] y_sum;
-  logic                      y_negative;
+  logic signed [CORDIC_W-1:0] x_shift;
+  logic signed [CORDIC_W-1:0] y_shift;
+  logic        [ ANGLE_W-1:0] atan;
+  logic                       y_negative;
+  logic signed [CORDIC_W-1:0] x_sum;
+  logic signed [CORDIC_W-1:0] y_sum;
+  logic        [ ANGLE_W-1:0] z_sum;
 
-  assign y_negative = y_q[DIV_W-1];
-  assign y_shift    = y_q >>> step_q;
-  assign x_shift    = x_q >>> step_q;
-  assign x_operand  = divide_q ? y_q : y_shift;
-  assign x_subtract = divide_q || y_negative;
-  assign x_sum      = x_subtract ? x_q - x_operand : x_q + x_operand;
-  assign y_sum      = y_negative ? y_q + x_shift : y_q - x_shift;
+  always_comb begin
+    x_shift = '0;
+    y_shift = '0;
+    atan    = '0;
+    for (int i = 0; i < STEPS; i++) begin
+      if (index_q[i]) begin
+        x_shift |= x_q >>> i;
+        y_shift |= y_q >>> i;
+        atan |= ATAN[i];
+      end
+    end
+  end
+
+  // add or subtract through an inverted operand and a carry in
+  assign y_negative = y_q[CORDIC_W-1];
+  assign x_sum      = x_q + (y_shift ^ {CORDIC_W{y_negative}}) + CORDIC_W'(y_negative);
+  assign y_sum      = y_q + (x_shift ^ {CORDIC_W{!y_negative}}) + CORDIC_W'(!y_negative);
+  assign z_sum      = z_q + (atan ^ {ANGLE_W{y_negative}}) + ANGLE_W'(y_negative);
 
   // ---------------------------------------------------------------------------
   // Pre-rotation
@@ -98,49 +111,97 @@ module wb_loop_cordic #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q <= 1'b0;
-      step_q <= '0;
+      busy_q  <= 1'b0;
+      index_q <= '0;
     end else begin
       if (start) begin
-        busy_q <= 1'b1;
-        step_q <= '0;
+        busy_q  <= 1'b1;
+        index_q <= STEPS'(1);
       end else if (busy_q) begin
-        step_q <= step_q + STEP_W'(1);
-        if (step_q == STEP_W'(STEPS - 1)) busy_q <= 1'b0;
+        index_q <= index_q << 1;
+        if (index_q[STEPS-1]) busy_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
-      divide_q <= divide;
-      zero_q   <= !divide && (x_in == '0) && (y_in == '0);
-      if (divide) begin
-        x_q <= dividend;
-        y_q <= divisor;
-        z_q <= '0;
-      end else begin
-        x_q <= DIV_W'(x_rot);
-        y_q <= DIV_W'(y_rot);
-        z_q <= (x_negative_in && four_quadrant) ? HALF_TURN : '0;
-      end
+      zero_q <= (x_in == '0) && (y_in == '0);
+      x_q    <= x_rot;
+      y_q    <= y_rot;
+      z_q    <= (x_negative_in && four_quadrant) ? HALF_TURN : '0;
     end else if (busy_q) begin
-      if (divide_q) begin
-        // restoring step, one quotient bit per cycle, MSB first
-        z_q <= {z_q[ANGLE_W-2:0], !x_sum[DIV_W-1]};
-        if (!x_sum[DIV_W-1]) x_q <= x_sum <<< 1;
-        else x_q <= x_q <<< 1;
-      end else begin
-        x_q <= x_sum;
-        y_q <= y_sum;
-        z_q <= y_negative ? z_q - ATAN[step_q] : z_q + ATAN[step_q];
+      x_q <= x_sum;
+      y_q <= y_sum;
+      z_q <= z_sum;
+    end
+  end
+
+  assign busy      = busy_q;
+  assign last      = busy_q && index_q[STEPS-1];
+  assign angle     = zero_q ? '0 : z_sum;
+  assign magnitude = x_sum;
+
+  // ---------------------------------------------------------------------------
+  // Divider
+  // ---------------------------------------------------------------------------
+  // The divider has its own subtractor, split in two halves with the upper
+  // half computed for both borrows, so that it runs beside a CORDIC run.
+  localparam int REM_W = DIVISOR_W + 1;
+  localparam int LOW_W = REM_W / 2;
+  localparam int HIGH_W = REM_W - LOW_W;
+
+  logic                 divide_busy_q;
+  logic [  COUNT_W-1:0] divide_count_q;
+  logic [    REM_W-1:0] remainder_q;
+  logic [DIVISOR_W-1:0] divisor_q;
+  logic [  ANGLE_W-1:0] quotient_q;
+
+  logic [    REM_W-1:0] divisor_wide;
+  logic [      LOW_W:0] low_diff;
+  logic [     HIGH_W:0] high_diff;
+  logic [     HIGH_W:0] high_diff_borrow;
+  logic [     HIGH_W:0] high_inverse;
+  logic [     HIGH_W:0] high_pick;
+  logic                 fits;
+  logic [    REM_W-1:0] difference;
+
+  assign divisor_wide = REM_W'(divisor_q);
+  assign low_diff = {1'b0, remainder_q[LOW_W-1:0]} - {1'b0, divisor_wide[LOW_W-1:0]};
+  assign high_inverse = ~{1'b0, divisor_wide[REM_W-1:LOW_W]};
+  assign high_diff = {1'b0, remainder_q[REM_W-1:LOW_W]} + high_inverse + (HIGH_W + 1)'(1);
+  assign high_diff_borrow = {1'b0, remainder_q[REM_W-1:LOW_W]} + high_inverse;
+  assign high_pick = low_diff[LOW_W] ? high_diff_borrow : high_diff;
+  assign fits = !high_pick[HIGH_W];
+  assign difference = {high_pick[HIGH_W-1:0], low_diff[LOW_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      divide_busy_q  <= 1'b0;
+      divide_count_q <= '0;
+    end else begin
+      if (divide_start) begin
+        divide_busy_q  <= 1'b1;
+        divide_count_q <= '0;
+      end else if (divide_busy_q) begin
+        divide_count_q <= divide_count_q + COUNT_W'(1);
+        if (divide_count_q == COUNT_W'(STEPS - 1)) divide_busy_q <= 1'b0;
       end
     end
   end
 
-  assign last      = busy_q && (step_q == STEP_W'(STEPS - 1));
-  assign angle     = zero_q ? '0 : z_q;
-  assign magnitude = x_q[CORDIC_W-1:0];
-  assign quotient  = z_q;
+  // restoring step, one quotient bit per cycle, MSB first
+  always_ff @(posedge clk) begin
+    if (divisor_load) divisor_q <= divisor_in;
+    if (dividend_load) begin
+      remainder_q <= REM_W'(dividend_in);
+    end else if (divide_busy_q) begin
+      remainder_q <= fits ? difference << 1 : remainder_q << 1;
+    end
+    if (divide_start) quotient_q <= '0;
+    else if (divide_busy_q) quotient_q <= {quotient_q[ANGLE_W-2:0], fits};
+  end
+
+  assign quotient = quotient_q;
 
 endmodule

@@ -1,69 +1,61 @@
 // =============================================================================
-// wb_loop_sum.sv : four-operand adder split over two cycles
+// wb_loop_sum.sv : accumulator with the upper half one cycle behind
 // =============================================================================
 module wb_loop_sum #(
-    parameter  int SUM_W  = 56,
+    parameter  int SUM_W  = 52,
     localparam int LOW_W  = SUM_W / 2,
     localparam int HIGH_W = SUM_W - LOW_W
 ) (
     input logic clk,
 
+    // one operand per cycle, load starts a new sum
     input logic                    valid,
-    input logic signed [SUM_W-1:0] op_a,
-    input logic signed [SUM_W-1:0] op_b,
-    input logic signed [SUM_W-1:0] op_c,
-    input logic signed [SUM_W-1:0] op_d,
+    input logic                    load,
+    input logic signed [SUM_W-1:0] operand,
     input logic                    carry_in,
 
-    // op_a + op_b + op_c + op_d + carry_in, two cycles after valid
+    // sum of the operands up to two cycles back
     output logic signed [SUM_W-1:0] sum
 );
 
   // ---------------------------------------------------------------------------
-  // Carry-save reduction
-  // ---------------------------------------------------------------------------
-  // the top bit of each majority vector carries out of the sum
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [SUM_W-1:0] major_1;
-  logic [SUM_W-1:0] major_2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SUM_W-1:0] save_1;
-  logic [SUM_W-1:0] carry_1;
-  logic [SUM_W-1:0] save_2;
-  logic [SUM_W-1:0] carry_2;
-
-  assign save_1  = op_a ^ op_b ^ op_c;
-  assign major_1 = (op_a & op_b) | (op_a & op_c) | (op_b & op_c);
-  assign carry_1 = {major_1[SUM_W-2:0], 1'b0};
-  assign save_2  = save_1 ^ carry_1 ^ op_d;
-  assign major_2 = (save_1 & carry_1) | (save_1 & op_d) | (carry_1 & op_d);
-  assign carry_2 = {major_2[SUM_W-2:0], 1'b0};
-
-  // ---------------------------------------------------------------------------
   // Low half
   // ---------------------------------------------------------------------------
-  logic [   LOW_W:0] low_sum;
   logic [ LOW_W-1:0] low_q;
+  logic [ LOW_W-1:0] low_base;
+  logic [   LOW_W:0] low_sum;
   logic              low_carry_q;
-  logic [HIGH_W-1:0] high_save_q;
-  logic [HIGH_W-1:0] high_carry_q;
+  logic [HIGH_W-1:0] high_operand_q;
+  logic              high_valid_q;
+  logic              high_load_q;
 
-  assign low_sum = {1'b0, save_2[LOW_W-1:0]} + {1'b0, carry_2[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+  assign low_base = load ? '0 : low_q;
+  assign low_sum  = {1'b0, low_base} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
 
   always_ff @(posedge clk) begin
+    high_valid_q <= valid;
     if (valid) begin
-      low_q        <= low_sum[LOW_W-1:0];
-      low_carry_q  <= low_sum[LOW_W];
-      high_save_q  <= save_2[SUM_W-1:LOW_W];
-      high_carry_q <= carry_2[SUM_W-1:LOW_W];
+      low_q          <= low_sum[LOW_W-1:0];
+      low_carry_q    <= low_sum[LOW_W];
+      high_operand_q <= operand[SUM_W-1:LOW_W];
+      high_load_q    <= load;
     end
   end
 
   // ---------------------------------------------------------------------------
   // High half
   // ---------------------------------------------------------------------------
+  logic [ LOW_W-1:0] low_late_q;
+  logic [HIGH_W-1:0] high_q;
+  logic [HIGH_W-1:0] high_base;
+
+  assign high_base = high_load_q ? '0 : high_q;
+
   always_ff @(posedge clk) begin
-    sum <= {high_save_q + high_carry_q + HIGH_W'(low_carry_q), low_q};
+    low_late_q <= low_q;
+    if (high_valid_q) high_q <= high_base + high_operand_q + HIGH_W'(low_carry_q);
   end
+
+  assign sum = {high_q, low_late_q};
 
 endmodule
