@@ -264,7 +264,7 @@ module wb_loop_core
 
     assign swap = abs_q[1] > abs_q[0];
 
-    // one estimate per step, two steps behind its pair
+    // the estimate of a pair is ready three steps after its absolute values
     always_ff @(posedge clk) begin
       high_q <= swap ? abs_q[1] : abs_q[0];
       low_q  <= swap ? abs_q[0] : abs_q[1];
