@@ -76,6 +76,20 @@ module wb_loop_cordic #(
   logic signed [CORDIC_W-1:0] y_sum;
   logic        [ ANGLE_W-1:0] z_sum;
 
+  // upper half formed for both carries of the lower half
+  localparam int SPLIT_W = CORDIC_W / 2;
+
+  function automatic logic [CORDIC_W-1:0] add_split(logic [CORDIC_W-1:0] a, logic [CORDIC_W-1:0] b,
+                                                    logic carry);
+    logic [           SPLIT_W:0] low;
+    logic [CORDIC_W-SPLIT_W-1:0] high;
+    logic [CORDIC_W-SPLIT_W-1:0] high_carry;
+    low = {1'b0, a[SPLIT_W-1:0]} + {1'b0, b[SPLIT_W-1:0]} + (SPLIT_W + 1)'(carry);
+    high = a[CORDIC_W-1:SPLIT_W] + b[CORDIC_W-1:SPLIT_W];
+    high_carry = a[CORDIC_W-1:SPLIT_W] + b[CORDIC_W-1:SPLIT_W] + (CORDIC_W - SPLIT_W)'(1);
+    return {low[SPLIT_W] ? high_carry : high, low[SPLIT_W-1:0]};
+  endfunction
+
   always_comb begin
     x_shift = '0;
     y_shift = '0;
@@ -91,8 +105,8 @@ module wb_loop_cordic #(
 
   // add or subtract through an inverted operand and a carry in
   assign y_negative = y_q[CORDIC_W-1];
-  assign x_sum      = x_q + (y_shift ^ {CORDIC_W{y_negative}}) + CORDIC_W'(y_negative);
-  assign y_sum      = y_q + (x_shift ^ {CORDIC_W{!y_negative}}) + CORDIC_W'(!y_negative);
+  assign x_sum      = add_split(x_q, y_shift ^ {CORDIC_W{y_negative}}, y_negative);
+  assign y_sum      = add_split(y_q, x_shift ^ {CORDIC_W{!y_negative}}, !y_negative);
   assign z_sum      = z_q + (atan ^ {ANGLE_W{y_negative}}) + ANGLE_W'(y_negative);
 
   // ---------------------------------------------------------------------------
@@ -145,11 +159,12 @@ module wb_loop_cordic #(
   // ---------------------------------------------------------------------------
   // Divider
   // ---------------------------------------------------------------------------
-  // The divider has its own subtractor, split in two halves with the upper
-  // half computed for both borrows, so that it runs beside a CORDIC run.
+  // The divider has its own subtractor, so that it runs beside a CORDIC
+  // run. The subtractor adds the inverted divisor in three pieces, the upper
+  // two formed for both carries, and a carry out of the top means it fits.
   localparam int REM_W = DIVISOR_W + 1;
-  localparam int LOW_W = REM_W / 2;
-  localparam int HIGH_W = REM_W - LOW_W;
+  localparam int PIECE_W = (REM_W + 2) / 3;
+  localparam int TOP_W = REM_W - 2 * PIECE_W;
 
   logic                 divide_busy_q;
   logic [  COUNT_W-1:0] divide_count_q;
@@ -157,23 +172,32 @@ module wb_loop_cordic #(
   logic [DIVISOR_W-1:0] divisor_q;
   logic [  ANGLE_W-1:0] quotient_q;
 
-  logic [    REM_W-1:0] divisor_wide;
-  logic [      LOW_W:0] low_diff;
-  logic [     HIGH_W:0] high_diff;
-  logic [     HIGH_W:0] high_diff_borrow;
-  logic [     HIGH_W:0] high_inverse;
-  logic [     HIGH_W:0] high_pick;
+  logic [    REM_W-1:0] inverse;
+  logic [    PIECE_W:0] piece_0;
+  logic [    PIECE_W:0] piece_1;
+  logic [    PIECE_W:0] piece_1_carry;
+  logic [      TOP_W:0] piece_2;
+  logic [      TOP_W:0] piece_2_carry;
+  logic                 carry_mid;
   logic                 fits;
   logic [    REM_W-1:0] difference;
 
-  assign divisor_wide = REM_W'(divisor_q);
-  assign low_diff = {1'b0, remainder_q[LOW_W-1:0]} - {1'b0, divisor_wide[LOW_W-1:0]};
-  assign high_inverse = ~{1'b0, divisor_wide[REM_W-1:LOW_W]};
-  assign high_diff = {1'b0, remainder_q[REM_W-1:LOW_W]} + high_inverse + (HIGH_W + 1)'(1);
-  assign high_diff_borrow = {1'b0, remainder_q[REM_W-1:LOW_W]} + high_inverse;
-  assign high_pick = low_diff[LOW_W] ? high_diff_borrow : high_diff;
-  assign fits = !high_pick[HIGH_W];
-  assign difference = {high_pick[HIGH_W-1:0], low_diff[LOW_W-1:0]};
+  assign inverse = ~REM_W'(divisor_q);
+  assign piece_0 = {1'b0, remainder_q[PIECE_W-1:0]} + {1'b0, inverse[PIECE_W-1:0]}
+                   + (PIECE_W + 1)'(1);
+  assign piece_1 = {1'b0, remainder_q[2*PIECE_W-1:PIECE_W]} + {1'b0, inverse[2*PIECE_W-1:PIECE_W]};
+  assign piece_1_carry = {1'b0, remainder_q[2*PIECE_W-1:PIECE_W]}
+                         + {1'b0, inverse[2*PIECE_W-1:PIECE_W]} + (PIECE_W + 1)'(1);
+  assign piece_2 = {1'b0, remainder_q[REM_W-1:2*PIECE_W]} + {1'b0, inverse[REM_W-1:2*PIECE_W]};
+  assign piece_2_carry = {1'b0, remainder_q[REM_W-1:2*PIECE_W]}
+                         + {1'b0, inverse[REM_W-1:2*PIECE_W]} + (TOP_W + 1)'(1);
+  assign carry_mid = piece_0[PIECE_W] ? piece_1_carry[PIECE_W] : piece_1[PIECE_W];
+  assign fits = carry_mid ? piece_2_carry[TOP_W] : piece_2[TOP_W];
+  assign difference = {
+    carry_mid ? piece_2_carry[TOP_W-1:0] : piece_2[TOP_W-1:0],
+    piece_0[PIECE_W] ? piece_1_carry[PIECE_W-1:0] : piece_1[PIECE_W-1:0],
+    piece_0[PIECE_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

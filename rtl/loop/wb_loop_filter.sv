@@ -79,6 +79,7 @@ module wb_loop_filter
   logic                    op_carry_q;
   logic signed [SUM_W-1:0] op_q;
 
+  // a negated operand is inverted here and gets its carry in the adder
   always_ff @(posedge clk) begin
     op_valid_q <= op_go;
     if (op_go) begin

@@ -31,11 +31,10 @@ module wb_loop_mul #(
   localparam logic signed [GAIN_W-1:0] GAIN_MAX = {1'b0, {(GAIN_W - 1) {1'b1}}};
   localparam logic signed [GAIN_W-1:0] GAIN_MIN = {1'b1, {(GAIN_W - 1) {1'b0}}};
 
-  // b splits into an unsigned low part and a signed high part
-  localparam int LOW_W = OP_W / 2 + 1;
+  // each operand splits into an unsigned low part and a signed high part
+  localparam int LOW_W = (OP_W + 1) / 2;
   localparam int HIGH_W = OP_W + 1 - LOW_W;
-  localparam int PART_LOW_W = OP_W + 1 + LOW_W + 1;
-  localparam int PART_HIGH_W = PROD_W - LOW_W;
+  localparam int PIECE_W = (PROD_W + 2) / 3;
 
   // ---------------------------------------------------------------------------
   // Operands
@@ -53,30 +52,75 @@ module wb_loop_mul #(
   // ---------------------------------------------------------------------------
   // Partial products
   // ---------------------------------------------------------------------------
-  // A 17 x 17 product does not fit one cycle at the slow corner, so a is
-  // multiplied by the two parts of b first and the parts are added next.
-  logic signed [ PART_LOW_W-1:0] part_low_q;
-  logic signed [PART_HIGH_W-1:0] part_high_q;
-  logic signed [        LOW_W:0] b_low;
-  logic signed [     HIGH_W-1:0] b_high;
+  // A 17 x 17 product does not fit one cycle at the slow corner, so the four
+  // products of the operand parts are registered and added next cycle.
+  logic        [   2*LOW_W-1:0] low_low_q;
+  logic signed [LOW_W+HIGH_W:0] low_high_q;
+  logic signed [LOW_W+HIGH_W:0] high_low_q;
+  logic signed [  2*HIGH_W-1:0] high_high_q;
 
-  assign b_low  = {1'b0, b_q[LOW_W-1:0]};
+  logic        [     LOW_W-1:0] a_low;
+  logic        [     LOW_W-1:0] b_low;
+  logic signed [    HIGH_W-1:0] a_high;
+  logic signed [    HIGH_W-1:0] b_high;
+
+  assign a_low  = a_q[LOW_W-1:0];
+  assign b_low  = b_q[LOW_W-1:0];
+  assign a_high = a_q[OP_W:LOW_W];
   assign b_high = b_q[OP_W:LOW_W];
 
   always_ff @(posedge clk) begin
-    part_low_q  <= PART_LOW_W'(a_q * b_low);
-    part_high_q <= PART_HIGH_W'(a_q * b_high);
+    low_low_q   <= a_low * b_low;
+    low_high_q  <= $signed({1'b0, a_low}) * b_high;
+    high_low_q  <= a_high * $signed({1'b0, b_low});
+    high_high_q <= a_high * b_high;
   end
 
   // ---------------------------------------------------------------------------
   // Product
   // ---------------------------------------------------------------------------
-  logic signed [PART_HIGH_W-1:0] product_high;
+  // two carry-save steps, then an adder in three pieces whose upper pieces
+  // are formed for both carries
+  logic [PROD_W-1:0] term_0;
+  logic [PROD_W-1:0] term_1;
+  logic [PROD_W-1:0] term_2;
+  logic [PROD_W-1:0] term_3;
+  logic [PROD_W-1:0] save_1;
+  logic [PROD_W-1:0] carry_1;
+  logic [PROD_W-1:0] save_2;
+  logic [PROD_W-1:0] carry_2;
 
-  assign product_high = part_high_q + PART_HIGH_W'(part_low_q >>> LOW_W);
+  assign term_0  = PROD_W'(low_low_q);
+  assign term_1  = PROD_W'(low_high_q) << LOW_W;
+  assign term_2  = PROD_W'(high_low_q) << LOW_W;
+  assign term_3  = PROD_W'(high_high_q) << (2 * LOW_W);
+  assign save_1  = term_0 ^ term_1 ^ term_2;
+  assign carry_1 = ((term_0 & term_1) | (term_0 & term_2) | (term_1 & term_2)) << 1;
+  assign save_2  = save_1 ^ carry_1 ^ term_3;
+  assign carry_2 = ((save_1 & carry_1) | (save_1 & term_3) | (carry_1 & term_3)) << 1;
+
+  logic [           PIECE_W:0] piece_0;
+  logic [           PIECE_W:0] piece_1;
+  logic [           PIECE_W:0] piece_1_carry;
+  logic [PROD_W-2*PIECE_W-1:0] piece_2;
+  logic [PROD_W-2*PIECE_W-1:0] piece_2_carry;
+  logic                        carry_mid;
+
+  assign piece_0 = {1'b0, save_2[PIECE_W-1:0]} + {1'b0, carry_2[PIECE_W-1:0]};
+  assign piece_1 = {1'b0, save_2[2*PIECE_W-1:PIECE_W]} + {1'b0, carry_2[2*PIECE_W-1:PIECE_W]};
+  assign piece_1_carry = {1'b0, save_2[2*PIECE_W-1:PIECE_W]} + {1'b0, carry_2[2*PIECE_W-1:PIECE_W]}
+                         + (PIECE_W + 1)'(1);
+  assign piece_2 = save_2[PROD_W-1:2*PIECE_W] + carry_2[PROD_W-1:2*PIECE_W];
+  assign piece_2_carry = save_2[PROD_W-1:2*PIECE_W] + carry_2[PROD_W-1:2*PIECE_W]
+                         + (PROD_W - 2 * PIECE_W)'(1);
+  assign carry_mid = piece_0[PIECE_W] ? piece_1_carry[PIECE_W] : piece_1[PIECE_W];
 
   always_ff @(posedge clk) begin
-    product <= {product_high, part_low_q[LOW_W-1:0]};
+    product <= {
+      carry_mid ? piece_2_carry : piece_2,
+      piece_0[PIECE_W] ? piece_1_carry[PIECE_W-1:0] : piece_1[PIECE_W-1:0],
+      piece_0[PIECE_W-1:0]
+    };
   end
 
   // ---------------------------------------------------------------------------

@@ -4,7 +4,7 @@
 module wb_loop_sum #(
     parameter  int SUM_W  = 52,
     localparam int LOW_W  = SUM_W / 2,
-    localparam int HIGH_W = SUM_W - LOW_W
+    localparam int HIGH_W = LOW_W
 ) (
     input logic clk,
 
@@ -19,6 +19,24 @@ module wb_loop_sum #(
 );
 
   // ---------------------------------------------------------------------------
+  // Half adder
+  // ---------------------------------------------------------------------------
+  // Each half is added in two pieces, the upper one formed for both carries,
+  // because a ripple adder of a whole half does not fit the slow corner.
+  localparam int PIECE_W = LOW_W / 2;
+
+  function automatic logic [LOW_W:0] add_split(logic [LOW_W-1:0] a, logic [LOW_W-1:0] b,
+                                               logic carry);
+    logic [      PIECE_W:0] low;
+    logic [LOW_W-PIECE_W:0] high;
+    logic [LOW_W-PIECE_W:0] high_carry;
+    low = {1'b0, a[PIECE_W-1:0]} + {1'b0, b[PIECE_W-1:0]} + (PIECE_W + 1)'(carry);
+    high = {1'b0, a[LOW_W-1:PIECE_W]} + {1'b0, b[LOW_W-1:PIECE_W]};
+    high_carry = {1'b0, a[LOW_W-1:PIECE_W]} + {1'b0, b[LOW_W-1:PIECE_W]} + (LOW_W - PIECE_W + 1)'(1);
+    return {low[PIECE_W] ? high_carry : high, low[PIECE_W-1:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Low half
   // ---------------------------------------------------------------------------
   logic [ LOW_W-1:0] low_q;
@@ -30,7 +48,7 @@ module wb_loop_sum #(
   logic              high_load_q;
 
   assign low_base = load ? '0 : low_q;
-  assign low_sum  = {1'b0, low_base} + {1'b0, operand[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+  assign low_sum  = add_split(low_base, operand[LOW_W-1:0], carry_in);
 
   always_ff @(posedge clk) begin
     high_valid_q <= valid;
@@ -53,7 +71,7 @@ module wb_loop_sum #(
 
   always_ff @(posedge clk) begin
     low_late_q <= low_q;
-    if (high_valid_q) high_q <= high_base + high_operand_q + HIGH_W'(low_carry_q);
+    if (high_valid_q) high_q <= HIGH_W'(add_split(high_base, high_operand_q, low_carry_q));
   end
 
   assign sum = {high_q, low_late_q};
