@@ -23,7 +23,7 @@ module wb_meas
   localparam int GEN_W = 8;
   localparam int WORD_SEL_W = 3;
   localparam int OFS_W = 14;
-  localparam int PART_W = 16;
+  localparam int PART_W = 8;
   localparam int PARTS = (NUM_CHANNELS + PART_W - 1) / PART_W;
   localparam int PART_CNT_W = $clog2(PART_W + 1);
   localparam int SETTLE = 3;
@@ -31,6 +31,7 @@ module wb_meas
   localparam int YIELD_W = $clog2(YIELD_GAP);
   localparam int START_BACK = MEAS_PROMPT_MAX / BLOCK_SAMPLES;
   localparam int HALF_W = BLK_IDX_W / 2;
+  localparam int LOW_POS_W = $clog2(FUTURE_LIMIT);
   // Once MEAS_BLK is this far ahead of the head, no start block can be ahead
   // of MEAS_BLK - 4, and the 13-bit position compare would alias.
   localparam int FAR_BLOCKS = FUTURE_LIMIT + MEAS_MARGIN;
@@ -102,33 +103,33 @@ module wb_meas
   // ===========================================================================
   // Measurement state
   // ===========================================================================
-  logic                                          armed_q;
-  logic                                          done_q;
-  logic       [       GEN_W-1:0]                 gen_q;
-  logic       [       CNT_W-1:0]                 armed_cnt_q;
-  logic       [       CNT_W-1:0]                 written_q;
-  logic       [      SETTLE-1:0]                 settle_q;
-  logic       [   BLK_IDX_W-1:0]                 blk_q;
-  logic       [SAMPLE_OFS_W-1:0]                 sample_q;
-  logic       [   BLK_IDX_W-1:0]                 arm_blk_q;
-  logic       [SAMPLE_OFS_W-1:0]                 arm_sample_q;
-  logic       [       POS_W-1:0]                 arm_ref_q;
-  logic                                          far_q;
-  logic       [NUM_CHANNELS-1:0]                 pending_q;
-  logic       [       PARTS-1:0][PART_CNT_W-1:0] armed_part_q;
-  logic       [       PARTS-1:0][PART_CNT_W-1:0] start_part_q;
-  logic                                          ev_meas_q;
+  logic                                             armed_q;
+  logic                                             done_q;
+  logic       [          GEN_W-1:0]                 gen_q;
+  logic       [          CNT_W-1:0]                 armed_cnt_q;
+  logic       [          CNT_W-1:0]                 written_q;
+  logic       [         SETTLE-1:0]                 settle_q;
+  logic       [      BLK_IDX_W-1:0]                 blk_q;
+  logic       [   SAMPLE_OFS_W-1:0]                 sample_q;
+  logic       [      BLK_IDX_W-1:0]                 arm_blk_q;
+  logic       [   SAMPLE_OFS_W-1:0]                 arm_sample_q;
+  logic       [          POS_W-1:0]                 arm_ref_q;
+  logic       [POS_W-LOW_POS_W-1:0]                 arm_ref_next_q;
+  logic                                             far_q;
+  logic       [   NUM_CHANNELS-1:0]                 pending_q;
+  logic       [          PARTS-1:0][PART_CNT_W-1:0] start_part_q;
+  logic                                             ev_meas_q;
 
-  bus_state_e                                    bus_state_q;
-  logic                                          locked;
-  logic                                          settled;
-  logic                                          counting;
-  logic                                          scan_busy;
-  logic                                          arm_ok;
-  logic                                          arm_far;
-  logic                                          arm_accept;
-  logic                                          answer_now;
-  logic       [             1:0]                 rec_count;
+  bus_state_e                                       bus_state_q;
+  logic                                             locked;
+  logic                                             settled;
+  logic                                             counting;
+  logic                                             scan_busy;
+  logic                                             arm_ok;
+  logic                                             arm_far;
+  logic                                             arm_accept;
+  logic                                             answer_now;
+  logic       [                1:0]                 rec_count;
 
   assign locked   = armed_q && !done_q;
   assign settled  = (settle_q == '0);
@@ -182,53 +183,58 @@ module wb_meas
 
   assign arm_accept = (bus_state_q == BUS_ARM) && arm_ok;
 
+  logic [POS_W-1:0] arm_ref;
+
+  assign arm_ref = POS_W'(blk_q - BLK_IDX_W'(START_BACK));
+
   // ===========================================================================
   // Start rule
   // ===========================================================================
   // A start block ahead of MEAS_BLK - 4 misses the code part at m - d_P for
   // every sample of the block. Positions are compared modulo 2^13 against the
-  // block that the last ARM took.
-  function automatic logic start_late(input logic [POS_W-1:0] pos, input logic [POS_W-1:0] ref_pos,
-                                      input logic far);
-    logic [POS_W-1:0] ahead;
-    ahead = pos - ref_pos;
-    return !far && (ahead != '0) && (32'(ahead) < FUTURE_LIMIT);
-  endfunction
+  // block that the last ARM took. The test (pos - ref) mod 2^13 in
+  // [1, FUTURE_LIMIT) is split at bit 11: the two upper bits of pos must equal
+  // those of ref, or those plus one when the lower bits borrow, so only an
+  // 11-bit comparison runs before the match.
+  if ((1 << LOW_POS_W) != FUTURE_LIMIT) begin : g_bad_limit
+    $error("wb_meas: the start rule needs FUTURE_LIMIT to be a power of two");
+  end
+
+  logic [NUM_CHANNELS-1:0] late;
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_late
+    logic [POS_W-1:0] pos;
+    logic             borrow;
+    logic             upper_match;
+    assign pos = meas.pos[c];
+    assign borrow = (pos[LOW_POS_W-1:0] < arm_ref_q[LOW_POS_W-1:0]);
+    assign upper_match = borrow ? (pos[POS_W-1:LOW_POS_W] == arm_ref_next_q)
+                                : (pos[POS_W-1:LOW_POS_W] == arm_ref_q[POS_W-1:LOW_POS_W]);
+    assign late[c] = pending_q[c] && !far_q && upper_match && (pos != arm_ref_q);
+  end
 
   // ===========================================================================
   // Armed and START counts
   // ===========================================================================
   // The flags hold the channels that were active at the ARM, so the counts are
-  // taken from them one cycle later and summed in the cycle after.
-  logic [NUM_CHANNELS-1:0] late;
-  logic [MAX_CHANNELS-1:0] pending_all;
+  // taken from them one cycle later. The START count, behind the position
+  // compare, is kept in parts of eight and summed in the cycle after.
   logic [MAX_CHANNELS-1:0] late_all;
-  logic [       CNT_W-1:0] armed_sum;
   logic [       CNT_W-1:0] start_sum;
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_late
-    assign late[c] = pending_q[c] && start_late(meas.pos[c], arm_ref_q, far_q);
-  end
-
-  assign pending_all = MAX_CHANNELS'(pending_q);
-  assign late_all    = MAX_CHANNELS'(late);
+  assign late_all = MAX_CHANNELS'(late);
 
   always_ff @(posedge clk) begin
     if (settle_q[SETTLE-1]) begin
       for (int p = 0; p < PARTS; p++) begin
-        armed_part_q[p] <= PART_CNT_W'($countones(pending_all[p*PART_W+:PART_W]));
         start_part_q[p] <= PART_CNT_W'($countones(late_all[p*PART_W+:PART_W]));
       end
     end
   end
 
   always_comb begin
-    armed_sum = '0;
     start_sum = '0;
-    for (int p = 0; p < PARTS; p++) begin
-      armed_sum = armed_sum + CNT_W'(armed_part_q[p]);
-      start_sum = start_sum + CNT_W'(start_part_q[p]);
-    end
+    for (int p = 0; p < PARTS; p++) start_sum = start_sum + CNT_W'(start_part_q[p]);
   end
 
   // ===========================================================================
@@ -260,10 +266,8 @@ module wb_meas
     for (int h = 0; h < HALVES; h++) begin
       scan_row[h]  = {scan_pair_q, 1'(h)};
       scan_kind[h] = SCAN_CLEAR;
-      if (pending_q[scan_row[h]]) begin
-        if (start_late(meas.pos[scan_row[h]], arm_ref_q, far_q)) scan_kind[h] = SCAN_START;
-        else if (!meas.active[scan_row[h]]) scan_kind[h] = SCAN_MISSED;
-      end
+      if (late[scan_row[h]]) scan_kind[h] = SCAN_START;
+      else if (pending_q[scan_row[h]] && !meas.active[scan_row[h]]) scan_kind[h] = SCAN_MISSED;
     end
   end
 
@@ -347,7 +351,6 @@ module wb_meas
   // Record RAM
   // ===========================================================================
   logic                              eng_write;
-  logic                              host_want;
   logic                              host_read;
   logic     [HALVES-1:0]             wr_en;
   logic     [HALVES-1:0][PAIR_W-1:0] wr_addr;
@@ -358,9 +361,9 @@ module wb_meas
 
   assign eng_write = meas.rec_valid && (32'(meas.rec_ch) < NUM_CHANNELS)
                      && pending_q[meas.rec_ch[ROW_W-1:0]] && !scan_busy;
-  assign host_want = regs.req
-                     && (((bus_state_q == BUS_IDLE) && req_rec_read) || (bus_state_q == BUS_REC));
-  assign host_read = host_want && (!scan_run_q || (yield_q == '0));
+  // A record read always passes through BUS_REC, so the read port select
+  // comes from registers and not from the host address decode.
+  assign host_read = (bus_state_q == BUS_REC) && (!scan_run_q || (yield_q == '0));
   assign scan_step = scan_run_q && !host_read;
   assign scan_yield = scan_run_q && host_read;
 
@@ -378,7 +381,6 @@ module wb_meas
   // the ARM is not counted yet, so that row reads as cleared.
   logic     host_ahead;
   logic     host_fresh;
-  logic     host_late;
   logic     host_start;
   logic     host_old_q;
   logic     host_start_q;
@@ -386,9 +388,8 @@ module wb_meas
 
   assign host_ahead = scan_run_q && (req_pair >= scan_pair_q);
   assign host_fresh = s1_valid_q && (req_pair == s1_pair_q);
-  assign host_late = start_late(meas.pos[req_row], arm_ref_q, far_q);
   assign host_start = (host_fresh && (s1_kind_q[req_half] == SCAN_START))
-                      || (host_ahead && pending_q[req_row] && host_late);
+                      || (host_ahead && late[req_row]);
 
   always_ff @(posedge clk) begin
     if (host_read) begin
@@ -531,25 +532,26 @@ module wb_meas
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed_cnt_q <= '0;
-    end else if (settle_q[SETTLE-2]) begin
-      armed_cnt_q <= armed_sum;
+    end else if (settle_q[SETTLE-1]) begin
+      armed_cnt_q <= CNT_W'($countones(pending_q));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      armed_q      <= 1'b0;
-      done_q       <= 1'b0;
-      gen_q        <= '0;
-      written_q    <= '0;
-      settle_q     <= '0;
-      ev_meas_q    <= 1'b0;
-      blk_q        <= '0;
-      sample_q     <= '0;
-      arm_blk_q    <= '0;
-      arm_sample_q <= '0;
-      arm_ref_q    <= '0;
-      far_q        <= 1'b0;
+      armed_q        <= 1'b0;
+      done_q         <= 1'b0;
+      gen_q          <= '0;
+      written_q      <= '0;
+      settle_q       <= '0;
+      ev_meas_q      <= 1'b0;
+      blk_q          <= '0;
+      sample_q       <= '0;
+      arm_blk_q      <= '0;
+      arm_sample_q   <= '0;
+      arm_ref_q      <= '0;
+      arm_ref_next_q <= '0;
+      far_q          <= 1'b0;
     end else begin
       settle_q  <= {arm_accept, settle_q[SETTLE-1:1]};
       ev_meas_q <= 1'b0;
@@ -560,13 +562,14 @@ module wb_meas
       end
 
       if (arm_accept) begin
-        armed_q      <= 1'b1;
-        done_q       <= 1'b0;
-        gen_q        <= gen_q + 1'b1;
-        arm_blk_q    <= blk_q;
-        arm_sample_q <= sample_q;
-        arm_ref_q    <= POS_W'(blk_q - BLK_IDX_W'(START_BACK));
-        far_q        <= arm_far;
+        armed_q        <= 1'b1;
+        done_q         <= 1'b0;
+        gen_q          <= gen_q + 1'b1;
+        arm_blk_q      <= blk_q;
+        arm_sample_q   <= sample_q;
+        arm_ref_q      <= arm_ref;
+        arm_ref_next_q <= arm_ref[POS_W-1:LOW_POS_W] + 1'b1;
+        far_q          <= arm_far;
       end
 
       // the START records count from the ARM, the scan only stores them
@@ -603,7 +606,7 @@ module wb_meas
       unique case (bus_state_q)
         BUS_IDLE: begin
           if (regs.req && req_arm) bus_state_q <= BUS_ARM;
-          else if (regs.req && req_rec_read) bus_state_q <= host_read ? BUS_DATA : BUS_REC;
+          else if (regs.req && req_rec_read) bus_state_q <= BUS_REC;
           else if (regs.req && req_status_read) bus_state_q <= BUS_STATUS;
         end
         BUS_REC:    if (host_read) bus_state_q <= BUS_DATA;
