@@ -1042,18 +1042,18 @@ while the scan runs is refused, so the scan of every accepted ARM completes.
 Missed records of channels that become INACTIVE later are written one per
 cycle, lowest channel first.
 
-A host record read has priority over the scan for the read ports of the
-record RAM, and the scan then waits one cycle. After yielding, the scan keeps
-the ports for the next seven cycles, so a record read waits at most six
-cycles because the previous read ends one cycle after its own RAM read. The
-scan therefore loses at most one cycle in eight and ends within
-NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1 cycles of the ARM, 38 cycles
-at 64 channels, and an ARM written after that is not refused for the scan. A
-channel with a START record can be visited only once the head has passed its
-start block, at least six blocks after the ARM check, and no record can
-arrive before the head has passed ``MEAS_BLK``. Six blocks take more than 80
-core cycles because ``adc_clk`` runs at no more than half the ``clk``
-frequency, more than twice the length of the scan.
+A host record read takes the read ports of the record RAM in the cycle after
+its request. It has priority over the scan, and the scan then waits one
+cycle. After yielding, the scan keeps the ports for the next seven cycles, so
+a record read waits at most six cycles because the previous read ends one
+cycle after its own RAM read. The scan therefore loses at most one cycle in
+eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1 cycles
+of the ARM, 38 cycles at 64 channels, and an ARM written after that is not
+refused for the scan. A channel with a START record can be visited only once
+the head has passed its start block, at least six blocks after the ARM check,
+and no record can arrive before the head has passed ``MEAS_BLK``. Six blocks
+take more than 80 core cycles because ``adc_clk`` runs at no more than half
+the ``clk`` frequency, more than twice the length of the scan.
 
 A record read of a row that the scan has not yet written, or writes in the
 cycle of the read, returns what the scan leaves there: the START record of a

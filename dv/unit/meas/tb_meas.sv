@@ -551,6 +551,36 @@ module tb_meas;
     end_case("meas_far");
   endtask
 
+  // Positions around the start limit, with the lower 11 bits of MEAS_BLK - 4
+  // near their wrap and the upper two bits at 0 and at 3.
+  task automatic case_start_edges();
+    int          offsets  [7] = '{0, 1, 2, 2047, 2048, 4095, 8191};
+    logic        late_want[7] = '{1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
+    logic [31:0] bases    [2] = '{32'h0123_0802, 32'h0123_2002};
+    begin_case();
+    foreach (bases[i]) begin
+      meas_blk = bases[i];
+      set_head(meas_blk - 20);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+      foreach (offsets[k]) set_channel(k, 1'b1, 1'b0, POS_W'(meas_blk - 4 + offsets[k]));
+      arm(meas_blk, 3'(i), 7, 3);
+      foreach (offsets[k]) if (late_want[k]) expected[k] = missed_record(MISS_START);
+      check_status(1'b0, STATUS_WAIT_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+      foreach (offsets[k]) begin
+        if (!late_want[k]) begin
+          set_channel(k, 1'b0, 1'b0, '0);
+          expected[k] = missed_record(MISS_DISABLE);
+        end
+      end
+      written_cnt = 7;
+      wait_cycles(8);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end
+    end_case("meas_start_edges");
+  endtask
+
   // a core reset clears the status and keeps the records
   task automatic case_reset();
     logic [31:0] word;
@@ -599,6 +629,7 @@ module tb_meas;
     case_read_during_scan();
     case_all_start();
     case_far();
+    case_start_edges();
     case_reset();
 
     $display("%0d errors", errors);
