@@ -461,7 +461,6 @@ module wb_meas
   end
 
   always_comb begin
-    rec_count = '0;
     for (int h = 0; h < HALVES; h++) begin
       wr_en[h]   = 1'b0;
       wr_addr[h] = s1_pair_q;
@@ -473,13 +472,23 @@ module wb_meas
           wr_data[h].valid = 1'b0;
         end else begin
           wr_data[h].reason = s1_reason_q[h];
-          if (s1_kind_q[h] == SCAN_MISSED) rec_count = rec_count + 1'b1;
         end
       end else if (single_write && (single_row[0] == 1'(h))) begin
         wr_en[h]   = 1'b1;
         wr_addr[h] = single_row[ROW_W-1:1];
         wr_data[h] = single_rec;
-        rec_count  = 2'd1;
+      end
+    end
+  end
+
+  // Records counted in this cycle. The single write is counted without the
+  // half select, and is never made while the scan writes.
+  always_comb begin
+    rec_count = {1'b0, single_write};
+    if (s1_valid_q) begin
+      rec_count = '0;
+      for (int h = 0; h < HALVES; h++) begin
+        if (s1_kind_q[h] == SCAN_MISSED) rec_count = rec_count + 1'b1;
       end
     end
   end
