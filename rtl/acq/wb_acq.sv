@@ -194,36 +194,34 @@ module wb_acq
     else if (go) search_run <= 1'b1;
   end
 
-  logic       [STREAMS-1:0] lead_valid;
-  logic       [STREAMS-1:0] lead_first;
-  blk_flags_t               data_flags;
-  pass_ctx_t                data_ctx;
-  logic       [ FREQ_W-1:0] carr_freq;
-  logic       [ FREQ_W-1:0] carr_freq_next;
+  logic       [STREAMS-1:0]                             lead_valid;
+  logic       [STREAMS-1:0]                             lead_first;
+  blk_flags_t                                           data_flags;
+  pass_ctx_t                                            data_ctx;
+  logic       [STREAMS-1:0][FREQ_MULTS-1:0][FREQ_W-1:0] stream_mult;
 
   wb_acq_seq u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .go            (go),
-      .abort         (abort),
-      .hyp_count     (hyp_count),
-      .dopp_count    (dopp_count),
-      .coh_len       (coh_len),
-      .noncoh        (noncoh),
-      .warm_blocks   (warm_blocks),
-      .dopp_start    (dopp_start),
-      .dopp_step     (dopp_step),
-      .lead_valid    (lead_valid),
-      .lead_first    (lead_first),
-      .pass_take     (pass_take),
-      .pass_new_bin  (pass_new_bin),
-      .data_valid    (data_valid),
-      .data_block    (data_block),
-      .data_first    (data_first),
-      .data_flags    (data_flags),
-      .data_ctx      (data_ctx),
-      .carr_freq     (carr_freq),
-      .carr_freq_next(carr_freq_next)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .go          (go),
+      .abort       (abort),
+      .hyp_count   (hyp_count),
+      .dopp_count  (dopp_count),
+      .coh_len     (coh_len),
+      .noncoh      (noncoh),
+      .warm_blocks (warm_blocks),
+      .dopp_start  (dopp_start),
+      .dopp_step   (dopp_step),
+      .lead_valid  (lead_valid),
+      .lead_first  (lead_first),
+      .pass_take   (pass_take),
+      .pass_new_bin(pass_new_bin),
+      .data_valid  (data_valid),
+      .data_block  (data_block),
+      .data_first  (data_first),
+      .data_flags  (data_flags),
+      .data_ctx    (data_ctx),
+      .stream_mult (stream_mult)
   );
 
   // ===========================================================================
@@ -257,20 +255,19 @@ module wb_acq
   );
 
   wb_acq_mix u_mix (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .data_valid    (data_valid),
-      .data_first    (data_first),
-      .data_flags    (data_flags),
-      .data_ctx      (data_ctx),
-      .carr_freq     (carr_freq),
-      .carr_freq_next(carr_freq_next),
-      .samples       (samples),
-      .mix_valid     (mix_valid),
-      .mix_flags     (mix_flags),
-      .mix_ctx       (mix_ctx),
-      .mix_i         (mix_i),
-      .mix_q         (mix_q)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .data_valid (data_valid),
+      .data_first (data_first),
+      .data_flags (data_flags),
+      .data_ctx   (data_ctx),
+      .stream_mult(stream_mult),
+      .samples    (samples),
+      .mix_valid  (mix_valid),
+      .mix_flags  (mix_flags),
+      .mix_ctx    (mix_ctx),
+      .mix_i      (mix_i),
+      .mix_q      (mix_q)
   );
 
   wb_acq_corr u_corr (

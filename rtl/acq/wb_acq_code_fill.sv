@@ -39,17 +39,20 @@ module wb_acq_code_fill
   // Code constants
   // ===========================================================================
   fill_state_e                   fill_state;
-  logic        [     CHIP_W-1:0] len_m1;
+  logic        [     CHIP_W-1:0] len_m2;
   logic        [ BUF_WORD_W-1:0] last_word;
   logic        [ CHIP_OFS_W-1:0] tail;
   logic        [CODE_WORD_W-1:0] tail_mask;
   logic        [CODE_WORD_W-1:0] head_q;
   logic        [CODE_WORD_W-1:0] head_word;
 
-  assign len_m1    = cfg.code_len - CHIP_W'(1);
-  assign last_word = BUF_WORD_W'(len_m1 >> CHIP_OFS_W);
-  assign tail      = cfg.code_len[CHIP_OFS_W-1:0];
-  assign tail_mask = (CODE_WORD_W'(1) << tail) - CODE_WORD_W'(1);
+  // the code length is written only while the unit is idle
+  always_ff @(posedge clk) begin
+    len_m2    <= cfg.code_len - CHIP_W'(2);
+    last_word <= BUF_WORD_W'((cfg.code_len - CHIP_W'(1)) >> CHIP_OFS_W);
+    tail      <= cfg.code_len[CHIP_OFS_W-1:0];
+    tail_mask <= (CODE_WORD_W'(1) << cfg.code_len[CHIP_OFS_W-1:0]) - CODE_WORD_W'(1);
+  end
 
   // ===========================================================================
   // LFSR chips, two per cycle
@@ -97,7 +100,7 @@ module wb_acq_code_fill
 
   // chip is even, and the pair holds the last chip when chip >= L - 2
   assign lfsr_odd        = lfsr_next(lfsr_q);
-  assign chip_last       = (chip >= len_m1 - CHIP_W'(1));
+  assign chip_last       = (chip >= len_m2);
   assign word_full       = (chip[CHIP_OFS_W-1:1] == '1);
 
   always_comb begin

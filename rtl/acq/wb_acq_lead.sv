@@ -9,7 +9,7 @@ module wb_acq_lead
     input  logic                                                 buf_we,
     input  logic        [     BUF_WORD_W-1:0]                    buf_word,
     input  logic        [    CODE_WORD_W-1:0]                    buf_wdata,
-    input  logic        [         FRAC_W-1:0]                    code_rate,
+    input  logic        [    BLOCK_SAMPLES:1][  RATE_MULT_W-1:0] mult,
     input  logic        [         CHIP_W-1:0]                    code_len,
     input  logic                                                 boc_en,
     input  logic        [         STEP_W-1:0]                    hyp_step,
@@ -19,8 +19,9 @@ module wb_acq_lead
     output logic        [ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps
 );
 
-  localparam int MULT_W = FRAC_W + 2;
   localparam int ADV_W = 2;
+  localparam int HALF_W = FRAC_W / 2;
+  localparam int HIGH_W = RATE_MULT_W - HALF_W;
   localparam int WIN_W = 2 * CODE_WORD_W;
   localparam int WIN_IDX_W = CHIP_OFS_W + 1;
   localparam int HIST_W = ACQ_STEP_MAX;
@@ -28,56 +29,95 @@ module wb_acq_lead
   localparam int SHIFT_W = STEP_W;
 
   // ===========================================================================
-  // Code NCO, one block per cycle
+  // Code NCO, one block per cycle, in 16-bit halves
   // ===========================================================================
-  logic        [  BLOCK_SAMPLES:1][MULT_W-1:0] mult;
-  code_phase_t                                 nco_q;
-  code_phase_t                                 cur;
-  logic        [  BLOCK_SAMPLES:1][MULT_W-1:0] frac_sum;
-  logic        [  BLOCK_SAMPLES:0][ ADV_W-1:0] adv;
-  logic        [BLOCK_SAMPLES-1:0]             boc;
-  logic        [       CHIP_W-1:0]             chip_next;
-  logic                                        chip_last;
-  logic                                        chip_second_last;
+  // The low half of the fraction runs a cycle ahead of the high half, and the
+  // chip a cycle behind it.
+  logic [     HALF_W-1:0] low_q;
+  logic [     HALF_W-1:0] low;
+  logic [       HALF_W:0] low_sum [1:BLOCK_SAMPLES];
+  logic                   h_valid;
+  logic                   h_first;
+  logic [     HALF_W-1:0] h_load;
+  logic [     CHIP_W-1:0] h_chip;
+  logic [BLOCK_SAMPLES:1] h_carry;
 
-  // multiples of the rate, constant through a search
+  assign low = lead_first ? pass_phase.frac[HALF_W-1:0] : low_q;
+
+  always_comb begin
+    for (int i = 1; i <= BLOCK_SAMPLES; i++) begin
+      low_sum[i] = {1'b0, low} + {1'b0, mult[i][HALF_W-1:0]};
+    end
+  end
+
   always_ff @(posedge clk) begin
+    if (lead_valid) low_q <= low_sum[BLOCK_SAMPLES][HALF_W-1:0];
+    h_valid <= lead_valid;
+    h_first <= lead_first;
+    if (lead_first) begin
+      h_load <= pass_phase.frac[FRAC_W-1:HALF_W];
+      h_chip <= pass_phase.chip;
+    end
+    for (int i = 1; i <= BLOCK_SAMPLES; i++) h_carry[i] <= low_sum[i][HALF_W];
+  end
+
+  // high half: chip advance and BOC bit of every sample
+  logic [       HALF_W-1:0]            high_q;
+  logic [       HALF_W-1:0]            high;
+  logic [       HIGH_W-1:0]            high_sum[1:BLOCK_SAMPLES];
+  logic                                c_valid;
+  logic                                c_first;
+  logic [       CHIP_W-1:0]            c_load;
+  logic [  BLOCK_SAMPLES:0][ADV_W-1:0] c_adv;
+  logic [BLOCK_SAMPLES-1:0]            c_boc;
+
+  assign high = h_first ? h_load : high_q;
+
+  always_comb begin
     for (int i = 1; i <= BLOCK_SAMPLES; i++) begin
-      mult[i] <= MULT_W'(code_rate) * MULT_W'(i);
+      high_sum[i] = HIGH_W'(high) + mult[i][RATE_MULT_W-1:HALF_W] + HIGH_W'(h_carry[i]);
     end
   end
 
-  assign cur = lead_first ? pass_phase : nco_q;
-
-  always_comb begin
-    adv[0] = '0;
-    boc[0] = cur.frac[FRAC_W-1];
-    for (int i = 1; i <= BLOCK_SAMPLES; i++) begin
-      frac_sum[i] = MULT_W'(cur.frac) + mult[i];
-      adv[i]      = frac_sum[i][FRAC_W+:ADV_W];
-    end
-    for (int i = 1; i < BLOCK_SAMPLES; i++) begin
-      boc[i] = frac_sum[i][FRAC_W-1] && boc_en;
-    end
-    boc[0] = boc[0] && boc_en;
+  always_ff @(posedge clk) begin
+    if (h_valid) high_q <= high_sum[BLOCK_SAMPLES][HALF_W-1:0];
+    c_valid  <= h_valid;
+    c_first  <= h_first;
+    c_load   <= h_chip;
+    c_adv[0] <= '0;
+    c_boc[0] <= high[HALF_W-1] && boc_en;
+    for (int i = 1; i <= BLOCK_SAMPLES; i++) c_adv[i] <= high_sum[i][HALF_W+:ADV_W];
+    for (int i = 1; i < BLOCK_SAMPLES; i++) c_boc[i] <= high_sum[i][HALF_W-1] && boc_en;
   end
 
-  assign chip_last        = (cur.chip == code_len - CHIP_W'(1));
-  assign chip_second_last = (cur.chip == code_len - CHIP_W'(2));
+  // chip of the block, and the chip of the next one modulo L
+  logic [CHIP_W-1:0] len_m1;
+  logic [CHIP_W-1:0] len_m2;
+  logic [CHIP_W-1:0] chip_q;
+  logic [CHIP_W-1:0] chip;
+  logic [CHIP_W-1:0] chip_next;
+  logic              chip_last;
+  logic              chip_second_last;
+
+  always_ff @(posedge clk) begin
+    len_m1 <= code_len - CHIP_W'(1);
+    len_m2 <= code_len - CHIP_W'(2);
+  end
+
+  assign chip             = c_first ? c_load : chip_q;
+  assign chip_last        = (chip == len_m1);
+  assign chip_second_last = (chip == len_m2);
 
   always_comb begin
-    case (adv[BLOCK_SAMPLES])
-      2'd0: chip_next = cur.chip;
-      2'd1: chip_next = chip_last ? '0 : cur.chip + CHIP_W'(1);
-      default: chip_next = chip_last ? CHIP_W'(1) : (chip_second_last ? '0 : cur.chip + CHIP_W'(2));
+    case (c_adv[BLOCK_SAMPLES])
+      2'd0: chip_next = chip;
+      2'd1: chip_next = chip_last ? '0 : chip + CHIP_W'(1);
+      default: chip_next = chip_last ? CHIP_W'(1) : (chip_second_last ? '0 : chip + CHIP_W'(2));
     endcase
   end
 
   always_ff @(posedge clk) begin
-    if (lead_valid) begin
-      nco_q.chip <= chip_next;
-      nco_q.frac <= frac_sum[BLOCK_SAMPLES][FRAC_W-1:0];
-    end
+    if (c_valid) chip_q <= chip_next;
   end
 
   // ===========================================================================
@@ -87,7 +127,7 @@ module wb_acq_lead
   logic [           1:0][BANK_ADDR_W-1:0] bank_addr;
   logic [           1:0][CODE_WORD_W-1:0] bank_rdata;
 
-  assign word = BUF_WORD_W'(cur.chip >> CHIP_OFS_W);
+  assign word = BUF_WORD_W'(chip >> CHIP_OFS_W);
 
   always_comb begin
     if (buf_we) begin
@@ -106,7 +146,7 @@ module wb_acq_lead
         .MACRO("fakeram7_256x32")
     ) u_buf (
         .clk  (clk),
-        .en   ((buf_we && (buf_word[0] == 1'(bank))) || (lead_valid && !buf_we)),
+        .en   ((buf_we && (buf_word[0] == 1'(bank))) || (c_valid && !buf_we)),
         .we   (buf_we),
         .addr (bank_addr[bank]),
         .wdata(buf_wdata),
@@ -125,10 +165,10 @@ module wb_acq_lead
   logic [BLOCK_SAMPLES-1:0]            lead;
 
   always_ff @(posedge clk) begin
-    offset_q <= cur.chip[CHIP_OFS_W-1:0];
+    offset_q <= chip[CHIP_OFS_W-1:0];
     odd_q    <= word[0];
-    boc_q    <= boc;
-    for (int i = 0; i < BLOCK_SAMPLES; i++) adv_q[i] <= adv[i];
+    boc_q    <= c_boc;
+    for (int i = 0; i < BLOCK_SAMPLES; i++) adv_q[i] <= c_adv[i];
   end
 
   assign window = odd_q ? {bank_rdata[0], bank_rdata[1]} : {bank_rdata[1], bank_rdata[0]};

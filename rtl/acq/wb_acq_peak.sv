@@ -28,8 +28,8 @@ module wb_acq_peak
     output logic                        search_done
 );
 
-  localparam int SUM_LO_W = 32;
-  localparam int SUM_HI_W = SUM_W - SUM_LO_W;
+  localparam int PART_W = 16;
+  localparam int SUM_PARTS = SUM_W / PART_W;
   localparam int DIST_W = DELAY_POS_W + 1;
 
   // ===========================================================================
@@ -80,21 +80,19 @@ module wb_acq_peak
   // ===========================================================================
   // C1: compares against the peak and the second peak
   // ===========================================================================
-  logic [   DELAY_POS_W-1:0] peak_pos;
-  logic                      c1_valid;
-  logic                      c1_final;
-  logic [         HYP_W-1:0] c1_hyp;
-  logic [         BIN_W-1:0] c1_bin;
-  logic [         POW_W-1:0] c1_power;
-  logic [   DELAY_POS_W-1:0] c1_pos;
-  logic                      c1_above_peak;
-  logic                      c1_above_second;
-  logic [        DIST_W-1:0] c1_dist_up;
-  logic [        DIST_W-1:0] c1_dist_down;
-  logic [           BIN_W:0] c1_bin_up;
-  logic [           BIN_W:0] c1_bin_down;
-  logic                      sum_carry;
-  logic [POW_W-SUM_LO_W-1:0] c1_power_hi;
+  logic [DELAY_POS_W-1:0] peak_pos;
+  logic                   c1_valid;
+  logic                   c1_final;
+  logic [      HYP_W-1:0] c1_hyp;
+  logic [      BIN_W-1:0] c1_bin;
+  logic [      POW_W-1:0] c1_power;
+  logic [DELAY_POS_W-1:0] c1_pos;
+  logic                   c1_above_peak;
+  logic                   c1_above_second;
+  logic [     DIST_W-1:0] c1_dist_up;
+  logic [     DIST_W-1:0] c1_dist_down;
+  logic [        BIN_W:0] c1_bin_up;
+  logic [        BIN_W:0] c1_bin_down;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -160,30 +158,60 @@ module wb_acq_peak
   end
 
   // ===========================================================================
-  // Power sum, low word at C1 and high word at C2
+  // Power sum in four 16-bit parts, one stage apart
   // ===========================================================================
+  localparam int TOP_PART_W = POW_W - 2 * PART_W;
+
+  logic [SUM_PARTS-2:0]   part_valid;
+  logic [SUM_PARTS-2:0]   part_carry;
+  logic [   PART_W-1:0]   power_mid;
+  logic [TOP_PART_W-1:0]  power_top;
+  logic [TOP_PART_W-1:0]  power_top_late;
+
+  always_ff @(posedge clk) begin
+    power_mid      <= c0_power[2*PART_W-1:PART_W];
+    power_top      <= c0_power[POW_W-1:2*PART_W];
+    power_top_late <= power_top;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      power_sum   <= '0;
-      sum_carry   <= 1'b0;
-      c1_power_hi <= '0;
+      power_sum  <= '0;
+      part_valid <= '0;
+      part_carry <= '0;
     end else begin
-      sum_carry   <= 1'b0;
-      c1_power_hi <= '0;
+      part_valid <= {part_valid[SUM_PARTS-3:0], c0_valid};
+      part_carry <= '0;
       if (c0_valid) begin
-        {sum_carry, power_sum[SUM_LO_W-1:0]} <= {1'b0, power_sum[SUM_LO_W-1:0]} + {1'b0, c0_power[SUM_LO_W-1:0]};
-        c1_power_hi <= c0_power[POW_W-1:SUM_LO_W];
+        {part_carry[0], power_sum[0+:PART_W]} <= {1'b0, power_sum[0+:PART_W]}
+                                                 + {1'b0, c0_power[PART_W-1:0]};
       end
-      if (c1_valid) begin
-        power_sum[SUM_W-1:SUM_LO_W] <= power_sum[SUM_W-1:SUM_LO_W] + SUM_HI_W'(c1_power_hi)
-                                       + SUM_HI_W'(sum_carry);
+      if (part_valid[0]) begin
+        {part_carry[1], power_sum[PART_W+:PART_W]} <= {1'b0, power_sum[PART_W+:PART_W]}
+                                                      + {1'b0, power_mid} + (PART_W + 1)'(part_carry[0]);
+      end
+      if (part_valid[1]) begin
+        {part_carry[2], power_sum[2*PART_W+:PART_W]} <= {1'b0, power_sum[2*PART_W+:PART_W]}
+                                                        + (PART_W + 1)'(power_top_late)
+                                                        + (PART_W + 1)'(part_carry[1]);
+      end
+      if (part_valid[2]) begin
+        power_sum[3*PART_W+:PART_W] <= power_sum[3*PART_W+:PART_W] + PART_W'(part_carry[2]);
       end
     end
   end
 
+  // DONE waits for the last part of the sum
+  logic [1:0] final_delay;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) search_done <= 1'b0;
-    else search_done <= c1_final;
+    if (!rst_n || clear) begin
+      final_delay <= '0;
+      search_done <= 1'b0;
+    end else begin
+      final_delay <= {final_delay[0], c1_final};
+      search_done <= final_delay[1];
+    end
   end
 
 endmodule

@@ -22,17 +22,21 @@ module wb_acq_phase
 
   localparam int MUL_W = 16;
   localparam int DIV_W = CHIP_W + QUOT_BITS;
-  localparam int STEP_CNT_W = 3;
+  localparam int STEP_CNT_W = 4;
+  localparam int CHIP_SUB_W = CHIP_W + 2;
 
-  typedef enum logic [2:0] {
-    PH_IDLE = 3'd0,
-    PH_MUL  = 3'd1,
-    PH_ADD1 = 3'd2,
-    PH_ADD2 = 3'd3,
-    PH_DIV  = 3'd4,
-    PH_SUB1 = 3'd5,
-    PH_SUB2 = 3'd6,
-    PH_DONE = 3'd7
+  typedef enum logic [3:0] {
+    PH_IDLE = 4'd0,
+    PH_LOAD = 4'd1,
+    PH_MUL  = 4'd2,
+    PH_ADD1 = 4'd3,
+    PH_ADD2 = 4'd4,
+    PH_DIV  = 4'd5,
+    PH_SUB1 = 4'd6,
+    PH_SUB2 = 4'd7,
+    PH_SUB3 = 4'd8,
+    PH_SUB4 = 4'd9,
+    PH_DONE = 4'd10
   } phase_state_e;
 
   typedef enum logic [1:0] {
@@ -47,78 +51,97 @@ module wb_acq_phase
   // The warm-up covers the delay of the last correlator, 15 steps, in blocks.
   logic     [MUL_W-1:0] warm_samples;
   logic     [MUL_W-1:0] group_samples;
-  logic     [MUL_W-1:0] operand;
   operand_e             op;
 
-  assign warm_samples  = ((MUL_W'(hyp_step) << 4) - MUL_W'(hyp_step) + MUL_W'(BLOCK_SAMPLES - 1))
-                         & ~MUL_W'(BLOCK_SAMPLES - 1);
-  assign group_samples = MUL_W'(hyp_step) << 4;
-  assign warm_blocks = WARM_W'(warm_samples >> 3);
-
-  always_comb begin
-    case (op)
-      OP_START: operand = hyp_start;
-      OP_WARM:  operand = warm_samples;
-      default:  operand = group_samples;
-    endcase
+  always_ff @(posedge clk) begin
+    warm_samples  <= ((MUL_W'(hyp_step) << 4) - MUL_W'(hyp_step) + MUL_W'(BLOCK_SAMPLES - 1))
+                     & ~MUL_W'(BLOCK_SAMPLES - 1);
+    group_samples <= MUL_W'(hyp_step) << 4;
   end
 
+  assign warm_blocks = WARM_W'(warm_samples >> 3);
+
   // ===========================================================================
-  // Product modulo L 2^32, two 16x16 products and a restoring reduction
+  // Product modulo L 2^32: two 16x16 products, one bit a cycle, and a
+  // restoring reduction
   // ===========================================================================
   phase_state_e                  ph_state;
-  logic         [   2*MUL_W-1:0] prod_lo;
-  logic         [   2*MUL_W-1:0] prod_hi;
+  logic         [     MUL_W-1:0] acc_lo;
+  logic         [     MUL_W-1:0] acc_hi;
+  logic         [     MUL_W-1:0] low_lo;
+  logic         [     MUL_W-1:0] low_hi;
+  logic         [       MUL_W:0] step_lo;
+  logic         [       MUL_W:0] step_hi;
   logic         [       MUL_W:0] mid;
   logic         [     MUL_W-1:0] quot_in;
   logic         [     DIV_W-1:0] rem;
-  logic         [    FRAC_W-1:0] frac;
-  logic         [STEP_CNT_W-1:0] div_step;
   logic         [     DIV_W-1:0] div_sub;
+  logic         [       DIV_W:0] div_diff;
+  logic         [    FRAC_W-1:0] frac;
+  logic         [STEP_CNT_W-1:0] count;
   code_phase_t                   acc;
   code_phase_t                   delta;
   code_phase_t                   base;
-  logic         [    FRAC_W-1:0] sub_frac;
-  logic                          sub_borrow;
-  logic signed  [    CHIP_W+1:0] sub_chip;
+  logic         [     MUL_W-1:0] sub_lo;
+  logic         [     MUL_W-1:0] sub_hi;
+  logic                          sub_borrow_lo;
+  logic                          sub_borrow_hi;
+  logic signed  [CHIP_SUB_W-1:0] sub_chip;
 
-  assign div_sub = DIV_W'(code_len) << div_step;
+  assign step_lo  = {1'b0, acc_lo} + (low_lo[0] ? {1'b0, code_rate[MUL_W-1:0]} : '0);
+  assign step_hi  = {1'b0, acc_hi} + (low_lo[0] ? {1'b0, code_rate[FRAC_W-1:MUL_W]} : '0);
+  assign div_diff = {1'b0, rem} - {1'b0, div_sub};
 
   always_ff @(posedge clk) begin
     case (ph_state)
+      PH_LOAD: begin
+        acc_lo <= '0;
+        acc_hi <= '0;
+        case (op)
+          OP_START: low_lo <= hyp_start;
+          OP_WARM:  low_lo <= warm_samples;
+          default:  low_lo <= group_samples;
+        endcase
+        low_hi <= '0;
+      end
       PH_MUL: begin
-        prod_lo <= operand * code_rate[MUL_W-1:0];
-        prod_hi <= operand * code_rate[FRAC_W-1:MUL_W];
+        {acc_lo, low_lo} <= {step_lo, low_lo[MUL_W-1:1]};
+        {acc_hi, low_hi} <= {step_hi, low_hi[MUL_W-1:1]};
       end
       PH_ADD1: begin
-        mid             <= MUL_W'(prod_lo >> MUL_W) + prod_hi[MUL_W-1:0];
-        frac[MUL_W-1:0] <= prod_lo[MUL_W-1:0];
-        quot_in         <= prod_hi[2*MUL_W-1:MUL_W];
+        mid             <= {1'b0, low_hi} + {1'b0, acc_lo};
+        frac[MUL_W-1:0] <= low_lo;
+        quot_in         <= acc_hi;
       end
       PH_ADD2: begin
         frac[FRAC_W-1:MUL_W] <= mid[MUL_W-1:0];
         rem                  <= DIV_W'(quot_in) + DIV_W'(mid[MUL_W]);
+        div_sub              <= DIV_W'(code_len) << (QUOT_BITS - 1);
       end
       PH_DIV: begin
-        if (rem >= div_sub) rem <= rem - div_sub;
+        if (!div_diff[DIV_W]) rem <= div_diff[DIV_W-1:0];
+        div_sub <= div_sub >> 1;
       end
       default: ;
     endcase
   end
 
   // ---------------------------------------------------------------------------
-  // Subtract modulo L 2^32 in two stages: acc - product, or group phase - D
+  // Subtract modulo L 2^32 in four steps: acc - product
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (ph_state == PH_SUB1) begin
-      {sub_borrow, sub_frac} <= {1'b0, acc.frac} - {1'b0, frac};
-    end
-  end
-
-  always_comb begin
-    sub_chip = $signed({2'b00, acc.chip}) - $signed({2'b00, CHIP_W'(rem)}) -
-        $signed({{(CHIP_W + 1) {1'b0}}, sub_borrow});
-    if (sub_chip < 0) sub_chip = sub_chip + $signed({2'b00, code_len});
+    case (ph_state)
+      PH_SUB1: {sub_borrow_lo, sub_lo} <= {1'b0, acc.frac[MUL_W-1:0]} - {1'b0, frac[MUL_W-1:0]};
+      PH_SUB2: begin
+        {sub_borrow_hi, sub_hi} <= {1'b0, acc.frac[FRAC_W-1:MUL_W]} - {1'b0, frac[FRAC_W-1:MUL_W]}
+                                   - (MUL_W + 1)'(sub_borrow_lo);
+      end
+      PH_SUB3: begin
+        sub_chip <= $signed({2'b00, acc.chip}) - $signed({2'b00, CHIP_W'(rem)}) -
+            $signed({{(CHIP_W + 1) {1'b0}}, sub_borrow_hi});
+      end
+      default: ;
+    endcase
   end
 
   // ===========================================================================
@@ -128,29 +151,38 @@ module wb_acq_phase
     if (!rst_n) begin
       ph_state <= PH_IDLE;
       op       <= OP_START;
-      div_step <= '0;
+      count    <= '0;
       ready    <= 1'b0;
     end else if (start) begin
-      ph_state <= PH_MUL;
+      ph_state <= PH_LOAD;
       op       <= OP_START;
       ready    <= 1'b0;
     end else if (abort) begin
       ph_state <= PH_IDLE;
     end else begin
       case (ph_state)
-        PH_MUL:  ph_state <= PH_ADD1;
+        PH_LOAD: begin
+          ph_state <= PH_MUL;
+          count    <= STEP_CNT_W'(MUL_W - 1);
+        end
+        PH_MUL: begin
+          count <= count - STEP_CNT_W'(1);
+          if (count == '0) ph_state <= PH_ADD1;
+        end
         PH_ADD1: ph_state <= PH_ADD2;
         PH_ADD2: begin
           ph_state <= PH_DIV;
-          div_step <= STEP_CNT_W'(QUOT_BITS - 1);
+          count    <= STEP_CNT_W'(QUOT_BITS - 1);
         end
         PH_DIV: begin
-          div_step <= div_step - STEP_CNT_W'(1);
-          if (div_step == '0) ph_state <= (op == OP_GROUP) ? PH_DONE : PH_SUB1;
+          count <= count - STEP_CNT_W'(1);
+          if (count == '0) ph_state <= (op == OP_GROUP) ? PH_DONE : PH_SUB1;
         end
         PH_SUB1: ph_state <= PH_SUB2;
-        PH_SUB2: begin
-          ph_state <= PH_MUL;
+        PH_SUB2: ph_state <= PH_SUB3;
+        PH_SUB3: ph_state <= PH_SUB4;
+        PH_SUB4: begin
+          ph_state <= PH_LOAD;
           op       <= (op == OP_START) ? OP_WARM : OP_GROUP;
         end
         PH_DONE: begin
@@ -166,9 +198,11 @@ module wb_acq_phase
   always_ff @(posedge clk) begin
     if (start) begin
       acc <= '0;
-    end else if (ph_state == PH_SUB2) begin
-      acc.chip <= CHIP_W'(sub_chip);
-      acc.frac <= sub_frac;
+    end else if (ph_state == PH_SUB4) begin
+      acc.chip <= (sub_chip < 0) ? CHIP_W'(sub_chip + $signed(
+          {2'b00, code_len}
+      )) : CHIP_W'(sub_chip);
+      acc.frac <= {sub_hi, sub_lo};
     end
   end
 
@@ -183,42 +217,50 @@ module wb_acq_phase
   // ===========================================================================
   // Pass phases: the base for the first group of a bin, then minus D
   // ===========================================================================
-  logic                     upd_pending;
-  logic                     upd_new_bin;
-  logic        [FRAC_W-1:0] upd_frac;
-  logic                     upd_borrow;
-  logic signed [CHIP_W+1:0] upd_chip;
+  // The update runs in four steps after a pass takes its phase, long before
+  // the next pass starts.
+  logic        [           2:0] upd_step;
+  logic                         upd_new_bin;
+  logic        [     MUL_W-1:0] upd_lo;
+  logic        [     MUL_W-1:0] upd_hi;
+  logic                         upd_borrow_lo;
+  logic                         upd_borrow_hi;
+  logic signed [CHIP_SUB_W-1:0] upd_chip;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      upd_pending <= 1'b0;
+    if (!rst_n || abort) begin
+      upd_step <= '0;
     end else begin
-      upd_pending <= pass_take;
+      upd_step <= {upd_step[1:0], pass_take};
     end
   end
 
   always_ff @(posedge clk) begin
     if (pass_take) begin
-      upd_new_bin            <= pass_new_bin;
-      {upd_borrow, upd_frac} <= {1'b0, pass_phase.frac} - {1'b0, delta.frac};
+      upd_new_bin <= pass_new_bin;
+      {upd_borrow_lo, upd_lo} <= {1'b0, pass_phase.frac[MUL_W-1:0]} - {1'b0, delta.frac[MUL_W-1:0]};
     end
-  end
-
-  always_comb begin
-    upd_chip = $signed({2'b00, pass_phase.chip}) - $signed({2'b00, delta.chip}) -
-        $signed({{(CHIP_W + 1) {1'b0}}, upd_borrow});
-    if (upd_chip < 0) upd_chip = upd_chip + $signed({2'b00, code_len});
+    if (upd_step[0]) begin
+      {upd_borrow_hi, upd_hi} <= {1'b0, pass_phase.frac[FRAC_W-1:MUL_W]}
+                                 - {1'b0, delta.frac[FRAC_W-1:MUL_W]} - (MUL_W + 1)'(upd_borrow_lo);
+    end
+    if (upd_step[1]) begin
+      upd_chip <= $signed({2'b00, pass_phase.chip}) - $signed({2'b00, delta.chip}) -
+          $signed({{(CHIP_W + 1) {1'b0}}, upd_borrow_hi});
+    end
   end
 
   always_ff @(posedge clk) begin
     if (ph_state == PH_DONE) begin
       pass_phase <= acc;
-    end else if (upd_pending) begin
+    end else if (upd_step[2]) begin
       if (upd_new_bin) begin
         pass_phase <= base;
       end else begin
-        pass_phase.chip <= CHIP_W'(upd_chip);
-        pass_phase.frac <= upd_frac;
+        pass_phase.chip <= (upd_chip < 0) ? CHIP_W'(upd_chip + $signed(
+            {2'b00, code_len}
+        )) : CHIP_W'(upd_chip);
+        pass_phase.frac <= {upd_hi, upd_lo};
       end
     end
   end

@@ -27,6 +27,8 @@ package wb_acq_pkg;
   localparam int SNAP_BLK_W = $clog2(SNAP_BLOCKS + 1);
   localparam int WARM_W = 7;
   localparam int STREAMS = 2;
+  localparam int FREQ_MULTS = 4;
+  localparam int RATE_MULT_W = FRAC_W + 2;
 
   // ---------------------------------------------------------------------------
   // Code buffer: chips 0 to L - 1 and the first 32 chips again, in two banks

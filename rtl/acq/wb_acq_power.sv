@@ -22,8 +22,10 @@ module wb_acq_power
     output pass_ctx_t                                   cell_ctx
 );
 
+  localparam int BYTE_W = 8;
   localparam int HALF_W = 16;
   localparam int TOP_W = MAG_W - HALF_W;
+  localparam int LOW_W = POW_W / 2;
 
   typedef struct packed {
     logic [HYP_LOCAL_W-1:0] hyp;
@@ -109,13 +111,24 @@ module wb_acq_power
   end
 
   // ===========================================================================
-  // S3: partial products, no stage wider than 16x16
+  // S3: partial products, m = a 2^16 + h 2^8 + l
   // ===========================================================================
   logic                    s3_valid;
   tag_t                    s3_tag;
-  logic [    2*HALF_W-1:0] s3_low;
-  logic [HALF_W+TOP_W-1:0] s3_mid;
-  logic [     2*TOP_W-1:0] s3_top;
+  logic [    2*BYTE_W-1:0] s3_ll;
+  logic [    2*BYTE_W-1:0] s3_hl;
+  logic [    2*BYTE_W-1:0] s3_hh;
+  logic [TOP_W+HALF_W-1:0] s3_ab;
+  logic [     2*TOP_W-1:0] s3_aa;
+  logic [      BYTE_W-1:0] mag_l;
+  logic [      BYTE_W-1:0] mag_h;
+  logic [      HALF_W-1:0] mag_b;
+  logic [       TOP_W-1:0] mag_a;
+
+  assign mag_l = s2_mag[BYTE_W-1:0];
+  assign mag_h = s2_mag[HALF_W-1:BYTE_W];
+  assign mag_b = s2_mag[HALF_W-1:0];
+  assign mag_a = s2_mag[MAG_W-1:HALF_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) s3_valid <= 1'b0;
@@ -124,17 +137,29 @@ module wb_acq_power
 
   always_ff @(posedge clk) begin
     s3_tag <= s2_tag;
-    s3_low <= s2_mag[HALF_W-1:0] * s2_mag[HALF_W-1:0];
-    s3_mid <= s2_mag[HALF_W-1:0] * s2_mag[MAG_W-1:HALF_W];
-    s3_top <= s2_mag[MAG_W-1:HALF_W] * s2_mag[MAG_W-1:HALF_W];
+    s3_ll  <= mag_l * mag_l;
+    s3_hl  <= mag_h * mag_l;
+    s3_hh  <= mag_h * mag_h;
+    s3_ab  <= mag_a * mag_b;
+    s3_aa  <= mag_a * mag_a;
   end
 
   // ===========================================================================
-  // S4: square = top 2^32 + mid 2^17 + low
+  // S4, S5: square = {aa, hh, ll} + hl 2^9 + ab 2^17, in two halves
   // ===========================================================================
-  logic             s4_valid;
-  tag_t             s4_tag;
-  logic [POW_W-1:0] s4_square;
+  logic [      POW_W-1:0] s3_base;
+  logic [      POW_W-1:0] s3_cross_hl;
+  logic [      POW_W-1:0] s3_cross_ab;
+  logic [      LOW_W+1:0] s4_low;
+  logic [POW_W-LOW_W-1:0] s4_base_hi;
+  logic [POW_W-LOW_W-1:0] s4_hl_hi;
+  logic [POW_W-LOW_W-1:0] s4_ab_hi;
+  logic                   s4_valid;
+  tag_t                   s4_tag;
+
+  assign s3_base     = {s3_aa, s3_hh, s3_ll};
+  assign s3_cross_hl = POW_W'(s3_hl) << (BYTE_W + 1);
+  assign s3_cross_ab = POW_W'(s3_ab) << (HALF_W + 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) s4_valid <= 1'b0;
@@ -142,56 +167,81 @@ module wb_acq_power
   end
 
   always_ff @(posedge clk) begin
-    s4_tag    <= s3_tag;
-    // the top and low products do not overlap, so one add remains
-    s4_square <= {s3_top, s3_low} + (POW_W'(s3_mid) << HALF_W + 1);
+    s4_tag <= s3_tag;
+    s4_low     <= (LOW_W + 2)'(s3_base[LOW_W-1:0]) + (LOW_W + 2)'(s3_cross_hl[LOW_W-1:0])
+                  + (LOW_W + 2)'(s3_cross_ab[LOW_W-1:0]);
+    s4_base_hi <= s3_base[POW_W-1:LOW_W];
+    s4_hl_hi <= s3_cross_hl[POW_W-1:LOW_W];
+    s4_ab_hi <= s3_cross_ab[POW_W-1:LOW_W];
   end
 
-  // ===========================================================================
-  // S5: I^2 + Q^2
-  // ===========================================================================
-  logic [POW_W-1:0] i_square;
   logic             s5_valid;
-  // verilator lint_off UNUSEDSIGNAL
   tag_t             s5_tag;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [POW_W-1:0] s5_power;
-
-  always_ff @(posedge clk) begin
-    if (s4_valid && !s4_tag.is_q) i_square <= s4_square;
-  end
+  logic [POW_W-1:0] s5_square;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) s5_valid <= 1'b0;
-    else s5_valid <= s4_valid && s4_tag.is_q;
+    else s5_valid <= s4_valid;
   end
 
   always_ff @(posedge clk) begin
-    s5_tag   <= s4_tag;
-    s5_power <= i_square + s4_square;
+    s5_tag <= s4_tag;
+    s5_square[LOW_W-1:0] <= s4_low[LOW_W-1:0];
+    s5_square[POW_W-1:LOW_W]   <= s4_base_hi + s4_hl_hi + s4_ab_hi + (POW_W - LOW_W)'(s4_low[LOW_W+:2]);
   end
 
   // ===========================================================================
-  // S6: noncoherent sums
+  // S6, S7: noncoherent sum + I^2 + Q^2, in two halves
   // ===========================================================================
+  // The sum of a correlator is fetched a stage early. Its last write was a
+  // segment earlier, at least 32 cycles back.
   logic [ACQ_CORRELATORS-1:0][POW_W-1:0] noncoh_sum;
-  logic [          POW_W-1:0]            noncoh_new;
-
-  assign noncoh_new = (s5_tag.noncoh_first ? '0 : noncoh_sum[s5_tag.hyp]) + s5_power;
+  logic [          POW_W-1:0]            i_square;
+  logic [          POW_W-1:0]            prev;
+  logic                                  s6_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  tag_t                                  s6_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [          LOW_W+1:0]            s6_low;
+  logic [    POW_W-LOW_W-1:0]            s6_prev_hi;
+  logic [    POW_W-LOW_W-1:0]            s6_i_hi;
+  logic [    POW_W-LOW_W-1:0]            s6_q_hi;
+  logic [    POW_W-LOW_W-1:0]            s7_high;
 
   always_ff @(posedge clk) begin
-    if (s5_valid) noncoh_sum[s5_tag.hyp] <= noncoh_new;
+    if (s5_valid && !s5_tag.is_q) i_square <= s5_square;
+    prev <= s4_tag.noncoh_first ? '0 : noncoh_sum[s4_tag.hyp];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) s6_valid <= 1'b0;
+    else s6_valid <= s5_valid && s5_tag.is_q;
+  end
+
+  always_ff @(posedge clk) begin
+    s6_tag <= s5_tag;
+    s6_low     <= (LOW_W + 2)'(prev[LOW_W-1:0]) + (LOW_W + 2)'(i_square[LOW_W-1:0])
+                  + (LOW_W + 2)'(s5_square[LOW_W-1:0]);
+    s6_prev_hi <= prev[POW_W-1:LOW_W];
+    s6_i_hi <= i_square[POW_W-1:LOW_W];
+    s6_q_hi <= s5_square[POW_W-1:LOW_W];
+  end
+
+  assign s7_high = s6_prev_hi + s6_i_hi + s6_q_hi + (POW_W - LOW_W)'(s6_low[LOW_W+:2]);
+
+  always_ff @(posedge clk) begin
+    if (s6_valid) noncoh_sum[s6_tag.hyp] <= {s7_high, s6_low[LOW_W-1:0]};
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) cell_valid <= 1'b0;
-    else cell_valid <= s5_valid && s5_tag.noncoh_last;
+    else cell_valid <= s6_valid && s6_tag.noncoh_last;
   end
 
   always_ff @(posedge clk) begin
-    cell_power <= noncoh_new;
-    cell_hyp   <= s5_tag.hyp;
-    cell_ctx   <= s5_tag.ctx;
+    cell_power <= {s7_high, s6_low[LOW_W-1:0]};
+    cell_hyp   <= s6_tag.hyp;
+    cell_ctx   <= s6_tag.ctx;
   end
 
 endmodule

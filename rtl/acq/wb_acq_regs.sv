@@ -55,7 +55,8 @@ module wb_acq_regs
   localparam int SPAN_W = HYP_W + STEP_W;
   localparam int CODE_ROW_W = CODE_WORDS * 32;
   localparam int SLOT_USE_W = SLOT_W + 2;
-  localparam logic [BLK_IDX_W-1:0] START_AHEAD_MAX = BLK_IDX_W'(FUTURE_LIMIT);
+  localparam int AHEAD_W = BLK_IDX_W / 2;
+  localparam logic [AHEAD_W-1:0] START_AHEAD_MAX = AHEAD_W'(FUTURE_LIMIT);
 
   typedef enum logic [1:0] {
     BUS_IDLE  = 2'd0,
@@ -93,6 +94,9 @@ module wb_acq_regs
   logic                    is_known;
   logic                    start_ok;
   logic                    write_ok;
+  logic                    write_ok_q;
+  logic                    cmd_start_q;
+  logic                    cmd_abort_q;
   logic       [      31:0] read_value;
 
   assign busy = (state == ACQ_CAPTURING) || (state == ACQ_SEARCHING);
@@ -111,7 +115,10 @@ module wb_acq_regs
   logic                  band_ok;
   logic                  capture_ok;
   logic                  snapshot_ok;
-  logic [ BLK_IDX_W-1:0] ahead;
+  logic [   AHEAD_W-1:0] ahead_lo;
+  logic                  ahead_borrow;
+  logic [   AHEAD_W-1:0] ahead_hi;
+  logic                  ahead_ok;
   logic [SLOT_USE_W-1:0] slot_end;
   logic [    SLOT_W-1:0] slot_first;
   logic                  search_captured;
@@ -133,8 +140,15 @@ module wb_acq_regs
 
   assign band_ok = (NUM_BANDS > 1) || (!capture_bands[BAND_L5] && (search_band == BAND_L1));
 
-  assign ahead = start_blk - head;
-  assign capture_ok = (capture_bands == '0) || ((ahead != '0) && (ahead <= START_AHEAD_MAX));
+  // START_BLK - head in two halves, a cycle ahead of the check
+  always_ff @(posedge clk) begin
+    {ahead_borrow, ahead_lo} <= {1'b0, start_blk[AHEAD_W-1:0]} - {1'b0, head[AHEAD_W-1:0]};
+    ahead_hi                 <= start_blk[BLK_IDX_W-1:AHEAD_W] - head[BLK_IDX_W-1:AHEAD_W];
+  end
+
+  assign ahead_ok = (ahead_hi == AHEAD_W'(ahead_borrow)) && (ahead_lo != '0)
+                    && (ahead_lo <= START_AHEAD_MAX);
+  assign capture_ok = (capture_bands == '0) || ahead_ok;
 
   // The search band must be captured now or hold a complete snapshot.
   assign search_captured = capture_bands[search_band];
@@ -204,9 +218,16 @@ module wb_acq_regs
   logic do_start;
   logic do_abort;
 
-  assign do_write = (bus_state == BUS_CHECK) && we_q && write_ok;
-  assign do_start = do_write && (ofs_q == ACQ_CMD) && (wdata_q == ACQ_START);
-  assign do_abort = do_write && (ofs_q == ACQ_CMD) && (wdata_q == ACQ_ABORT) && busy;
+  // The checks settle in EVAL, so CHECK acts on registered decisions only.
+  always_ff @(posedge clk) begin
+    write_ok_q  <= write_ok;
+    cmd_start_q <= (ofs_q == ACQ_CMD) && (wdata_q == ACQ_START);
+    cmd_abort_q <= (ofs_q == ACQ_CMD) && (wdata_q == ACQ_ABORT) && busy;
+  end
+
+  assign do_write = (bus_state == BUS_CHECK) && we_q && write_ok_q;
+  assign do_start = do_write && cmd_start_q;
+  assign do_abort = do_write && cmd_abort_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,7 +248,7 @@ module wb_acq_regs
         BUS_CHECK: begin
           bus_state  <= BUS_RESP;
           regs.done  <= 1'b1;
-          regs.err   <= we_q ? !write_ok : !is_known;
+          regs.err   <= we_q ? !write_ok_q : !is_known;
           regs.rdata <= (we_q || !is_known) ? '0 : read_value;
         end
         default: begin
@@ -245,10 +266,13 @@ module wb_acq_regs
     end
   end
 
-  // products for the START checks, one stage ahead of the compare
+  // products for the START checks, two stages ahead of the compare
+  logic [HYP_W-1:0] hyp_last_q;
+
   always_ff @(posedge clk) begin
-    kn_q   <= noncoh * coh_len;
-    span_q <= (SPAN_W'(hyp_count) - SPAN_W'(1)) * SPAN_W'(hyp_step);
+    hyp_last_q <= hyp_count - HYP_W'(1);
+    kn_q       <= noncoh * coh_len;
+    span_q     <= SPAN_W'(hyp_last_q) * SPAN_W'(hyp_step);
   end
 
   // ===========================================================================

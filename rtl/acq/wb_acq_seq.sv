@@ -5,31 +5,31 @@ module wb_acq_seq
   import wb_pkg::*;
   import wb_acq_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        go,
-    input  logic                        abort,
-    input  logic       [     HYP_W-1:0] hyp_count,
-    input  logic       [     BIN_W-1:0] dopp_count,
-    input  logic       [ COH_LEN_W-1:0] coh_len,
-    input  logic       [  NONCOH_W-1:0] noncoh,
-    input  logic       [    WARM_W-1:0] warm_blocks,
-    input  logic       [    FREQ_W-1:0] dopp_start,
-    input  logic       [    FREQ_W-1:0] dopp_step,
-    output logic       [   STREAMS-1:0] lead_valid,
-    output logic       [   STREAMS-1:0] lead_first,
-    output logic                        pass_take,
-    output logic                        pass_new_bin,
-    output logic                        data_valid,
-    output logic       [SNAP_BLK_W-1:0] data_block,
-    output logic                        data_first,
-    output blk_flags_t                  data_flags,
-    output pass_ctx_t                   data_ctx,
-    output logic       [    FREQ_W-1:0] carr_freq,
-    output logic       [    FREQ_W-1:0] carr_freq_next
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    go,
+    input  logic                                                    abort,
+    input  logic       [     HYP_W-1:0]                             hyp_count,
+    input  logic       [     BIN_W-1:0]                             dopp_count,
+    input  logic       [ COH_LEN_W-1:0]                             coh_len,
+    input  logic       [  NONCOH_W-1:0]                             noncoh,
+    input  logic       [    WARM_W-1:0]                             warm_blocks,
+    input  logic       [    FREQ_W-1:0]                             dopp_start,
+    input  logic       [    FREQ_W-1:0]                             dopp_step,
+    output logic       [   STREAMS-1:0]                             lead_valid,
+    output logic       [   STREAMS-1:0]                             lead_first,
+    output logic                                                    pass_take,
+    output logic                                                    pass_new_bin,
+    output logic                                                    data_valid,
+    output logic       [SNAP_BLK_W-1:0]                             data_block,
+    output logic                                                    data_first,
+    output blk_flags_t                                              data_flags,
+    output pass_ctx_t                                               data_ctx,
+    output logic       [   STREAMS-1:0][FREQ_MULTS-1:0][FREQ_W-1:0] stream_mult
 );
 
   localparam int LIFE_W = SNAP_BLK_W + 1;
+  localparam int HALF_W = FREQ_W / 2;
 
   // ===========================================================================
   // Pass length and the point where the next pass starts its warm-up
@@ -54,6 +54,8 @@ module wb_acq_seq
   logic [  BIN_W-1:0] next_bin;
   logic [GROUP_W-1:0] next_group;
   logic [ FREQ_W-1:0] next_freq;
+  logic               freq_carry;
+  logic               freq_high;
   logic [GROUP_W-1:0] last_group;
   logic               next_group_last;
   logic               next_bin_last;
@@ -70,7 +72,6 @@ module wb_acq_seq
   // Streams
   // ===========================================================================
   logic      [STREAMS-1:0][LIFE_W-1:0] left;
-  logic      [STREAMS-1:0][FREQ_W-1:0] stream_freq;
   pass_ctx_t [STREAMS-1:0]             stream_ctx;
   logic      [STREAMS-1:0]             in_data;
 
@@ -80,17 +81,20 @@ module wb_acq_seq
     assign lead_first[stream] = starting && (start_stream == 1'(stream));
   end
 
-  assign starting     = kick || (more && (left[last_stream] == handover));
   assign start_stream = kick ? 1'b0 : !last_stream;
 
+  // The start is decided a cycle ahead, when the last stream has one block
+  // more than the handover, so the leads load from a register.
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
       left        <= '0;
       more        <= 1'b0;
       kick        <= 1'b0;
+      starting    <= 1'b0;
       last_stream <= 1'b0;
     end else begin
-      kick <= go;
+      kick     <= go;
+      starting <= go || (more && !starting && (left[last_stream] == handover + LIFE_W'(1)));
       for (int stream = 0; stream < STREAMS; stream++) begin
         if (lead_first[stream]) left[stream] <= life - LIFE_W'(1);
         else if (lead_valid[stream]) left[stream] <= left[stream] - LIFE_W'(1);
@@ -104,7 +108,9 @@ module wb_acq_seq
     end
   end
 
+  // the bin frequency steps in two halves, long before the next start
   always_ff @(posedge clk) begin
+    freq_high <= 1'b0;
     if (go) begin
       next_bin   <= '0;
       next_group <= '0;
@@ -112,11 +118,16 @@ module wb_acq_seq
     end else if (starting) begin
       if (next_group_last) begin
         next_group <= '0;
-        next_bin   <= next_bin + BIN_W'(1);
-        next_freq  <= next_freq + dopp_step;
+        next_bin <= next_bin + BIN_W'(1);
+        {freq_carry, next_freq[HALF_W-1:0]} <= {1'b0, next_freq[HALF_W-1:0]}
+                                                 + {1'b0, dopp_step[HALF_W-1:0]};
+        freq_high <= 1'b1;
       end else begin
         next_group <= next_group + GROUP_W'(1);
       end
+    end else if (freq_high) begin
+      next_freq[FREQ_W-1:HALF_W] <= next_freq[FREQ_W-1:HALF_W] + dopp_step[FREQ_W-1:HALF_W]
+                                    + HALF_W'(freq_carry);
     end
   end
 
@@ -126,7 +137,6 @@ module wb_acq_seq
         stream_ctx[stream].bin        <= next_bin;
         stream_ctx[stream].group      <= next_group;
         stream_ctx[stream].final_pass <= next_group_last && next_bin_last;
-        stream_freq[stream]           <= next_freq;
       end
     end
   end
@@ -135,38 +145,109 @@ module wb_acq_seq
   assign pass_new_bin = next_group_last;
 
   // ===========================================================================
+  // Multiples of the bin frequency per stream: f, 3 f, 5 f and 7 f
+  // ===========================================================================
+  // The sums take two cycles in halves, and the stream copy is written two
+  // cycles after the start. The mixer reads the copy until one cycle after
+  // the old pass's last block, and the new pass's data comes at least three
+  // cycles after its start.
+  logic [    FREQ_W-1:0]             freq_new;
+  logic                              mult_low;
+  logic                              mult_high;
+  logic                              mult_stream;
+  logic                              mult_stream_high;
+  logic [FREQ_MULTS-1:1][HALF_W-1:0] mult_lo;
+  logic [FREQ_MULTS-1:1]             mult_carry;
+  logic [FREQ_MULTS-1:1][  HALF_W:0] sum_lo;
+  logic [FREQ_MULTS-1:1][FREQ_W-1:0] shifted;
+
+  // 3 f = 2 f + f, 5 f = 4 f + f, 7 f = 8 f - f
+  always_comb begin
+    for (int k = 1; k < FREQ_MULTS; k++) begin
+      shifted[k] = freq_new << k;
+      if (k == FREQ_MULTS - 1) begin
+        sum_lo[k] = {1'b0, shifted[k][HALF_W-1:0]} - {1'b0, freq_new[HALF_W-1:0]};
+      end else begin
+        sum_lo[k] = {1'b0, shifted[k][HALF_W-1:0]} + {1'b0, freq_new[HALF_W-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      mult_low  <= 1'b0;
+      mult_high <= 1'b0;
+    end else begin
+      mult_low  <= starting;
+      mult_high <= mult_low;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (starting) begin
+      freq_new    <= next_freq;
+      mult_stream <= start_stream;
+    end
+    if (mult_low) begin
+      mult_stream_high <= mult_stream;
+      for (int k = 1; k < FREQ_MULTS; k++) begin
+        mult_lo[k]    <= sum_lo[k][HALF_W-1:0];
+        mult_carry[k] <= sum_lo[k][HALF_W];
+      end
+    end
+    if (mult_high) begin
+      stream_mult[mult_stream_high][0] <= freq_new;
+      for (int k = 1; k < FREQ_MULTS; k++) begin
+        if (k == FREQ_MULTS - 1) begin
+          stream_mult[mult_stream_high][k][FREQ_W-1:HALF_W] <=
+              shifted[k][FREQ_W-1:HALF_W] - freq_new[FREQ_W-1:HALF_W] - HALF_W'(mult_carry[k]);
+        end else begin
+          stream_mult[mult_stream_high][k][FREQ_W-1:HALF_W] <=
+              shifted[k][FREQ_W-1:HALF_W] + freq_new[FREQ_W-1:HALF_W] + HALF_W'(mult_carry[k]);
+        end
+        stream_mult[mult_stream_high][k][HALF_W-1:0] <= mult_lo[k];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Data blocks of the pass in its data phase
   // ===========================================================================
   logic                 data_stream;
-  logic                 data_stream_next;
+  logic                 data_now;
   logic [COH_LEN_W-1:0] seg_block;
   logic [ NONCOH_W-1:0] segment;
   logic                 seg_last;
 
-  assign data_stream      = in_data[1];
-  assign data_stream_next = (left[1] > LIFE_W'(1)) && (left[1] <= pass_blocks + LIFE_W'(1));
-  assign data_valid       = |in_data;
-  assign data_block       = SNAP_BLK_W'(pass_blocks - left[data_stream]);
-  assign data_first       = (left[0] == pass_blocks) || (left[1] == pass_blocks);
-  assign seg_last         = (seg_block == coh_len - COH_LEN_W'(1));
+  assign data_stream = in_data[1];
+  assign data_now    = |in_data;
+  assign seg_last    = (seg_block == coh_len - COH_LEN_W'(1));
 
   always_ff @(posedge clk) begin
     if (go) begin
       seg_block <= '0;
       segment   <= '0;
-    end else if (data_valid) begin
+    end else if (data_now) begin
       seg_block <= seg_last ? '0 : seg_block + COH_LEN_W'(1);
       if (seg_last) segment <= (segment == noncoh - NONCOH_W'(1)) ? '0 : segment + NONCOH_W'(1);
     end
   end
 
-  assign data_flags.stream       = data_stream;
-  assign data_flags.seg_first    = (seg_block == '0);
-  assign data_flags.seg_last     = seg_last;
-  assign data_flags.noncoh_first = (segment == '0);
-  assign data_flags.noncoh_last  = (segment == noncoh - NONCOH_W'(1));
-  assign data_ctx                = stream_ctx[data_stream];
-  assign carr_freq               = stream_freq[data_stream];
-  assign carr_freq_next          = stream_freq[data_stream_next];
+  // registered block outputs, ahead of the snapshot read and the mixer
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) data_valid <= 1'b0;
+    else data_valid <= data_now;
+  end
+
+  always_ff @(posedge clk) begin
+    data_block              <= SNAP_BLK_W'(pass_blocks - left[data_stream]);
+    data_first              <= (left[0] == pass_blocks) || (left[1] == pass_blocks);
+    data_flags.stream       <= data_stream;
+    data_flags.seg_first    <= (seg_block == '0);
+    data_flags.seg_last     <= seg_last;
+    data_flags.noncoh_first <= (segment == '0);
+    data_flags.noncoh_last  <= (segment == noncoh - NONCOH_W'(1));
+    data_ctx                <= stream_ctx[data_stream];
+  end
 
 endmodule

@@ -23,6 +23,12 @@ module wb_code_ram
   // because engine reads have many blocks of slack and the host needs a bound.
   localparam logic [HOST_WAIT_W-1:0] HOST_WAIT_MAX = 2'd2;
 
+  // The acquisition fill is last, but once it has waited ACQ_WAIT_MAX cycles
+  // it takes the next cycle without a pending host access, and the engine
+  // waits. This bounds the fill without touching the host bound.
+  localparam int ACQ_WAIT_W = 2;
+  localparam logic [ACQ_WAIT_W-1:0] ACQ_WAIT_MAX = 2'd3;
+
   typedef enum logic [1:0] {
     HOST_IDLE = 2'd0,
     HOST_WAIT = 2'd1,
@@ -101,7 +107,8 @@ module wb_code_ram
   end
 
   // ===========================================================================
-  // Port arbitration: engine, then host, then acquisition
+  // Port arbitration: engine, then host, then acquisition, with a forced
+  // acquisition grant
   // ===========================================================================
   logic                   engine_gnt;
   logic                   acq_gnt;
@@ -111,8 +118,17 @@ module wb_code_ram
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  assign engine_gnt = rst_n && engine.req && !host_forced;
-  assign acq_gnt    = rst_n && acq.req && !engine.req && !host_pending;
+  logic                   acq_forced;
+  logic [ ACQ_WAIT_W-1:0] acq_waited;
+
+  assign acq_forced = rst_n && acq.req && !host_pending && (acq_waited == ACQ_WAIT_MAX);
+  assign engine_gnt = rst_n && engine.req && !host_forced && !acq_forced;
+  assign acq_gnt    = rst_n && acq.req && !host_pending && (!engine.req || acq_forced);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !acq.req || acq_gnt) acq_waited <= '0;
+    else if (acq_waited != ACQ_WAIT_MAX) acq_waited <= acq_waited + 1'b1;
+  end
 
   always_comb begin
     ram_en    = engine_gnt || host_gnt || acq_gnt;
