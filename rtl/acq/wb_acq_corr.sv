@@ -22,13 +22,6 @@ module wb_acq_corr
 
   localparam int LAST = ACQ_CORRELATORS - 1;
 
-  typedef struct packed {
-    logic                     valid;
-    blk_flags_t               flags;
-    mix_t [BLOCK_SAMPLES-1:0] i;
-    mix_t [BLOCK_SAMPLES-1:0] q;
-  } skew_t;
-
   function automatic logic signed [PROD_W-1:0] product(input mix_t value, input logic negate);
     logic [PROD_W-1:0] mag;
     case (value.mag)
@@ -51,45 +44,24 @@ module wb_acq_corr
   endfunction
 
   // ===========================================================================
-  // Data skew: correlator h sees block b one cycle after correlator h - 1,
-  // as its replica does
+  // Correlators, all on the same block
   // ===========================================================================
-  skew_t [LAST:0] skew;
+  logic       tree_valid;
+  blk_flags_t tree_flags;
+  logic       dumped;
 
-  always_comb begin
-    skew[0].valid = mix_valid;
-    skew[0].flags = mix_flags;
-    skew[0].i     = mix_i;
-    skew[0].q     = mix_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) tree_valid <= 1'b0;
+    else tree_valid <= mix_valid;
   end
 
-  for (genvar h = 1; h <= LAST; h++) begin : g_skew
-    always_ff @(posedge clk) begin
-      if (!rst_n) skew[h].valid <= 1'b0;
-      else skew[h].valid <= skew[h-1].valid;
-    end
-
-    always_ff @(posedge clk) begin
-      skew[h].flags <= skew[h-1].flags;
-      skew[h].i     <= skew[h-1].i;
-      skew[h].q     <= skew[h-1].q;
-    end
+  always_ff @(posedge clk) begin
+    tree_flags <= mix_flags;
   end
-
-  // ===========================================================================
-  // Correlators
-  // ===========================================================================
-  logic [LAST:0] tree_valid;
-  logic          dumped;
-
-  // Only the first correlator reports its segment end and noncoherent flags,
-  // because every other one follows it by a fixed number of cycles.
-  // verilator lint_off UNUSEDSIGNAL
 
   for (genvar h = 0; h <= LAST; h++) begin : g_corr
     logic signed [TREE_W-1:0] tree_i;
     logic signed [TREE_W-1:0] tree_q;
-    blk_flags_t               tree_flags;
     logic signed [ COH_W-1:0] acc_i;
     logic signed [ COH_W-1:0] acc_q;
     logic signed [ COH_W-1:0] sum_i;
@@ -97,14 +69,8 @@ module wb_acq_corr
 
     // block sums
     always_ff @(posedge clk) begin
-      if (!rst_n) tree_valid[h] <= 1'b0;
-      else tree_valid[h] <= skew[h].valid;
-    end
-
-    always_ff @(posedge clk) begin
-      tree_i     <= block_sum(skew[h].i, taps[skew[h].flags.stream][h]);
-      tree_q     <= block_sum(skew[h].q, taps[skew[h].flags.stream][h]);
-      tree_flags <= skew[h].flags;
+      tree_i <= block_sum(mix_i, taps[mix_flags.stream][h]);
+      tree_q <= block_sum(mix_q, taps[mix_flags.stream][h]);
     end
 
     // coherent sums
@@ -112,23 +78,21 @@ module wb_acq_corr
     assign sum_q = (tree_flags.seg_first ? '0 : acc_q) + COH_W'(tree_q);
 
     always_ff @(posedge clk) begin
-      if (tree_valid[h]) begin
+      if (tree_valid) begin
         acc_i <= sum_i;
         acc_q <= sum_q;
       end
-      if (tree_valid[h] && tree_flags.seg_last) begin
+      if (tree_valid && tree_flags.seg_last) begin
         hold_i[h] <= sum_i;
         hold_q[h] <= sum_q;
       end
     end
-
   end
-  // verilator lint_on UNUSEDSIGNAL
 
-  assign dumped = tree_valid[0] && g_corr[0].tree_flags.seg_last;
+  assign dumped = tree_valid && tree_flags.seg_last;
 
   // ===========================================================================
-  // Segment end of the first correlator, with its pass
+  // Segment end, with its pass
   // ===========================================================================
   pass_ctx_t ctx_q;
 
@@ -146,7 +110,7 @@ module wb_acq_corr
 
   always_ff @(posedge clk) begin
     if (dumped) begin
-      dump_flags <= g_corr[0].tree_flags;
+      dump_flags <= tree_flags;
       dump_ctx   <= ctx_q;
     end
   end

@@ -24,9 +24,9 @@ module wb_acq_lead
   localparam int HIGH_W = RATE_MULT_W - HALF_W;
   localparam int WIN_W = 2 * CODE_WORD_W;
   localparam int WIN_IDX_W = CHIP_OFS_W + 1;
-  localparam int HIST_W = ACQ_STEP_MAX;
-  localparam int EXT_W = HIST_W + BLOCK_SAMPLES;
-  localparam int SHIFT_W = STEP_W;
+  localparam int LINE_W = (ACQ_CORRELATORS - 1) * ACQ_STEP_MAX;
+  localparam int LINE_EXT_W = LINE_W + BLOCK_SAMPLES;
+  localparam int SHIFT_W = $clog2(ACQ_STEP_MAX);
 
   // ===========================================================================
   // Code NCO, one block per cycle, in 16-bit halves
@@ -179,31 +179,41 @@ module wb_acq_lead
     end
   end
 
-  always_ff @(posedge clk) begin
-    taps[0] <= lead;
-  end
-
-  // ===========================================================================
-  // Delay chain, one step of delay and one cycle per stage
-  // ===========================================================================
-  // Stage h holds the last 64 samples of stage h - 1, so sample 8 b + i of
-  // stage h is bit 64 + i - step of {block b, history}.
-  logic [SHIFT_W-1:0] shift;
+  logic [BLOCK_SAMPLES-1:0] newest;
 
   always_ff @(posedge clk) begin
-    shift <= SHIFT_W'(HIST_W) - hyp_step;
+    newest <= lead;
   end
 
-  for (genvar stage = 1; stage < ACQ_CORRELATORS; stage++) begin : g_stage
-    logic [HIST_W-1:0] hist;
-    logic [ EXT_W-1:0] ext;
+  assign taps[0] = newest;
 
-    assign ext = {taps[stage-1], hist};
+  // ===========================================================================
+  // Tapped delay line, h steps of delay for correlator h
+  // ===========================================================================
+  // The line holds the last 15 x 64 samples behind the current block, so
+  // sample 8 b + i of correlator h is bit LINE_W + i - h step of
+  // {block b, line}.
+  logic [  LINE_W-1:0] line;
+  logic [LINE_EXT_W-1:0] line_ext;
+  logic [   SHIFT_W-1:0] step_index;
 
-    always_ff @(posedge clk) begin
-      hist        <= ext[EXT_W-1:BLOCK_SAMPLES];
-      taps[stage] <= BLOCK_SAMPLES'(ext >> shift);
+  assign line_ext = {newest, line};
+
+  always_ff @(posedge clk) begin
+    line       <= line_ext[LINE_EXT_W-1:BLOCK_SAMPLES];
+    step_index <= SHIFT_W'(hyp_step - STEP_W'(1));
+  end
+
+  for (genvar h = 1; h < ACQ_CORRELATORS; h++) begin : g_tap
+    logic [ACQ_STEP_MAX-1:0][BLOCK_SAMPLES-1:0] choice;
+
+    always_comb begin
+      for (int k = 0; k < ACQ_STEP_MAX; k++) begin
+        choice[k] = line_ext[LINE_W-h*(k+1)+:BLOCK_SAMPLES];
+      end
     end
+
+    assign taps[h] = choice[step_index];
   end
 
 endmodule

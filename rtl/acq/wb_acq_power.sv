@@ -38,8 +38,8 @@ module wb_acq_power
   // ===========================================================================
   // Read order: I then Q of correlator 0, then correlator 1, ...
   // ===========================================================================
-  // Correlator h holds its sums from h cycles after the dump of correlator 0
-  // until its next dump, at least 32 cycles later, and is read at 2 h and 2 h + 1.
+  // Every correlator holds its sums from the dump until the next one, at
+  // least 32 cycles later, and correlator h is read at 2 h and 2 h + 1.
   logic                   seq_active;
   logic [   SQ_SEQ_W-1:0] seq_idx;
   logic [HYP_LOCAL_W-1:0] seq_hyp;

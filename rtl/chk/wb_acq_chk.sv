@@ -158,27 +158,6 @@ module wb_acq_chk
 
   assign coh_bound = 48 * longint'(coh_len);
 
-  mix_t       [LAST:0][BLOCK_SAMPLES-1:0] skew_i;
-  mix_t       [LAST:0][BLOCK_SAMPLES-1:0] skew_q;
-  logic       [LAST:0]                    skew_valid;
-  blk_flags_t [LAST:0]                    skew_flags;
-
-  always_comb begin
-    skew_i[0]     = mix_i;
-    skew_q[0]     = mix_q;
-    skew_valid[0] = mix_valid;
-    skew_flags[0] = mix_flags;
-  end
-
-  always @(posedge clk) begin
-    for (int h = 1; h <= LAST; h++) begin
-      skew_i[h]     <= skew_i[h-1];
-      skew_q[h]     <= skew_q[h-1];
-      skew_valid[h] <= rst_n && skew_valid[h-1];
-      skew_flags[h] <= skew_flags[h-1];
-    end
-  end
-
   // The shadow is a model, so it uses blocking updates within one process.
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
@@ -186,43 +165,35 @@ module wb_acq_chk
       expected.delete();
     end else begin
       for (int h = 0; h < ACQ_CORRELATORS; h++) begin
-        if (skew_valid[h]) begin
+        if (mix_valid) begin
           longint block_i;
           longint block_q;
           block_i = 0;
           block_q = 0;
           for (int n = 0; n < BLOCK_SAMPLES; n++) begin
-            block_i += taps[skew_flags[h].stream][h][n] ? -level(
-                skew_i[h][n]
-            ) : level(
-                skew_i[h][n]
-            );
-            block_q += taps[skew_flags[h].stream][h][n] ? -level(
-                skew_q[h][n]
-            ) : level(
-                skew_q[h][n]
-            );
+            block_i += taps[mix_flags.stream][h][n] ? -level(mix_i[n]) : level(mix_i[n]);
+            block_q += taps[mix_flags.stream][h][n] ? -level(mix_q[n]) : level(mix_q[n]);
           end
-          if (skew_flags[h].seg_first) begin
+          if (mix_flags.seg_first) begin
             coh_i[h] = block_i;
             coh_q[h] = block_q;
           end else begin
             coh_i[h] += block_i;
             coh_q[h] += block_q;
           end
-          if (skew_flags[h].seg_last) begin
+          if (mix_flags.seg_last) begin
             hold_i_exp[h] <= coh_i[h];
             hold_q_exp[h] <= coh_q[h];
             a_coh_bound :
             assert (coh_i[h] <= coh_bound && -coh_i[h] <= coh_bound
                     && coh_q[h] <= coh_bound && -coh_q[h] <= coh_bound)
             else $error("coherent sum of correlator %0d beyond 48 N", h);
-            if (skew_flags[h].noncoh_first) noncoh_p[h] = 0;
+            if (mix_flags.noncoh_first) noncoh_p[h] = 0;
             noncoh_p[h] += coh_i[h] * coh_i[h] + coh_q[h] * coh_q[h];
             a_power_width :
             assert (noncoh_p[h] < (longint'(1) << POW_W))
             else $error("noncoherent sum beyond %0d bits", POW_W);
-            if (skew_flags[h].noncoh_last) expected.push_back(noncoh_p[h]);
+            if (mix_flags.noncoh_last) expected.push_back(noncoh_p[h]);
           end
         end
       end
@@ -244,13 +215,13 @@ module wb_acq_chk
   // verilator lint_on BLKSEQ
 
   // the holding registers show the sums two cycles after the last block
-  // enters correlator h
+  // enters the correlators
   logic [LAST:0] cap_valid;
   logic [LAST:0] hold_check;
 
   always @(posedge clk) begin
     for (int h = 0; h < ACQ_CORRELATORS; h++) begin
-      cap_valid[h]  <= rst_n && search_run && skew_valid[h] && skew_flags[h].seg_last;
+      cap_valid[h]  <= rst_n && search_run && mix_valid && mix_flags.seg_last;
       hold_check[h] <= rst_n && cap_valid[h];
       if (rst_n && hold_check[h]) begin
         a_hold :
