@@ -59,22 +59,83 @@ module tb_acq
   end
 
   // ---------------------------------------------------------------------------
-  // Code RAM port: lowest priority, granted in random cycles
+  // Code RAM with engine and host load
   // ---------------------------------------------------------------------------
-  logic [CODE_WORD_W-1:0] code_mem           [CODE_DEPTH];
-  logic                   grant_free;
-  int                     grant_percent = 50;
+  // The fill reads through the arbiter of the design. The engine requests in
+  // engine_percent of the cycles, and the host reads the window at random
+  // while host_load is set. Preload words are written through the host port.
+  wb_coderam_if #(.ADDR_W(CODE_ADDR_W)) engine_code ();
+  wb_reg_if code_host ();
 
-  assign code.gnt = code.req && grant_free;
+  wb_code_ram #(
+      .CODE_SLOTS(CODE_SLOTS)
+  ) u_code_ram (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .engine(engine_code.ram),
+      .acq   (code.ram),
+      .host  (code_host.slave)
+  );
+
+  wb_code_ram_chk u_code_ram_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .engine_req   (engine_code.req),
+      .engine_we    (engine_code.we),
+      .engine_gnt   (engine_code.gnt),
+      .engine_rvalid(engine_code.rvalid),
+      .acq_req      (code.req),
+      .acq_we       (code.we),
+      .acq_gnt      (code.gnt),
+      .acq_rvalid   (code.rvalid),
+      .host_req     (code_host.req),
+      .host_done    (code_host.done),
+      .host_err     (code_host.err),
+      .host_pending (u_code_ram.host_pending),
+      .host_gnt     (u_code_ram.host_gnt),
+      .host_forced  (u_code_ram.host_forced)
+  );
+
+  int                 engine_percent = 100;
+  bit                 host_load;
+  int unsigned        preload_ofs          [$];
+  logic        [31:0] preload_val          [$];
+
+  assign engine_code.we    = 1'b0;
+  assign engine_code.wdata = '0;
 
   always @(posedge clk) begin
-    grant_free <= ($urandom_range(99) < grant_percent);
+    engine_code.req  <= rst_n && ($urandom_range(99) < engine_percent);
+    engine_code.addr <= CODE_ADDR_W'($urandom_range(CODE_DEPTH - 1));
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      code.rvalid <= 1'b0;
-    end else begin
-      code.rvalid <= code.gnt && !code.we;
-      if (code.gnt) code.rdata <= code_mem[code.addr];
+      code_host.req <= 1'b0;
+    end else if (code_host.req) begin
+      if (code_host.done) code_host.req <= 1'b0;
+    end else if (preload_ofs.size() > 0) begin
+      code_host.req   <= 1'b1;
+      code_host.we    <= 1'b1;
+      code_host.addr  <= CODE_BASE + HADDR_W'(4 * preload_ofs.pop_front());
+      code_host.wdata <= preload_val.pop_front();
+    end else if (host_load && $urandom_range(3) != 0) begin
+      code_host.req  <= 1'b1;
+      code_host.we   <= 1'b0;
+      code_host.addr <= CODE_BASE + HADDR_W'(4 * $urandom_range(CODE_DEPTH - 1));
     end
+  end
+
+  // fill time from the START to the buffer being ready
+  longint fill_from;
+  longint fill_to;
+
+  bit     fill_seen;
+
+  always @(posedge clk) begin
+    fill_seen <= u_dut.fill_ready;
+    if (u_dut.start) fill_from <= cycle;
+    if (u_dut.fill_ready && !fill_seen) fill_to <= cycle;
   end
 
   // ---------------------------------------------------------------------------
@@ -163,6 +224,7 @@ module tb_acq
   // ---------------------------------------------------------------------------
   int errors;
   bit verbose;
+  int case_index;
 
   function automatic bit read_pairs(input string path, ref int unsigned offsets[$],
                                     ref logic [31:0] values[$]);
@@ -337,9 +399,9 @@ module tb_acq
       errors++;
       return;
     end
-    for (int i = 0; i < CODE_DEPTH; i++) code_mem[i] = $urandom;
-    if (read_pairs({dir, "/coderam.hex"}, code_ofs, code_val)) begin
-      foreach (code_ofs[i]) code_mem[code_ofs[i]] = code_val[i];
+    if (!read_pairs({dir, "/coderam.hex"}, code_ofs, code_val)) begin
+      code_ofs.delete();
+      code_val.delete();
     end
 
     case_start = cycle;
@@ -349,9 +411,21 @@ module tb_acq
     overflow_inject = -1;
     stream_done     = 1'b0;
     for (int band = 0; band < NUM_BANDS; band++) csr.head[band] = head;
+    host_load = 1'b0;
     reset_dut();
     ev_acq_count   = 0;
     ev_error_count = 0;
+
+    // memory code through the host port, engine load from the first case
+    foreach (code_ofs[i]) begin
+      preload_ofs.push_back(code_ofs[i]);
+      preload_val.push_back(code_val[i]);
+    end
+    while (preload_ofs.size() > 0 || code_host.req) @(posedge clk);
+    #1;
+    engine_percent = (case_index % 2 == 0) ? 100 : 60;
+    fill_from      = -1;
+    fill_to        = -1;
 
     // configuration
     kn             = 0;
@@ -394,6 +468,7 @@ module tb_acq
     worst_pass   = 0;
     passes_seen  = 0;
     search_start = -1;
+    host_load    = 1'b1;
     fork
       drive_stream();
     join_none
@@ -434,6 +509,7 @@ module tb_acq
       end
     end while (state == ACQ_CAPTURING || state == ACQ_SEARCHING);
     wait (stream_done);
+    host_load = 1'b0;
     repeat (4) @(posedge clk);
     #1;
 
@@ -474,6 +550,18 @@ module tb_acq
     $display("%s %s", (mismatches == 0) ? "PASS" : "FAIL", name);
     if (mismatches != 0) errors++;
 
+    // code fill against its bound, under engine and host load
+    if (fill_from < 0 || fill_to < fill_from || fill_to - fill_from > FILL_CYCLES_MAX) begin
+      $display("%s: code fill from cycle %0d to %0d, bound %0d", name, fill_from, fill_to,
+               FILL_CYCLES_MAX);
+      $display("FAIL %s_fill_time", name);
+      errors++;
+    end else begin
+      $display("%s: code fill %0d cycles, engine requests in %0d%% of cycles", name,
+               fill_to - fill_from, engine_percent);
+      $display("PASS %s_fill_time", name);
+    end
+
     // pass time against the specified setup
     if (passes_seen > 1) begin
       $display("%s %s_pass_time", (worst_pass <= kn + PASS_SETUP_MAX) ? "PASS" : "FAIL", name);
@@ -507,6 +595,7 @@ module tb_acq
     while ($fscanf(
         fd, "%s %s", name, dir
     ) == 2) begin
+      case_index = count;
       run_case(dir, name, MODE_VECTOR);
       if (count == 0) begin
         first_dir  = dir;
