@@ -1168,11 +1168,25 @@ A START in ``ACQ_CMD`` runs three steps.
    fields, ``track_slot`` and ``data_slot`` are used. ``ACQ_CTRL.DATA``
    selects the data component (A xor B2, or ``data_slot``) instead of the
    tracking component (A xor B, or ``track_slot``). Memory codes are read
-   through the lowest-priority code RAM port.
+   through the lowest-priority code RAM port, with the bounded share given
+   below.
 3. Search: for every Doppler bin and every group of 16 hypotheses, the
    snapshot is replayed at eight samples per cycle through 16 correlators.
    Each pass takes K N blocks, which is 5,625 cycles for a full snapshot,
    plus a setup of at most 16 cycles.
+
+The code RAM serves the engine first, then the host, then the code fill.
+A fill request that has been refused for three cycles takes the next cycle
+in which no host access is pending, and the engine request of that cycle
+waits. A host access never waits for the fill, so the host bound of section
+11 holds. A fill request is granted within seven cycles, because a host
+access is pending for at most three consecutive cycles. A memory code of
+10,240 chips (320 words) is therefore read in at most 2,240 cycles under any
+engine and host load, and an LFSR code is generated at two chips per cycle,
+so the fill takes at most 10,240 cycles.
+
+The START checks of section 14.4 use the head of two cycles before the
+response.
 
 At the end ``ACQ_STATUS`` shows DONE, the results are readable and
 ``IRQ_STATUS.ACQ`` is set. ``ACQ_CYCLES`` holds the core cycles from the START

@@ -122,7 +122,7 @@ module wb_code_ram
   logic [ ACQ_WAIT_W-1:0] acq_waited;
 
   assign acq_forced = rst_n && acq.req && !host_pending && (acq_waited == ACQ_WAIT_MAX);
-  assign engine_gnt = rst_n && engine.req && !host_forced && !acq_forced;
+  assign engine_gnt = rst_n && engine.req && !host_forced;
   assign acq_gnt    = rst_n && acq.req && !host_pending && (!engine.req || acq_forced);
 
   always_ff @(posedge clk) begin
@@ -135,7 +135,11 @@ module wb_code_ram
     ram_we    = 1'b0;
     ram_addr  = '0;
     ram_wdata = '0;
-    if (engine_gnt) begin
+    if (acq_gnt) begin
+      ram_we    = acq.we;
+      ram_addr  = RAM_ADDR_W'(acq.addr);
+      ram_wdata = acq.wdata;
+    end else if (engine_gnt) begin
       ram_we    = engine.we;
       ram_addr  = RAM_ADDR_W'(engine.addr);
       ram_wdata = engine.wdata;
@@ -143,14 +147,11 @@ module wb_code_ram
       ram_we    = host.we;
       ram_addr  = host_word;
       ram_wdata = host.wdata;
-    end else if (acq_gnt) begin
-      ram_we    = acq.we;
-      ram_addr  = RAM_ADDR_W'(acq.addr);
-      ram_wdata = acq.wdata;
     end
   end
 
-  assign engine.gnt = engine_gnt;
+  // a forced fill takes the cycle from the engine
+  assign engine.gnt = engine_gnt && !acq_forced;
   assign acq.gnt    = acq_gnt;
 
   always_ff @(posedge clk) begin
@@ -158,7 +159,7 @@ module wb_code_ram
       engine.rvalid <= 1'b0;
       acq.rvalid    <= 1'b0;
     end else begin
-      engine.rvalid <= engine_gnt && !engine.we;
+      engine.rvalid <= engine.gnt && !engine.we;
       acq.rvalid    <= acq_gnt && !acq.we;
     end
   end
