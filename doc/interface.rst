@@ -1175,15 +1175,12 @@ A START in ``ACQ_CMD`` runs three steps.
    Each pass takes K N blocks, which is 5,625 cycles for a full snapshot,
    plus a setup of at most 16 cycles.
 
-The code RAM serves the engine first, then the host, then the code fill.
-A fill request that has been refused for three cycles takes the next cycle
-in which no host access is pending, and the engine request of that cycle
-waits. A host access never waits for the fill, so the host bound of section
-11 holds. A fill request is granted within seven cycles, because a host
-access is pending for at most three consecutive cycles. A memory code of
-10,240 chips (320 words) is therefore read in at most 2,240 cycles under any
-engine and host load, and an LFSR code is generated at two chips per cycle,
-so the fill takes at most 10,240 cycles.
+The code RAM serves the engine first, then the host, then the code fill, so
+the fill gets the cycles that the engine and the host leave free. A memory
+code of 10,240 chips (320 words) needs 320 such cycles, and an LFSR code is
+generated at two chips per cycle. The fill is therefore bounded only while
+the engine leaves code RAM cycles free, and it does not advance while the
+engine requests the code RAM in every cycle.
 
 The START checks of section 14.4 use the head of two cycles before the
 response.

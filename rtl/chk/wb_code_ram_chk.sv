@@ -28,10 +28,6 @@ module wb_code_ram_chk (
   localparam int HOST_BOUND = 3;
   localparam int WAIT_W = 3;
 
-  // an acquisition request is granted within this many cycles
-  localparam int ACQ_BOUND = 7;
-  localparam int ACQ_SHARE = 3;
-
   // ===========================================================================
   // Grants
   // ===========================================================================
@@ -48,27 +44,10 @@ module wb_code_ram_chk (
   assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_req);
 
   a_engine_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   engine_req && !engine_gnt |-> host_forced || acq_gnt);
+  assert property (@(posedge clk) disable iff (!rst_n) engine_req && !engine_gnt |-> host_forced);
 
-  a_acq_after_host :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> !host_pending);
-
-  // ===========================================================================
-  // Acquisition share
-  // ===========================================================================
-  logic [WAIT_W-1:0] acq_wait;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !acq_req || acq_gnt) acq_wait <= '0;
-    else acq_wait <= acq_wait + 1'b1;
-  end
-
-  a_acq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_req |-> acq_wait < WAIT_W'(ACQ_BOUND));
-
-  a_acq_share :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt && engine_req |-> acq_wait >= WAIT_W'(ACQ_SHARE));
+  a_acq_last :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> !engine_req && !host_pending);
 
   // ===========================================================================
   // Read data one cycle after the grant

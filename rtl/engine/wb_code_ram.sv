@@ -23,12 +23,6 @@ module wb_code_ram
   // because engine reads have many blocks of slack and the host needs a bound.
   localparam logic [HOST_WAIT_W-1:0] HOST_WAIT_MAX = 2'd2;
 
-  // The acquisition fill is last, but once it has waited ACQ_WAIT_MAX cycles
-  // it takes the next cycle without a pending host access, and the engine
-  // waits. This bounds the fill without touching the host bound.
-  localparam int ACQ_WAIT_W = 2;
-  localparam logic [ACQ_WAIT_W-1:0] ACQ_WAIT_MAX = 2'd3;
-
   typedef enum logic [1:0] {
     HOST_IDLE = 2'd0,
     HOST_WAIT = 2'd1,
@@ -107,8 +101,7 @@ module wb_code_ram
   end
 
   // ===========================================================================
-  // Port arbitration: engine, then host, then acquisition, with a forced
-  // acquisition grant
+  // Port arbitration: engine, then host, then acquisition
   // ===========================================================================
   logic                   engine_gnt;
   logic                   acq_gnt;
@@ -118,28 +111,15 @@ module wb_code_ram
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  logic                   acq_forced;
-  logic [ ACQ_WAIT_W-1:0] acq_waited;
-
-  assign acq_forced = rst_n && acq.req && !host_pending && (acq_waited == ACQ_WAIT_MAX);
   assign engine_gnt = rst_n && engine.req && !host_forced;
-  assign acq_gnt    = rst_n && acq.req && !host_pending && (!engine.req || acq_forced);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !acq.req || acq_gnt) acq_waited <= '0;
-    else if (acq_waited != ACQ_WAIT_MAX) acq_waited <= acq_waited + 1'b1;
-  end
+  assign acq_gnt    = rst_n && acq.req && !engine.req && !host_pending;
 
   always_comb begin
     ram_en    = engine_gnt || host_gnt || acq_gnt;
     ram_we    = 1'b0;
     ram_addr  = '0;
     ram_wdata = '0;
-    if (acq_gnt) begin
-      ram_we    = acq.we;
-      ram_addr  = RAM_ADDR_W'(acq.addr);
-      ram_wdata = acq.wdata;
-    end else if (engine_gnt) begin
+    if (engine_gnt) begin
       ram_we    = engine.we;
       ram_addr  = RAM_ADDR_W'(engine.addr);
       ram_wdata = engine.wdata;
@@ -147,11 +127,14 @@ module wb_code_ram
       ram_we    = host.we;
       ram_addr  = host_word;
       ram_wdata = host.wdata;
+    end else if (acq_gnt) begin
+      ram_we    = acq.we;
+      ram_addr  = RAM_ADDR_W'(acq.addr);
+      ram_wdata = acq.wdata;
     end
   end
 
-  // a forced fill takes the cycle from the engine
-  assign engine.gnt = engine_gnt && !acq_forced;
+  assign engine.gnt = engine_gnt;
   assign acq.gnt    = acq_gnt;
 
   always_ff @(posedge clk) begin
@@ -159,7 +142,7 @@ module wb_code_ram
       engine.rvalid <= 1'b0;
       acq.rvalid    <= 1'b0;
     end else begin
-      engine.rvalid <= engine.gnt && !engine.we;
+      engine.rvalid <= engine_gnt && !engine.we;
       acq.rvalid    <= acq_gnt && !acq.we;
     end
   end

@@ -315,7 +315,8 @@ module tb_acq
     MODE_BUSY,
     MODE_GAP,
     MODE_OVERFLOW,
-    MODE_ABORT
+    MODE_ABORT,
+    MODE_FULL_LOAD
   } mode_e;
 
   int         ev_acq_count;
@@ -423,7 +424,7 @@ module tb_acq
     end
     while (preload_ofs.size() > 0 || code_host.req) @(posedge clk);
     #1;
-    engine_percent = (case_index % 2 == 0) ? 100 : 60;
+    engine_percent = (mode == MODE_FULL_LOAD) ? 100 : ((case_index % 2 == 0) ? 90 : 60);
     fill_from      = -1;
     fill_to        = -1;
 
@@ -472,6 +473,24 @@ module tb_acq
     fork
       drive_stream();
     join_none
+
+    // The fill must end within its bound while the engine requests every
+    // cycle. A fill that has not ended is aborted, so the run goes on.
+    if (mode == MODE_FULL_LOAD) begin
+      while (!u_dut.fill_ready && cycle - fill_from <= FILL_CYCLES_MAX) @(posedge clk);
+      #1;
+      if (!u_dut.fill_ready) begin
+        $display("%s: no code fill within %0d cycles under full engine load", name,
+                 FILL_CYCLES_MAX);
+        $display("FAIL %s_fill_time", name);
+        errors++;
+        reg_write(ACQ_CMD, ACQ_ABORT, err);
+        wait (stream_done);
+        host_load = 1'b0;
+        return;
+      end
+    end
+
     do begin
       repeat (POLL_GAP) @(posedge clk);
       #1;
@@ -576,6 +595,7 @@ module tb_acq
     string list;
     string first_dir;
     string first_name;
+    string memory_dir;
     string dir;
     string name;
     int    fd;
@@ -597,6 +617,7 @@ module tb_acq
     ) == 2) begin
       case_index = count;
       run_case(dir, name, MODE_VECTOR);
+      if (name == "memory_code") memory_dir = dir;
       if (count == 0) begin
         first_dir  = dir;
         first_name = name;
@@ -612,6 +633,7 @@ module tb_acq
       run_case(first_dir, {first_name, "_overflow"}, MODE_OVERFLOW);
       run_case(first_dir, {first_name, "_abort"}, MODE_ABORT);
     end
+    if (memory_dir != "") run_case(memory_dir, "memory_code_full_load", MODE_FULL_LOAD);
     if (count == 0) begin
       $display("FAIL no_cases");
       errors++;
