@@ -198,29 +198,45 @@ module wb_acq_code_fill
   assign fresh      = (fill_state == FILL_CHIPS) ? asm_word : code.rdata;
   assign fresh_last = (fill_state == FILL_CHIPS) ? chip_last : (received == last_word);
 
+  logic                   write_we;
+  logic [ BUF_WORD_W-1:0] write_word;
+  logic [CODE_WORD_W-1:0] write_data;
+
   always_comb begin
-    buf_we    = 1'b0;
-    buf_word  = '0;
-    buf_wdata = fresh;
+    write_we   = 1'b0;
+    write_word = '0;
+    write_data = fresh;
     case (fill_state)
       FILL_CHIPS: begin
-        buf_we   = word_full || chip_last;
-        buf_word = BUF_WORD_W'(chip >> CHIP_OFS_W);
+        write_we   = word_full || chip_last;
+        write_word = BUF_WORD_W'(chip >> CHIP_OFS_W);
       end
       FILL_WORDS: begin
-        buf_we   = got_word;
-        buf_word = received;
+        write_we   = got_word;
+        write_word = received;
       end
       FILL_EXTEND: begin
-        buf_we    = 1'b1;
-        buf_word  = last_word + BUF_WORD_W'(1);
-        buf_wdata = (tail == '0) ? head_q : head_q >> (CODE_WORD_W - int'(tail));
+        write_we   = 1'b1;
+        write_word = last_word + BUF_WORD_W'(1);
+        write_data = (tail == '0) ? head_q : head_q >> (CODE_WORD_W - int'(tail));
       end
       default: ;
     endcase
     if (fresh_last && (tail != '0) && (fill_state != FILL_EXTEND)) begin
-      buf_wdata = (fresh & tail_mask) | (head_q << tail);
+      write_data = (fresh & tail_mask) | (head_q << tail);
     end
+  end
+
+  // The buffer write is registered, because the LFSR chips and the tail merge
+  // fill the cycle. The search reads the buffer long after READY.
+  always_ff @(posedge clk) begin
+    if (!rst_n) buf_we <= 1'b0;
+    else buf_we <= write_we;
+  end
+
+  always_ff @(posedge clk) begin
+    buf_word  <= write_word;
+    buf_wdata <= write_data;
   end
 
 endmodule

@@ -182,10 +182,9 @@ module wb_acq_lead
   logic [BLOCK_SAMPLES-1:0] newest;
 
   always_ff @(posedge clk) begin
-    newest <= lead;
+    newest  <= lead;
+    taps[0] <= newest;
   end
-
-  assign taps[0] = newest;
 
   // ===========================================================================
   // Tapped delay line, h steps of delay for correlator h
@@ -213,7 +212,10 @@ module wb_acq_lead
       end
     end
 
-    assign taps[h] = choice[step_index];
+    // registered, because the tap select fans out to every correlator
+    always_ff @(posedge clk) begin
+      taps[h] <= choice[step_index];
+    end
   end
 
 endmodule

@@ -97,6 +97,12 @@ module wb_acq_mix
   logic       [BLOCK_SAMPLES-1:0][LUT_W-1:0] b_top;
   sample_t    [BLOCK_SAMPLES-1:0]            b_samples;
 
+  logic                                      c_valid;
+  blk_flags_t                                c_flags;
+  pass_ctx_t                                 c_ctx;
+  mix_t       [BLOCK_SAMPLES-1:0]            c_i;
+  mix_t       [BLOCK_SAMPLES-1:0]            c_q;
+
   assign mult_b = multiples(stream_mult[a_flags.stream]);
   assign high   = a_first ? '0 : high_q;
 
@@ -113,11 +119,11 @@ module wb_acq_mix
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_valid   <= 1'b0;
-      mix_valid <= 1'b0;
+      b_valid <= 1'b0;
+      c_valid <= 1'b0;
     end else begin
-      b_valid   <= a_valid;
-      mix_valid <= b_valid;
+      b_valid <= a_valid;
+      c_valid <= b_valid;
     end
   end
 
@@ -137,19 +143,34 @@ module wb_acq_mix
     logic             cos_two;
     logic             sin_neg;
     logic             sin_two;
-    mix_flags <= b_flags;
-    mix_ctx   <= b_ctx;
+    c_flags <= b_flags;
+    c_ctx   <= b_ctx;
     for (int n = 0; n < BLOCK_SAMPLES; n++) begin
       p       = b_top[n];
       cos_neg = (p == 3'd2) || (p == 3'd3) || (p == 3'd4) || (p == 3'd5);
       cos_two = (p == 3'd0) || (p == 3'd3) || (p == 3'd4) || (p == 3'd7);
       sin_neg = p[2];
       sin_two = (p == 3'd1) || (p == 3'd2) || (p == 3'd5) || (p == 3'd6);
-      mix_i[n].neg <= b_samples[n].neg ^ cos_neg;
-      mix_i[n].mag <= {b_samples[n].mag3, cos_two};
-      mix_q[n].neg <= !(b_samples[n].neg ^ sin_neg);
-      mix_q[n].mag <= {b_samples[n].mag3, sin_two};
+      c_i[n].neg <= b_samples[n].neg ^ cos_neg;
+      c_i[n].mag <= {b_samples[n].mag3, cos_two};
+      c_q[n].neg <= !(b_samples[n].neg ^ sin_neg);
+      c_q[n].mag <= {b_samples[n].mag3, sin_two};
     end
+  end
+
+  // ===========================================================================
+  // Output stage, in step with the registered replica taps
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) mix_valid <= 1'b0;
+    else mix_valid <= c_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    mix_flags <= c_flags;
+    mix_ctx   <= c_ctx;
+    mix_i     <= c_i;
+    mix_q     <= c_q;
   end
 
 endmodule

@@ -234,14 +234,22 @@ module wb_acq_seq
   end
 
   // registered block outputs, ahead of the snapshot read and the mixer
+  logic data_start;
+
+  assign data_start = (left[0] == pass_blocks) || (left[1] == pass_blocks);
+
   always_ff @(posedge clk) begin
     if (!rst_n || abort) data_valid <= 1'b0;
     else data_valid <= data_now;
   end
 
+  // blocks of a pass follow each other, so the block index counts
   always_ff @(posedge clk) begin
-    data_block              <= SNAP_BLK_W'(pass_blocks - left[data_stream]);
-    data_first              <= (left[0] == pass_blocks) || (left[1] == pass_blocks);
+    if (data_now) data_block <= data_start ? '0 : data_block + SNAP_BLK_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    data_first              <= data_start;
     data_flags.stream       <= data_stream;
     data_flags.seg_first    <= (seg_block == '0);
     data_flags.seg_last     <= seg_last;
