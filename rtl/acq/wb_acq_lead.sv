@@ -1,5 +1,5 @@
 // =============================================================================
-// wb_acq_lead.sv : code buffer copy, leading replica and delay chain
+// wb_acq_lead.sv : code buffer copy, leading replica and delay line
 // =============================================================================
 module wb_acq_lead
   import wb_pkg::*;
