@@ -65,12 +65,25 @@ module wb_acq_code_fill
     logic [LFSR_W-1:0] cnt_b;
   } lfsr_state_t;
 
+  // short-cycle ends, constant through a fill
+  logic              short_a_en;
+  logic              short_b_en;
+  logic [LFSR_W-1:0] short_a_last;
+  logic [LFSR_W-1:0] short_b_last;
+
+  always_ff @(posedge clk) begin
+    short_a_en   <= (cfg.lfsr_a_short != '0);
+    short_b_en   <= (cfg.lfsr_b_short != '0);
+    short_a_last <= cfg.lfsr_a_short - LFSR_W'(1);
+    short_b_last <= cfg.lfsr_b_short - LFSR_W'(1);
+  end
+
   function automatic lfsr_state_t lfsr_next(input lfsr_state_t state);
     lfsr_state_t next;
     logic        reload_a;
     logic        reload_b;
-    reload_a = (cfg.lfsr_a_short != '0) && (state.cnt_a == cfg.lfsr_a_short - LFSR_W'(1));
-    reload_b = (cfg.lfsr_b_short != '0) && (state.cnt_b == cfg.lfsr_b_short - LFSR_W'(1));
+    reload_a = short_a_en && (state.cnt_a == short_a_last);
+    reload_b = short_b_en && (state.cnt_b == short_b_last);
     next.a = reload_a ? cfg.lfsr_a_init : lfsr_step(state.a, cfg.lfsr_a_taps);
     next.b = reload_b ? cfg.lfsr_b_init : lfsr_step(state.b, cfg.lfsr_b_taps);
     next.b2 = reload_b ? cfg.lfsr_b2_init : lfsr_step(state.b2, cfg.lfsr_b_taps);

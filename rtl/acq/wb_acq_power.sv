@@ -204,8 +204,7 @@ module wb_acq_power
   // verilator lint_on UNUSEDSIGNAL
   logic [          LOW_W+1:0]            s6_low;
   logic [    POW_W-LOW_W-1:0]            s6_prev_hi;
-  logic [    POW_W-LOW_W-1:0]            s6_i_hi;
-  logic [    POW_W-LOW_W-1:0]            s6_q_hi;
+  logic [    POW_W-LOW_W-1:0]            s6_iq_hi;
   logic [    POW_W-LOW_W-1:0]            s7_high;
 
   always_ff @(posedge clk) begin
@@ -223,11 +222,10 @@ module wb_acq_power
     s6_low     <= (LOW_W + 2)'(prev[LOW_W-1:0]) + (LOW_W + 2)'(i_square[LOW_W-1:0])
                   + (LOW_W + 2)'(s5_square[LOW_W-1:0]);
     s6_prev_hi <= prev[POW_W-1:LOW_W];
-    s6_i_hi <= i_square[POW_W-1:LOW_W];
-    s6_q_hi <= s5_square[POW_W-1:LOW_W];
+    s6_iq_hi <= i_square[POW_W-1:LOW_W] + s5_square[POW_W-1:LOW_W];
   end
 
-  assign s7_high = s6_prev_hi + s6_i_hi + s6_q_hi + (POW_W - LOW_W)'(s6_low[LOW_W+:2]);
+  assign s7_high = s6_prev_hi + s6_iq_hi + (POW_W - LOW_W)'(s6_low[LOW_W+:2]);
 
   always_ff @(posedge clk) begin
     if (s6_valid) noncoh_sum[s6_tag.hyp] <= {s7_high, s6_low[LOW_W-1:0]};
