@@ -1168,8 +1168,7 @@ A START in ``ACQ_CMD`` runs three steps.
    fields, ``track_slot`` and ``data_slot`` are used. ``ACQ_CTRL.DATA``
    selects the data component (A xor B2, or ``data_slot``) instead of the
    tracking component (A xor B, or ``track_slot``). Memory codes are read
-   through the lowest-priority code RAM port, with the bounded share given
-   below.
+   through the lowest-priority code RAM port.
 3. Search: for every Doppler bin and every group of 16 hypotheses, the
    snapshot is replayed at eight samples per cycle through 16 correlators.
    Each pass takes K N blocks, which is 5,625 cycles for a full snapshot,
