@@ -1176,6 +1176,16 @@ A START in ``ACQ_CMD`` runs three steps.
    Each pass takes K N blocks, which is 5,625 cycles for a full snapshot,
    plus a setup of at most 16 cycles.
 
+The code RAM serves the engine first, then the host, then the code fill, so
+the fill gets the cycles that the engine and the host leave free. A memory
+code of 10,240 chips (320 words) needs 320 such cycles, and an LFSR code is
+generated at two chips per cycle. The fill is therefore bounded only while
+the engine leaves code RAM cycles free, and it does not advance while the
+engine requests the code RAM in every cycle.
+
+The START checks of section 14.4 use the head of two cycles before the
+response.
+
 At the end ``ACQ_STATUS`` shows DONE, the results are readable and
 ``IRQ_STATUS.ACQ`` is set. ``ACQ_CYCLES`` holds the core cycles from the START
 to DONE. It is cleared at the clock edge where the START takes effect and
@@ -1184,8 +1194,8 @@ counts every cycle of CAPTURING and SEARCHING, so a capture is included.
 The full L1 C/A search of section 14.5 is simulated against the reference
 model by ``make unit_acq_full``, which runs outside CI because it takes about
 four minutes of CPU time for some 15 million cycles. In that run every
-one of the 2,688 passes took 5,625 cycles, the unit spent 15,120,087 cycles in
-SEARCHING (25.2 ms at 600 MHz) and ``ACQ_CYCLES`` read 15,134,149. The test
+one of the 2,688 passes took 5,625 cycles, the unit spent 15,120,093 cycles in
+SEARCHING (25.2 ms at 600 MHz) and ``ACQ_CYCLES`` read 15,134,380. The test
 stream delivers a block every 2.5 cycles on average, so the capture of that
 run is much shorter than the 1 ms of a real capture.
 

@@ -39,17 +39,20 @@ module wb_acq_code_fill
   // Code constants
   // ===========================================================================
   fill_state_e                   fill_state;
-  logic        [     CHIP_W-1:0] len_m1;
+  logic        [     CHIP_W-1:0] len_m2;
   logic        [ BUF_WORD_W-1:0] last_word;
   logic        [ CHIP_OFS_W-1:0] tail;
   logic        [CODE_WORD_W-1:0] tail_mask;
   logic        [CODE_WORD_W-1:0] head_q;
   logic        [CODE_WORD_W-1:0] head_word;
 
-  assign len_m1    = cfg.code_len - CHIP_W'(1);
-  assign last_word = BUF_WORD_W'(len_m1 >> CHIP_OFS_W);
-  assign tail      = cfg.code_len[CHIP_OFS_W-1:0];
-  assign tail_mask = (CODE_WORD_W'(1) << tail) - CODE_WORD_W'(1);
+  // the code length is written only while the unit is idle
+  always_ff @(posedge clk) begin
+    len_m2    <= cfg.code_len - CHIP_W'(2);
+    last_word <= BUF_WORD_W'((cfg.code_len - CHIP_W'(1)) >> CHIP_OFS_W);
+    tail      <= cfg.code_len[CHIP_OFS_W-1:0];
+    tail_mask <= (CODE_WORD_W'(1) << cfg.code_len[CHIP_OFS_W-1:0]) - CODE_WORD_W'(1);
+  end
 
   // ===========================================================================
   // LFSR chips, two per cycle
@@ -62,12 +65,25 @@ module wb_acq_code_fill
     logic [LFSR_W-1:0] cnt_b;
   } lfsr_state_t;
 
+  // short-cycle ends, constant through a fill
+  logic              short_a_en;
+  logic              short_b_en;
+  logic [LFSR_W-1:0] short_a_last;
+  logic [LFSR_W-1:0] short_b_last;
+
+  always_ff @(posedge clk) begin
+    short_a_en   <= (cfg.lfsr_a_short != '0);
+    short_b_en   <= (cfg.lfsr_b_short != '0);
+    short_a_last <= cfg.lfsr_a_short - LFSR_W'(1);
+    short_b_last <= cfg.lfsr_b_short - LFSR_W'(1);
+  end
+
   function automatic lfsr_state_t lfsr_next(input lfsr_state_t state);
     lfsr_state_t next;
     logic        reload_a;
     logic        reload_b;
-    reload_a = (cfg.lfsr_a_short != '0) && (state.cnt_a == cfg.lfsr_a_short - LFSR_W'(1));
-    reload_b = (cfg.lfsr_b_short != '0) && (state.cnt_b == cfg.lfsr_b_short - LFSR_W'(1));
+    reload_a = short_a_en && (state.cnt_a == short_a_last);
+    reload_b = short_b_en && (state.cnt_b == short_b_last);
     next.a = reload_a ? cfg.lfsr_a_init : lfsr_step(state.a, cfg.lfsr_a_taps);
     next.b = reload_b ? cfg.lfsr_b_init : lfsr_step(state.b, cfg.lfsr_b_taps);
     next.b2 = reload_b ? cfg.lfsr_b2_init : lfsr_step(state.b2, cfg.lfsr_b_taps);
@@ -97,7 +113,7 @@ module wb_acq_code_fill
 
   // chip is even, and the pair holds the last chip when chip >= L - 2
   assign lfsr_odd        = lfsr_next(lfsr_q);
-  assign chip_last       = (chip >= len_m1 - CHIP_W'(1));
+  assign chip_last       = (chip >= len_m2);
   assign word_full       = (chip[CHIP_OFS_W-1:1] == '1);
 
   always_comb begin
@@ -195,29 +211,45 @@ module wb_acq_code_fill
   assign fresh      = (fill_state == FILL_CHIPS) ? asm_word : code.rdata;
   assign fresh_last = (fill_state == FILL_CHIPS) ? chip_last : (received == last_word);
 
+  logic                   write_we;
+  logic [ BUF_WORD_W-1:0] write_word;
+  logic [CODE_WORD_W-1:0] write_data;
+
   always_comb begin
-    buf_we    = 1'b0;
-    buf_word  = '0;
-    buf_wdata = fresh;
+    write_we   = 1'b0;
+    write_word = '0;
+    write_data = fresh;
     case (fill_state)
       FILL_CHIPS: begin
-        buf_we   = word_full || chip_last;
-        buf_word = BUF_WORD_W'(chip >> CHIP_OFS_W);
+        write_we   = word_full || chip_last;
+        write_word = BUF_WORD_W'(chip >> CHIP_OFS_W);
       end
       FILL_WORDS: begin
-        buf_we   = got_word;
-        buf_word = received;
+        write_we   = got_word;
+        write_word = received;
       end
       FILL_EXTEND: begin
-        buf_we    = 1'b1;
-        buf_word  = last_word + BUF_WORD_W'(1);
-        buf_wdata = (tail == '0) ? head_q : head_q >> (CODE_WORD_W - int'(tail));
+        write_we   = 1'b1;
+        write_word = last_word + BUF_WORD_W'(1);
+        write_data = (tail == '0) ? head_q : head_q >> (CODE_WORD_W - int'(tail));
       end
       default: ;
     endcase
     if (fresh_last && (tail != '0) && (fill_state != FILL_EXTEND)) begin
-      buf_wdata = (fresh & tail_mask) | (head_q << tail);
+      write_data = (fresh & tail_mask) | (head_q << tail);
     end
+  end
+
+  // The buffer write is registered, because the LFSR chips and the tail merge
+  // fill the cycle. The search reads the buffer long after READY.
+  always_ff @(posedge clk) begin
+    if (!rst_n) buf_we <= 1'b0;
+    else buf_we <= write_we;
+  end
+
+  always_ff @(posedge clk) begin
+    buf_word  <= write_word;
+    buf_wdata <= write_data;
   end
 
 endmodule
