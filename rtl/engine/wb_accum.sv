@@ -22,23 +22,34 @@ module wb_accum
   // ===========================================================================
   // Accumulators of each visit in flight
   // ===========================================================================
-  logic [ACC_ROW_W-1:0] init_acc[INIT_DEPTH];
+  // The row is written when the setup slot is filled, under the tag the visit
+  // takes at its load, and read when the visit's first token is at B2. The
+  // visit three loads earlier has read the same entry by then.
+  logic [ACC_ROW_W-1:0] init_acc;
 
-  always_ff @(posedge clk) begin
-    if (setup.load) begin
-      init_acc[setup.tag] <= setup.acc;
-    end
-  end
+  wb_ram_1r1w #(
+      .DEPTH(INIT_DEPTH),
+      .WIDTH(ACC_ROW_W),
+      .MACRO("fakeregfile_32x46")
+  ) u_init_acc (
+      .clk    (clk),
+      .wr_en  (setup.acc_wr),
+      .wr_addr(setup.tag),
+      .wr_data(setup.acc),
+      .rd_en  (psum.read_first),
+      .rd_addr(psum.read_tag),
+      .rd_data(init_acc)
+  );
 
   // ===========================================================================
   // B4: accumulate or dump
   // ===========================================================================
+  // The accumulators of a visit are loaded when its first token is at B3. By
+  // then the visit end has taken the previous visit's accumulators, and the
+  // B4 adders start from the register alone.
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc;
-  logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc_base;
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc_next;
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] dump_value;
-
-  assign acc_base = psum.tok_first ? init_acc[psum.tok_tag] : acc;
 
   always_comb begin
     logic [ACC_W-1:0] pre_ext;
@@ -49,20 +60,20 @@ module wb_accum
       for (int c = 0; c < 2; c++) begin
         pre_ext          = ACC_W'($signed(psum.pre[a][c]));
         post_ext         = ACC_W'($signed(psum.post[a][c]));
-        dump_value[a][c] = acc_base[a][c] + pre_ext;
-        if (!psum.tok_block) begin
-          acc_next[a][c] = acc_base[a][c];
-        end else if (closes) begin
+        dump_value[a][c] = acc[a][c] + pre_ext;
+        if (closes) begin
           acc_next[a][c] = post_ext;
         end else begin
-          acc_next[a][c] = acc_base[a][c] + pre_ext + post_ext;
+          acc_next[a][c] = acc[a][c] + pre_ext + post_ext;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (psum.tok_valid) begin
+    if (psum.next_first) begin
+      acc <= init_acc;
+    end else if (psum.tok_valid && psum.tok_block) begin
       acc <= acc_next;
     end
   end

@@ -16,72 +16,142 @@ module wb_carrier_nco
 
   localparam int LUT_W = 3;
   localparam int DELTA_W = 4;
-  localparam int MEAS_STEP_W = PHASE_W + LUT_W;
-  localparam int MEAS_SUM_W = PHASE_W + DELTA_W;
 
   // ===========================================================================
   // B0: phase recurrence
   // ===========================================================================
-  logic [PHASE_W-1:0]              phase;
+  // The phase is kept as two halves and a carry into the high half that is
+  // added at the next step, phase = ({high, low} + carry 2^16) mod 2^32, so
+  // the recurrence is a 16-bit add. Every reader adds the carry in.
+  localparam int HALF_W = 16;
+  localparam int HIGH_W = PHASE_W - HALF_W;
+
+  logic [ FREQ_W-1:0]              freq;
+  logic [PHASE_W-1:0]              mult_three;
+  logic [        7:5][PHASE_W-1:0] mult_odd;
   logic [        7:1][PHASE_W-1:0] mult;
   logic [PHASE_W-1:0]              step;
   logic [  LUT_W-1:0]              step_top;
-  logic [  PHASE_W:0]              phase_sum;
-  logic [DELTA_W-1:0]              delta;
+  logic [DELTA_W-1:0]              delta_base;
 
   always_ff @(posedge clk) begin
     if (setup.load) begin
-      mult     <= setup.carr_mult;
-      step     <= setup.rate.carr_freq << 3;
-      step_top <= setup.rate.carr_freq[PHASE_W-1-:LUT_W];
+      freq       <= setup.rate.carr_freq;
+      mult_three <= setup.carr_mult[3];
+      mult_odd   <= setup.carr_mult[7:5];
+      delta_base <= {setup.rate.carr_freq[FREQ_W-1], setup.rate.carr_freq[FREQ_W-1-:LUT_W]};
     end
   end
 
-  // the 35-bit step 8 w is split into its low 32 bits and its top 3 bits, so
-  // the cycle count grows by the carry plus the sign-extended top bits
-  assign phase_sum = {1'b0, phase} + {1'b0, step};
-  assign delta     = {step_top[LUT_W-1], step_top} + DELTA_W'(phase_sum[PHASE_W]);
+  // only the multiples that are not shifts of the frequency are kept
+  assign mult[1]   = freq;
+  assign mult[2]   = freq << 1;
+  assign mult[3]   = mult_three;
+  assign mult[4]   = freq << 2;
+  assign mult[7:5] = mult_odd;
+  assign step      = freq << 3;
+  assign step_top  = freq[FREQ_W-1-:LUT_W];
+
+  logic [ HALF_W-1:0] phase_low;
+  logic [ HIGH_W-1:0] phase_high;
+  logic               phase_carry;
+  logic [   HALF_W:0] low_sum;
+  logic [   HIGH_W:0] high_sum;
+  logic               wrap_now;
+  logic               wrap_next;
+  logic [DELTA_W-1:0] delta;
+
+  assign low_sum = {1'b0, phase_low} + {1'b0, step[HALF_W-1:0]};
+  assign high_sum = {1'b0, phase_high} + {1'b0, step[PHASE_W-1:HALF_W]} + (HIGH_W + 1)'(phase_carry);
+
+  // The halves with the carry exceed 2^32 only when the high half is all ones
+  // and the carry is set. The cycle count then takes the wrap one step late,
+  // so the count of a step is the high carry less the wrap before the step
+  // plus the wrap after it, and the total stays exact at every block.
+  assign wrap_now = phase_carry && (&phase_high);
+  assign wrap_next = low_sum[HALF_W] && (&high_sum[HIGH_W-1:0]);
+  assign delta = delta_base + DELTA_W'(high_sum[HIGH_W]) + DELTA_W'(wrap_next) - DELTA_W'(wrap_now);
 
   always_ff @(posedge clk) begin
     if (setup.load) begin
-      phase <= setup.dyn.carr_phase;
+      phase_low   <= setup.dyn.carr_phase[HALF_W-1:0];
+      phase_high  <= setup.dyn.carr_phase[PHASE_W-1:HALF_W];
+      phase_carry <= 1'b0;
     end else if (issue.tok_block) begin
-      phase <= phase_sum[PHASE_W-1:0];
+      phase_low   <= low_sum[HALF_W-1:0];
+      phase_high  <= high_sum[HIGH_W-1:0];
+      phase_carry <= low_sum[HALF_W];
     end
   end
 
   // ===========================================================================
   // B0: phase at the sample of m
   // ===========================================================================
-  // The step s w of the measurement sample is kept to 35 bits, so the sum
-  // with the phase carries the cycle count change of -4 to +4.
-  logic [MEAS_STEP_W-1:0] meas_step;
-  logic [MEAS_STEP_W-1:0] meas_step_d;
-  logic [MEAS_STEP_W-1:0] freq_ext;
-  logic [ MEAS_SUM_W-1:0] meas_sum;
-
-  assign freq_ext = {{LUT_W{setup.rate.carr_freq[FREQ_W-1]}}, setup.rate.carr_freq};
-
-  always_comb begin
-    case (latch.set_sample)
-      3'd0:    meas_step_d = '0;
-      3'd1:    meas_step_d = freq_ext;
-      3'd2:    meas_step_d = freq_ext << 1;
-      3'd3:    meas_step_d = freq_ext + (freq_ext << 1);
-      3'd4:    meas_step_d = freq_ext << 2;
-      3'd5:    meas_step_d = freq_ext + (freq_ext << 2);
-      3'd6:    meas_step_d = (freq_ext << 1) + (freq_ext << 2);
-      default: meas_step_d = (freq_ext << 3) - freq_ext;
-    endcase
-  end
+  // The step s w of the measurement sample is 35 bits. Its low 32 bits are the
+  // rate multiple k w of the visit. Its top bits come from the top three bits
+  // of w: with w = h 2^29 + l, s w >> 29 is s h plus bits 31:29 of s l, and
+  // those bits are bits 31:29 of the multiple less s h. The sums are worked
+  // out in the prime cycle, from registers only.
+  logic [SAMPLE_OFS_W-1:0] meas_sel;
+  logic [     PHASE_W-1:0] meas_low;
+  logic [     PHASE_W-1:0] meas_low_d;
+  logic [     2*LUT_W-1:0] sel_wide;
+  logic [     2*LUT_W-1:0] top_wide;
+  logic [     2*LUT_W-1:0] high_prod;
+  logic [       LUT_W-1:0] low_top;
+  logic [     2*LUT_W-1:0] top_sum;
+  logic [     DELTA_W-1:0] meas_top_d;
+  logic [     DELTA_W-1:0] meas_top;
+  logic [     DELTA_W-1:0] meas_top_up;
+  logic [     DELTA_W-1:0] meas_top_down;
+  logic [        HALF_W:0] meas_low_sum;
+  logic [        HIGH_W:0] meas_high_sum;
+  logic [     DELTA_W-1:0] meas_carry;
 
   always_ff @(posedge clk) begin
     if (setup.load) begin
-      meas_step <= meas_step_d;
+      meas_sel <= latch.set_sample;
     end
   end
 
-  assign meas_sum = {{DELTA_W{1'b0}}, phase} + {meas_step[MEAS_STEP_W-1], meas_step};
+  always_comb begin
+    meas_low_d = '0;
+    for (int i = 1; i < BLOCK_SAMPLES; i++) begin
+      if (meas_sel == SAMPLE_OFS_W'(i)) meas_low_d = mult[i];
+    end
+  end
+
+  assign sel_wide   = {{LUT_W{1'b0}}, meas_sel};
+  assign top_wide   = {{LUT_W{step_top[LUT_W-1]}}, step_top};
+  assign high_prod  = $signed(sel_wide) * $signed(top_wide);
+  assign low_top    = meas_low_d[PHASE_W-1-:LUT_W] - high_prod[LUT_W-1:0];
+  assign top_sum    = high_prod + (2 * LUT_W)'(low_top);
+  assign meas_top_d = {top_sum[2*LUT_W-1], top_sum[2*LUT_W-1:LUT_W]};
+
+  always_ff @(posedge clk) begin
+    if (issue.prime) begin
+      meas_low      <= meas_low_d;
+      meas_top      <= meas_top_d;
+      meas_top_up   <= meas_top_d + DELTA_W'(1);
+      meas_top_down <= meas_top_d - DELTA_W'(1);
+    end
+  end
+
+  // Only the carry of the sum is taken here, less a wrap still held in the
+  // halves. The sum itself is formed a stage later from registered halves.
+  assign meas_low_sum = {1'b0, phase_low} + {1'b0, meas_low[HALF_W-1:0]};
+  assign meas_high_sum = {1'b0, phase_high} + {1'b0, meas_low[PHASE_W-1:HALF_W]}
+                         + (HIGH_W + 1)'(phase_carry) + (HIGH_W + 1)'(meas_low_sum[HALF_W]);
+
+  always_comb begin
+    case ({
+      meas_high_sum[HIGH_W], wrap_now
+    })
+      2'b10:   meas_carry = meas_top_up;
+      2'b01:   meas_carry = meas_top_down;
+      default: meas_carry = meas_top;
+    endcase
+  end
 
   // ===========================================================================
   // B0 -> B1: table index of every sample
@@ -93,16 +163,20 @@ module wb_carrier_nco
   logic [      DELTA_W-1:0]            b1_delta;
   logic [BLOCK_SAMPLES-1:0][LUT_W-1:0] b1_phase;
   logic [BLOCK_SAMPLES-1:0][LUT_W-1:0] sample_top;
-  logic [      PHASE_W-1:0]            b1_meas_phase;
+  logic [      PHASE_W-1:0]            b1_halves;
+  logic                                b1_carry;
   logic [      DELTA_W-1:0]            b1_meas_carry;
 
   // only the top three bits of each sum index the table
   // verilator lint_off UNUSEDSIGNAL
   always_comb begin
+    logic [PHASE_W-1:0] carry_in;
     logic [PHASE_W-1:0] sample_phase;
-    sample_top[0] = phase[PHASE_W-1-:LUT_W];
+    carry_in      = PHASE_W'(phase_carry) << HALF_W;
+    sample_phase  = {phase_high, phase_low} + carry_in;
+    sample_top[0] = sample_phase[PHASE_W-1-:LUT_W];
     for (int i = 1; i < BLOCK_SAMPLES; i++) begin
-      sample_phase  = phase + mult[i];
+      sample_phase  = {phase_high, phase_low} + mult[i] + carry_in;
       sample_top[i] = sample_phase[PHASE_W-1-:LUT_W];
     end
   end
@@ -118,13 +192,14 @@ module wb_carrier_nco
 
   always_ff @(posedge clk) begin
     if (issue.tok_valid) begin
-      b1_block <= issue.tok_block;
-      b1_first <= issue.tok_first;
-      b1_tag <= issue.tok_tag;
-      b1_delta <= delta;
-      b1_phase <= sample_top;
-      b1_meas_phase <= meas_sum[PHASE_W-1:0];
-      b1_meas_carry <= meas_sum[PHASE_W+:DELTA_W];
+      b1_block      <= issue.tok_block;
+      b1_first      <= issue.tok_first;
+      b1_tag        <= issue.tok_tag;
+      b1_delta      <= delta;
+      b1_phase      <= sample_top;
+      b1_halves     <= {phase_high, phase_low};
+      b1_carry      <= phase_carry;
+      b1_meas_carry <= meas_carry;
     end
   end
 
@@ -152,14 +227,29 @@ module wb_carrier_nco
     end
   end
 
-  assign latch.b1_phase = b1_meas_phase;
+  assign latch.b1_phase = b1_halves + meas_low + (PHASE_W'(b1_carry) << HALF_W);
   assign latch.b1_cycles = cycles_base
                            + {{(CYCLE_W - DELTA_W) {b1_meas_carry[DELTA_W-1]}}, b1_meas_carry};
 
   // ===========================================================================
   // Visit end
   // ===========================================================================
-  assign final_state.carr_phase = issue.tok_block ? phase_sum[PHASE_W-1:0] : phase;
+  // The final phase is added up a cycle after the visit end, because a load
+  // in the end cycle overwrites the halves.
+  logic [PHASE_W-1:0] end_halves;
+  logic               end_carry;
+  logic [PHASE_W-1:0] end_step;
+  logic               end_block;
+
+  always_ff @(posedge clk) begin
+    end_halves <= {phase_high, phase_low};
+    end_carry  <= phase_carry;
+    end_step   <= step;
+    end_block  <= issue.tok_block;
+  end
+
+  assign final_state.carr_phase = end_halves + (end_block ? end_step : '0)
+                                  + (PHASE_W'(end_carry) << HALF_W);
   assign final_state.carr_cycles = cycles;
 
 endmodule

@@ -18,17 +18,22 @@ module wb_code_nco
   // ===========================================================================
   // Visit constants
   // ===========================================================================
-  logic [        8:1][CODE_MULT_W-1:0] mult;
-  logic [ CHIP_W-1:0]                  len_m1;
-  logic [ CHIP_W-1:0]                  len_m2;
-  logic [DELAY_W-1:0]                  prompt_shift;
-  logic [INTEG_W-1:0]                  track_last;
-  logic [INTEG_W-1:0]                  data_last;
-  logic                                data_en;
+  logic [            8:1][CODE_MULT_W-1:0] mult;
+  logic [     FRAC_W-1:0]                  rate;
+  logic [            7:5][CODE_MULT_W-1:0] mult_odd;
+  logic [CODE_MULT_W-1:0]                  mult_three;
+  logic [     CHIP_W-1:0]                  len_m1;
+  logic [     CHIP_W-1:0]                  len_m2;
+  logic [    DELAY_W-1:0]                  prompt_shift;
+  logic [    INTEG_W-1:0]                  track_last;
+  logic [    INTEG_W-1:0]                  data_last;
+  logic                                    data_en;
 
   always_ff @(posedge clk) begin
     if (setup.load) begin
-      mult <= setup.code_mult;
+      rate <= setup.rate.code_rate;
+      mult_three <= setup.code_mult[3];
+      mult_odd <= setup.code_mult[7:5];
       len_m1 <= setup.cfg.code_len - CHIP_W'(1);
       len_m2 <= setup.cfg.code_len - CHIP_W'(2);
       prompt_shift <= DELAY_W'(DLINE_LEN) - prompt_delay(
@@ -39,6 +44,14 @@ module wb_code_nco
       data_en <= setup.cfg.data_en && (NUM_ARMS > 3);
     end
   end
+
+  // only the multiples that are not shifts of the rate are kept
+  assign mult[1]   = CODE_MULT_W'(rate);
+  assign mult[2]   = CODE_MULT_W'(rate) << 1;
+  assign mult[3]   = mult_three;
+  assign mult[4]   = CODE_MULT_W'(rate) << 2;
+  assign mult[7:5] = mult_odd;
+  assign mult[8]   = CODE_MULT_W'(rate) << 3;
 
   // measurement: rate multiple of the code offset, prompt epochs up to m
   logic [  CODE_MULT_W-1:0] meas_mult;
@@ -69,27 +82,39 @@ module wb_code_nco
   // nxt_* is the state of the block after the one at issue, cur_* the state of
   // the block at issue. The markers of the block at issue are registered, so
   // the issue stage sees its epochs without the 34-bit adds in front.
-  logic [       FRAC_W-1:0]                  nxt_frac;
-  logic [       CHIP_W-1:0]                  nxt_chip;
-  logic                                      nxt_epoch;
-  logic [       FRAC_W-1:0]                  cur_frac;
-  logic [       CHIP_W-1:0]                  cur_chip;
-  logic                                      cur_epoch;
-  logic                                      advance;
+  logic [       FRAC_W-1:0]            nxt_frac;
+  logic [       CHIP_W-1:0]            nxt_chip;
+  logic                                nxt_epoch;
+  logic [       FRAC_W-1:0]            cur_frac;
+  logic [       CHIP_W-1:0]            cur_chip;
+  logic                                cur_epoch;
+  logic                                advance;
 
-  logic [              8:1][CODE_MULT_W-1:0] frac_sum;
-  logic [  BLOCK_SAMPLES:0][      ADV_W-1:0] adv_new;
-  logic [  BLOCK_SAMPLES:0]                  epoch_new;
-  logic [BLOCK_SAMPLES-1:0]                  boc_new;
-  logic                                      last_new;
-  logic                                      second_last_new;
-  logic [       CHIP_W-1:0]                  chip_plus1;
-  logic [       CHIP_W-1:0]                  chip_plus2;
-  logic [       CHIP_W-1:0]                  chip_new;
+  logic [              8:1][ FRAC_W:0] frac_sum;
+  logic [              8:1][ADV_W-1:0] whole;
+  logic [              8:1]            carry;
+  logic [  BLOCK_SAMPLES:0][ADV_W-1:0] adv_new;
+  logic [  BLOCK_SAMPLES:0]            adv_is0;
+  logic [  BLOCK_SAMPLES:0]            adv_is1;
+  logic [  BLOCK_SAMPLES:0]            adv_is2;
+  logic [  BLOCK_SAMPLES:0]            epoch_new;
+  logic [BLOCK_SAMPLES-1:0]            boc_new;
+  logic                                last_new;
+  logic                                second_last_new;
+  logic [       CHIP_W-1:0]            chip_plus1;
+  logic [       CHIP_W-1:0]            chip_plus2;
+  logic [       CHIP_W-1:0]            chip_carry0;
+  logic [       CHIP_W-1:0]            chip_carry1;
+  logic [       CHIP_W-1:0]            chip_new;
 
+  // The chip advance of sample i is the whole-chip part of the multiple, a
+  // visit constant, plus the carry out of the 32-bit fraction add. Everything
+  // behind the adds is a select on that carry, so the adds stay the long path.
   always_comb begin
     for (int i = 1; i <= BLOCK_SAMPLES; i++) begin
-      frac_sum[i] = CODE_MULT_W'(nxt_frac) + mult[i];
+      frac_sum[i] = {1'b0, nxt_frac} + {1'b0, mult[i][FRAC_W-1:0]};
+      whole[i]    = mult[i][FRAC_W+:ADV_W];
+      carry[i]    = frac_sum[i][FRAC_W];
     end
   end
 
@@ -98,45 +123,53 @@ module wb_code_nco
 
   always_comb begin
     adv_new[0]   = '0;
+    adv_is0[0]   = 1'b1;
+    adv_is1[0]   = 1'b0;
+    adv_is2[0]   = 1'b0;
     epoch_new[0] = nxt_epoch;
     boc_new[0]   = nxt_frac[FRAC_W-1];
     for (int i = 1; i <= BLOCK_SAMPLES; i++) begin
-      adv_new[i] = frac_sum[i][FRAC_W+:ADV_W];
-      epoch_new[i] = (last_new && (adv_new[i] == 2'd1) && (adv_new[i-1] == 2'd0))
-                     || (second_last_new && (adv_new[i] == 2'd2) && (adv_new[i-1] == 2'd1));
+      adv_new[i] = whole[i] + ADV_W'(carry[i]);
+      adv_is0[i] = !carry[i] && (whole[i] == 2'd0);
+      adv_is1[i] = carry[i] ? (whole[i] == 2'd0) : (whole[i] == 2'd1);
+      adv_is2[i] = carry[i] ? (whole[i] == 2'd1) : (whole[i] == 2'd2);
+      epoch_new[i] = (last_new && adv_is1[i] && adv_is0[i-1])
+                     || (second_last_new && adv_is2[i] && adv_is1[i-1]);
     end
     for (int i = 1; i < BLOCK_SAMPLES; i++) begin
       boc_new[i] = frac_sum[i][FRAC_W-1];
     end
   end
 
-  // carry-select chip update
+  // carry-select chip update, the advance is at most two chips
   assign chip_plus1 = last_new ? '0 : nxt_chip + CHIP_W'(1);
   assign chip_plus2 = last_new ? CHIP_W'(1) : (second_last_new ? '0 : nxt_chip + CHIP_W'(2));
 
   always_comb begin
-    case (adv_new[BLOCK_SAMPLES])
-      2'd0:    chip_new = nxt_chip;
-      2'd1:    chip_new = chip_plus1;
-      default: chip_new = chip_plus2;
+    case (whole[BLOCK_SAMPLES])
+      2'd0: begin
+        chip_carry0 = nxt_chip;
+        chip_carry1 = chip_plus1;
+      end
+      2'd1: begin
+        chip_carry0 = chip_plus1;
+        chip_carry1 = chip_plus2;
+      end
+      default: begin
+        chip_carry0 = chip_plus2;
+        chip_carry1 = chip_plus2;
+      end
     endcase
   end
 
-  assign advance = issue.prime || issue.tok_block;
+  assign chip_new = carry[BLOCK_SAMPLES] ? chip_carry1 : chip_carry0;
+
+  assign advance  = issue.prime || issue.tok_block;
 
   // code phase at the code offset, in parallel with the block sums
   logic [CODE_MULT_W-1:0] cand_sum;
-  logic [     CHIP_W-1:0] cand_chip_new;
 
   assign cand_sum = CODE_MULT_W'(nxt_frac) + meas_mult;
-
-  always_comb begin
-    case (cand_sum[FRAC_W+:ADV_W])
-      2'd0:    cand_chip_new = nxt_chip;
-      2'd1:    cand_chip_new = chip_plus1;
-      default: cand_chip_new = chip_plus2;
-    endcase
-  end
 
   always_ff @(posedge clk) begin
     if (setup.load) begin
@@ -158,7 +191,7 @@ module wb_code_nco
   logic [BLOCK_SAMPLES-1:0]            mk_boc;
   logic                                mk_last;
   logic                                mk_second_last;
-  logic [       CHIP_W-1:0]            mk_cand_chip;
+  logic [        ADV_W-1:0]            mk_cand_adv;
   logic [       FRAC_W-1:0]            mk_cand_frac;
 
   always_ff @(posedge clk) begin
@@ -171,9 +204,26 @@ module wb_code_nco
       mk_boc         <= boc_new;
       mk_last        <= last_new;
       mk_second_last <= second_last_new;
-      mk_cand_chip   <= cand_chip_new;
+      mk_cand_adv    <= cand_sum[FRAC_W+:ADV_W];
       mk_cand_frac   <= cand_sum[FRAC_W-1:0];
     end
+  end
+
+  // The candidate chip is selected at issue from the registered carries, to
+  // keep the 34-bit add and the chip select in separate cycles.
+  logic [CHIP_W-1:0] cur_plus1;
+  logic [CHIP_W-1:0] cur_plus2;
+  logic [CHIP_W-1:0] cand_chip;
+
+  assign cur_plus1 = mk_last ? '0 : cur_chip + CHIP_W'(1);
+  assign cur_plus2 = mk_last ? CHIP_W'(1) : (mk_second_last ? '0 : cur_chip + CHIP_W'(2));
+
+  always_comb begin
+    case (mk_cand_adv)
+      2'd0:    cand_chip = cur_chip;
+      2'd1:    cand_chip = cur_plus1;
+      default: cand_chip = cur_plus2;
+    endcase
   end
 
   // ===========================================================================
@@ -283,7 +333,7 @@ module wb_code_nco
   assign marker.track_seq        = track_seq;
   assign marker.data_seq         = data_seq;
 
-  assign latch.cand_chip         = mk_cand_chip;
+  assign latch.cand_chip         = cand_chip;
   assign latch.cand_frac         = mk_cand_frac;
   assign latch.cand_prim_cnt     = prim_cnt + PRIM_CNT_W'(meas_epoch);
 

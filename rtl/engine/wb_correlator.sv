@@ -84,7 +84,6 @@ module wb_correlator
   logic                                        b3_valid;
   logic                                        b3_block;
   logic                                        b3_first;
-  logic [        TAG_W-1:0]                    b3_tag;
   logic [         CH_W-1:0]                    b3_ch;
   logic [    BLK_IDX_W-1:0]                    b3_blk;
   logic                                        b3_pe_valid;
@@ -109,7 +108,6 @@ module wb_correlator
     if (replica.tok_valid) begin
       b3_block      <= replica.tok_block;
       b3_first      <= replica.tok_first;
-      b3_tag        <= replica.tok_tag;
       b3_ch         <= replica.tok_ch;
       b3_blk        <= replica.tok_blk;
       b3_pe_valid   <= replica.pe_valid;
@@ -169,30 +167,55 @@ module wb_correlator
   // ===========================================================================
   // B3 -> B4 register
   // ===========================================================================
+  logic                                     b4_valid;
+  logic                                     b4_block;
+  logic [        CH_W-1:0]                  b4_ch;
+  logic [   BLK_IDX_W-1:0]                  b4_blk;
+  logic [    NUM_ARMS-1:0][1:0][PSUM_W-1:0] b4_pre;
+  logic [    NUM_ARMS-1:0][1:0][PSUM_W-1:0] b4_post;
+  logic [SAMPLE_OFS_W-1:0]                  b4_pe_ofs;
+  logic                                     b4_dump_track;
+  logic                                     b4_dump_data;
+  logic [       SEQ_W-1:0]                  b4_track_seq;
+  logic [       SEQ_W-1:0]                  b4_data_seq;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      psum.tok_valid <= 1'b0;
+      b4_valid <= 1'b0;
     end else begin
-      psum.tok_valid <= b3_valid;
+      b4_valid <= b3_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (b3_valid) begin
-      psum.tok_block  <= b3_block;
-      psum.tok_first  <= b3_first;
-      psum.tok_tag    <= b3_tag;
-      psum.tok_ch     <= b3_ch;
-      psum.tok_blk    <= b3_blk;
-      psum.pre        <= pre;
-      psum.post       <= post;
-      psum.pe_ofs     <= b3_pe_ofs;
-      psum.dump_track <= b3_dump_track;
-      psum.dump_data  <= b3_dump_data;
-      psum.track_seq  <= b3_track_seq;
-      psum.data_seq   <= b3_data_seq;
+      b4_block      <= b3_block;
+      b4_ch         <= b3_ch;
+      b4_blk        <= b3_blk;
+      b4_pre        <= pre;
+      b4_post       <= post;
+      b4_pe_ofs     <= b3_pe_ofs;
+      b4_dump_track <= b3_dump_track;
+      b4_dump_data  <= b3_dump_data;
+      b4_track_seq  <= b3_track_seq;
+      b4_data_seq   <= b3_data_seq;
     end
   end
+
+  assign psum.read_first         = replica.tok_valid && replica.tok_first;
+  assign psum.read_tag           = replica.tok_tag;
+  assign psum.next_first         = b3_valid && b3_first;
+  assign psum.tok_valid          = b4_valid;
+  assign psum.tok_block          = b4_block;
+  assign psum.tok_ch             = b4_ch;
+  assign psum.tok_blk            = b4_blk;
+  assign psum.pre                = b4_pre;
+  assign psum.post               = b4_post;
+  assign psum.pe_ofs             = b4_pe_ofs;
+  assign psum.dump_track         = b4_dump_track;
+  assign psum.dump_data          = b4_dump_data;
+  assign psum.track_seq          = b4_track_seq;
+  assign psum.data_seq           = b4_data_seq;
 
   // ===========================================================================
   // Visit end

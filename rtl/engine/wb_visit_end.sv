@@ -21,12 +21,12 @@ module wb_visit_end
     output logic     [NUM_ARMS*2*ACC_W-1:0] end_acc
 );
 
-  // The issue-stage state is captured when the visit ends. The cycle count is
-  // read three cycles later, the delay lines four and the accumulators five,
-  // each after the visit's last block has left that stage and before the next
-  // visit's first block, which issues two cycles after the end at the earliest,
-  // has reached it.
-  localparam int END_STAGES = 4;
+  // The issue-stage state is captured when the visit ends and the carrier
+  // phase one cycle later. The cycle count is read three cycles after the end,
+  // the delay lines four and the accumulators five, each after the visit's
+  // last block has left that stage and before the next visit's first block,
+  // which issues two cycles after the end at the earliest, has reached it.
+  localparam int END_STAGES = 5;
   localparam int END_DEPTH = 3;
   localparam int PTR_W = 2;
 
@@ -40,11 +40,33 @@ module wb_visit_end
   } end_entry_t;
 
   // ===========================================================================
+  // End token pipeline
+  // ===========================================================================
+  logic [END_STAGES:1]            stage_valid;
+  logic [END_STAGES:1][PTR_W-1:0] stage_ptr;
+  logic [ CYCLE_W-1:0]            cycles_hold;
+  logic [   PTR_W-1:0]            wr_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[END_STAGES-1:1], final_state.end_now};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_ptr <= {stage_ptr[END_STAGES-1:1], wr_ptr};
+    if (stage_valid[END_STAGES-2]) begin
+      cycles_hold <= final_state.carr_cycles;
+    end
+  end
+
+  // ===========================================================================
   // Issue-stage state at the end cycle
   // ===========================================================================
   end_entry_t entry_in;
   end_entry_t entry[END_DEPTH];
-  logic [PTR_W-1:0] wr_ptr;
 
   always_comb begin
     entry_in                     = '0;
@@ -54,7 +76,6 @@ module wb_visit_end
     entry_in.track_dump          = final_state.track_dump;
     entry_in.dump_blk            = final_state.dump_blk;
     entry_in.dyn.blk_pos         = final_state.blk_pos;
-    entry_in.dyn.carr_phase      = final_state.carr_phase;
     entry_in.dyn.code_frac       = final_state.code_frac;
     entry_in.dyn.code_chip       = final_state.code_chip;
     entry_in.dyn.epoch_next      = final_state.epoch_next;
@@ -91,59 +112,42 @@ module wb_visit_end
     if (final_state.end_now) begin
       entry[wr_ptr] <= entry_in;
     end
-  end
-
-  // ===========================================================================
-  // End token pipeline
-  // ===========================================================================
-  logic [END_STAGES:1]            stage_valid;
-  logic [END_STAGES:1][PTR_W-1:0] stage_ptr;
-  logic [ CYCLE_W-1:0]            cycles_hold;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= '0;
-    end else begin
-      stage_valid <= {stage_valid[END_STAGES-1:1], final_state.end_now};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    stage_ptr <= {stage_ptr[END_STAGES-1:1], wr_ptr};
-    if (stage_valid[3]) begin
-      cycles_hold <= final_state.carr_cycles;
+    if (stage_valid[1]) begin
+      entry[stage_ptr[1]].dyn.carr_phase <= final_state.carr_phase;
     end
   end
 
   // ===========================================================================
-  // Output register
+  // Visit end report
   // ===========================================================================
-  end_entry_t entry_out;
+  // The report is read from the entry in the cycle the accumulators are read,
+  // with the cycle count and the delay lines held from their own stages.
+  logic       [DLINE_LEN-1:0] track_hold;
+  logic       [DLINE_LEN-1:0] data_hold;
+  end_entry_t                 entry_out;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[END_STAGES-1]) begin
+      track_hold <= final_state.dline_track;
+      data_hold  <= final_state.dline_data;
+    end
+  end
 
   assign entry_out = entry[stage_ptr[END_STAGES]];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      end_valid <= 1'b0;
-    end else begin
-      end_valid <= stage_valid[END_STAGES];
-    end
+  always_comb begin
+    end_dyn             = entry_out.dyn;
+    end_dyn.carr_cycles = cycles_hold;
+    end_dyn.dline_track = track_hold;
+    end_dyn.dline_data  = data_hold;
   end
 
-  always_ff @(posedge clk) begin
-    if (stage_valid[END_STAGES]) begin
-      end_ch              <= entry_out.ch;
-      end_nblk            <= entry_out.nblk;
-      end_stopped         <= entry_out.stopped;
-      end_track_dump      <= entry_out.track_dump;
-      end_dump_blk        <= entry_out.dump_blk;
-      end_dyn             <= entry_out.dyn;
-      end_dyn.carr_cycles <= cycles_hold;
-      end_dyn.dline_track <= final_state.dline_track;
-      end_dyn.dline_data  <= final_state.dline_data;
-    end
-  end
-
-  assign end_acc = final_state.acc;
+  assign end_valid      = stage_valid[END_STAGES];
+  assign end_ch         = entry_out.ch;
+  assign end_nblk       = entry_out.nblk;
+  assign end_stopped    = entry_out.stopped;
+  assign end_track_dump = entry_out.track_dump;
+  assign end_dump_blk   = entry_out.dump_blk;
+  assign end_acc        = final_state.acc;
 
 endmodule

@@ -49,19 +49,19 @@ module wb_visit_setup
   // ===========================================================================
   // Setup slot
   // ===========================================================================
-  logic                             slot_full;
-  logic                             slot_fresh;
-  logic                             mult_valid;
-  logic      [            CH_W-1:0] slot_ch;
-  logic      [     VISIT_CNT_W-1:0] slot_nblk;
-  cfg_row_t                         slot_cfg;
-  rate_row_t                        slot_rate;
-  dyn_row_t                         slot_dyn;
-  logic      [NUM_ARMS*2*ACC_W-1:0] slot_acc;
-  sec_row_t                         slot_sec;
-  logic      [           TAG_W-1:0] load_tag;
-  logic                             accept;
-  logic                             load;
+  logic                        slot_full;
+  logic                        slot_fresh;
+  logic                        half_valid;
+  logic                        mult_valid;
+  logic      [       CH_W-1:0] slot_ch;
+  logic      [VISIT_CNT_W-1:0] slot_nblk;
+  cfg_row_t                    slot_cfg;
+  rate_row_t                   slot_rate;
+  dyn_row_t                    slot_dyn;
+  sec_row_t                    slot_sec;
+  logic      [      TAG_W-1:0] load_tag;
+  logic                        accept;
+  logic                        load;
 
   assign start_ready = !slot_full;
   assign accept      = start_valid && start_ready;
@@ -70,6 +70,7 @@ module wb_visit_setup
     if (!rst_n) begin
       slot_full  <= 1'b0;
       slot_fresh <= 1'b0;
+      half_valid <= 1'b0;
       mult_valid <= 1'b0;
       load_tag   <= '0;
     end else begin
@@ -79,7 +80,8 @@ module wb_visit_setup
       end else if (load) begin
         slot_full <= 1'b0;
       end
-      mult_valid <= slot_full && !accept && !load;
+      half_valid <= slot_fresh;
+      mult_valid <= slot_full && !accept && !load && !slot_fresh;
       if (load) begin
         load_tag <= (load_tag == TAG_W'(INIT_DEPTH - 1)) ? '0 : load_tag + 1'b1;
       end
@@ -93,14 +95,19 @@ module wb_visit_setup
       slot_cfg  <= start_cfg;
       slot_rate <= start_rate;
       slot_dyn  <= start_dyn;
-      slot_acc  <= start_acc;
       slot_sec  <= start_sec;
     end
   end
 
   // ===========================================================================
-  // Rate multiples, one adder level after the slot is filled
+  // Rate multiples, low halves in the cycle after the slot is filled
   // ===========================================================================
+  // Each sum of two shifted rates is split at bit HALF_W, and the high half
+  // takes the registered carry a cycle later, so no add is wider than 19 bits.
+  localparam int HALF_W = 16;
+  localparam int CARR_HIGH_W = PHASE_W - HALF_W;
+  localparam int CODE_HIGH_W = CODE_MULT_W - HALF_W;
+
   logic [            7:1][    PHASE_W-1:0] carr_mult;
   logic [            8:1][CODE_MULT_W-1:0] code_mult;
   logic [    PHASE_W-1:0]                  carr_x1;
@@ -121,31 +128,73 @@ module wb_visit_setup
   assign code_x4 = code_x1 << 2;
   assign code_x8 = code_x1 << 3;
 
-  always_ff @(posedge clk) begin
-    if (slot_fresh) begin
-      carr_mult[1] <= carr_x1;
-      carr_mult[2] <= carr_x2;
-      carr_mult[3] <= carr_x1 + carr_x2;
-      carr_mult[4] <= carr_x4;
-      carr_mult[5] <= carr_x1 + carr_x4;
-      carr_mult[6] <= carr_x2 + carr_x4;
-      carr_mult[7] <= carr_x8 - carr_x1;
-      code_mult[1] <= code_x1;
-      code_mult[2] <= code_x2;
-      code_mult[3] <= code_x1 + code_x2;
-      code_mult[4] <= code_x4;
-      code_mult[5] <= code_x1 + code_x4;
-      code_mult[6] <= code_x2 + code_x4;
-      code_mult[7] <= code_x8 - code_x1;
-      code_mult[8] <= code_x8;
+  // operand pairs of the multiples 3, 5, 6 and 7, the second one subtracted for 7
+  localparam int PAIRS = 4;
+
+  logic [PAIRS-1:0][    PHASE_W-1:0] carr_a;
+  logic [PAIRS-1:0][    PHASE_W-1:0] carr_b;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] code_a;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] code_b;
+  logic [PAIRS-1:0][       HALF_W:0] carr_low;
+  logic [PAIRS-1:0][       HALF_W:0] code_low;
+  logic [PAIRS-1:0][       HALF_W:0] carr_low_d;
+  logic [PAIRS-1:0][       HALF_W:0] code_low_d;
+  logic [PAIRS-1:0][CARR_HIGH_W-1:0] carr_high;
+  logic [PAIRS-1:0][CODE_HIGH_W-1:0] code_high;
+
+  assign carr_a = {carr_x8, carr_x2, carr_x1, carr_x1};
+  assign carr_b = {~carr_x1, carr_x4, carr_x4, carr_x2};
+  assign code_a = {code_x8, code_x2, code_x1, code_x1};
+  assign code_b = {~code_x1, code_x4, code_x4, code_x2};
+
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      carr_low_d[p] = {1'b0, carr_a[p][HALF_W-1:0]} + {1'b0, carr_b[p][HALF_W-1:0]}
+                      + (HALF_W + 1)'(p == PAIRS - 1);
+      code_low_d[p] = {1'b0, code_a[p][HALF_W-1:0]} + {1'b0, code_b[p][HALF_W-1:0]}
+                      + (HALF_W + 1)'(p == PAIRS - 1);
+      carr_high[p] = carr_a[p][PHASE_W-1:HALF_W] + carr_b[p][PHASE_W-1:HALF_W]
+                     + CARR_HIGH_W'(carr_low[p][HALF_W]);
+      code_high[p] = code_a[p][CODE_MULT_W-1:HALF_W] + code_b[p][CODE_MULT_W-1:HALF_W]
+                     + CODE_HIGH_W'(code_low[p][HALF_W]);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (slot_fresh) begin
+      carr_low <= carr_low_d;
+      code_low <= code_low_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (half_valid) begin
+      carr_mult[3] <= {carr_high[0], carr_low[0][HALF_W-1:0]};
+      carr_mult[5] <= {carr_high[1], carr_low[1][HALF_W-1:0]};
+      carr_mult[6] <= {carr_high[2], carr_low[2][HALF_W-1:0]};
+      carr_mult[7] <= {carr_high[3], carr_low[3][HALF_W-1:0]};
+      code_mult[3] <= {code_high[0], code_low[0][HALF_W-1:0]};
+      code_mult[5] <= {code_high[1], code_low[1][HALF_W-1:0]};
+      code_mult[6] <= {code_high[2], code_low[2][HALF_W-1:0]};
+      code_mult[7] <= {code_high[3], code_low[3][HALF_W-1:0]};
+    end
+  end
+
+  // the power-of-two multiples are shifts of the slot's rate row
+  assign carr_mult[1]    = carr_x1;
+  assign carr_mult[2]    = carr_x2;
+  assign carr_mult[4]    = carr_x4;
+  assign code_mult[1]    = code_x1;
+  assign code_mult[2]    = code_x2;
+  assign code_mult[4]    = code_x4;
+  assign code_mult[8]    = code_x8;
 
   assign setup.fresh     = slot_fresh;
   assign setup.cfg       = slot_cfg;
   assign setup.rate      = slot_rate;
   assign setup.dyn       = slot_dyn;
-  assign setup.acc       = slot_acc;
+  assign setup.acc_wr    = accept;
+  assign setup.acc       = start_acc;
   assign setup.sec       = slot_sec;
   assign setup.carr_mult = carr_mult;
   assign setup.code_mult = code_mult;

@@ -11,10 +11,14 @@ interface wb_psum_if #(
   // token
   logic                                     tok_valid;
   logic                                     tok_block;
-  logic                                     tok_first;
-  logic [       TAG_W-1:0]                  tok_tag;
   logic [        CH_W-1:0]                  tok_ch;
   logic [   BLK_IDX_W-1:0]                  tok_blk;
+
+  // first token of a visit two stages ahead (read of its accumulators) and
+  // one stage ahead (load of its accumulators)
+  logic                                     read_first;
+  logic [       TAG_W-1:0]                  read_tag;
+  logic                                     next_first;
 
   // pre-epoch and post-epoch sums, arm a, component 0 = I and 1 = Q
   logic [    NUM_ARMS-1:0][1:0][PSUM_W-1:0] pre;
@@ -28,10 +32,11 @@ interface wb_psum_if #(
   logic [       SEQ_W-1:0]                  data_seq;
 
   modport corr(
+      output read_first,
+      output read_tag,
+      output next_first,
       output tok_valid,
       output tok_block,
-      output tok_first,
-      output tok_tag,
       output tok_ch,
       output tok_blk,
       output pre,
@@ -43,10 +48,11 @@ interface wb_psum_if #(
       output data_seq
   );
   modport accum(
+      input read_first,
+      input read_tag,
+      input next_first,
       input tok_valid,
       input tok_block,
-      input tok_first,
-      input tok_tag,
       input tok_ch,
       input tok_blk,
       input pre,
@@ -58,10 +64,11 @@ interface wb_psum_if #(
       input data_seq
   );
   modport monitor(
+      input read_first,
+      input read_tag,
+      input next_first,
       input tok_valid,
       input tok_block,
-      input tok_first,
-      input tok_tag,
       input tok_ch,
       input tok_blk,
       input pre,

@@ -19,11 +19,16 @@ interface wb_setup_if #(
   rate_row_t                                  rate;
   dyn_row_t                                   dyn;
   // verilator lint_on UNUSEDSIGNAL
+  // accumulators, valid with acc_wr in the cycle the slot is filled
+  logic                                       acc_wr;
   logic      [ACC_ROW_W-1:0]                  acc;
   sec_row_t                                   sec;
 
-  // rate multiples k w and k r
+  // Rate multiples k w and k r. The carrier keeps only those that are not
+  // shifts of w, so 1, 2 and 4 w have no reader.
+  // verilator lint_off UNUSEDSIGNAL
   logic      [          7:1][    PHASE_W-1:0] carr_mult;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [          8:1][CODE_MULT_W-1:0] code_mult;
 
   // handoff into the issue stage
@@ -38,6 +43,7 @@ interface wb_setup_if #(
       output cfg,
       output rate,
       output dyn,
+      output acc_wr,
       output acc,
       output sec,
       output carr_mult,
@@ -52,6 +58,7 @@ interface wb_setup_if #(
       input cfg,
       input rate,
       input dyn,
+      input acc_wr,
       input acc,
       input sec,
       input carr_mult,
@@ -65,6 +72,7 @@ interface wb_setup_if #(
       input cfg,
       input rate,
       input dyn,
+      input acc_wr,
       input acc,
       input sec,
       input carr_mult,

@@ -36,6 +36,7 @@ ENGINE_RTL := \
 	$(ENGINE_SRC)/rtl/if/wb_final_if.sv \
 	$(ENGINE_SRC)/rtl/if/wb_latch_if.sv \
 	$(ENGINE_SRC)/rtl/if/wb_meas_if.sv \
+	$(ENGINE_SRC)/rtl/common/wb_ram_1r1w.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_split_tree.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_code_window.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_visit_setup.sv \
@@ -117,8 +118,6 @@ ENGINE_CHK_SRC  := $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_
 .PHONY: lint_engine
 lint_engine:
 	@mkdir -p $(ROOT)/build/engine_elab
-	@printf '(* blackbox *)\nmodule fakeram7_2048x39 (input logic clk, input logic ce_in, input logic we_in,\n  input logic [10:0] addr_in, input logic [38:0] wd_in, output logic [38:0] rd_out);\nendmodule\n' \
-	  > $(ROOT)/build/engine_elab/fakeram_bb.sv
 	@set -e; for build in large small; do \
 	  $(VERILATOR) --lint-only -Wall $(ENGINE_TB_DIR)/lint.vlt $(ROOT)/rtl/cfg/wb_cfg_$$build.sv \
 	    $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) $(ENGINE_TB_DIR)/wb_engine_lint_top.sv \
@@ -126,7 +125,7 @@ lint_engine:
 	  slang -q $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) \
 	    $(ENGINE_TB_DIR)/wb_engine_lint_top.sv --top wb_engine_lint_top; \
 	  yosys -q -l $(ROOT)/build/engine_elab/elab_$$build.log -p "read_slang \
-	    $(ROOT)/build/engine_elab/fakeram_bb.sv $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) \
+	    $(ROOT)/syn/wb_macros_bb.sv $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) \
 	    $(ENGINE_TB_DIR)/wb_engine_lint_top.sv --top wb_engine_lint_top; \
 	    hierarchy -top wb_engine_lint_top; proc; check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr" > /dev/null; \
