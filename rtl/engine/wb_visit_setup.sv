@@ -51,7 +51,6 @@ module wb_visit_setup
   // ===========================================================================
   logic                        slot_full;
   logic                        slot_fresh;
-  logic                        half_valid;
   logic                        mult_valid;
   logic      [       CH_W-1:0] slot_ch;
   logic      [VISIT_CNT_W-1:0] slot_nblk;
@@ -70,7 +69,6 @@ module wb_visit_setup
     if (!rst_n) begin
       slot_full  <= 1'b0;
       slot_fresh <= 1'b0;
-      half_valid <= 1'b0;
       mult_valid <= 1'b0;
       load_tag   <= '0;
     end else begin
@@ -80,8 +78,7 @@ module wb_visit_setup
       end else if (load) begin
         slot_full <= 1'b0;
       end
-      half_valid <= slot_fresh;
-      mult_valid <= slot_full && !accept && !load && !slot_fresh;
+      mult_valid <= slot_full && !accept && !load;
       if (load) begin
         load_tag <= (load_tag == TAG_W'(INIT_DEPTH - 1)) ? '0 : load_tag + 1'b1;
       end
@@ -100,39 +97,34 @@ module wb_visit_setup
   end
 
   // ===========================================================================
-  // Rate multiples, low halves in the cycle after the slot is filled
+  // Rate multiples, low halves as the slot is filled, high halves a cycle later
   // ===========================================================================
-  // Each sum of two shifted rates is split at bit HALF_W, and the high half
-  // takes the registered carry a cycle later, so no add is wider than 19 bits.
+  // Each sum of two shifted rates is split at bit HALF_W. The low half is
+  // added from the start row in the cycle the slot takes it and the high half
+  // from the slot with the registered carry, so no add is wider than 19 bits
+  // and the multiples are ready as early as a single add would have them.
   localparam int HALF_W = 16;
   localparam int CARR_HIGH_W = PHASE_W - HALF_W;
   localparam int CODE_HIGH_W = CODE_MULT_W - HALF_W;
-
-  logic [            7:1][    PHASE_W-1:0] carr_mult;
-  logic [            8:1][CODE_MULT_W-1:0] code_mult;
-  logic [    PHASE_W-1:0]                  carr_x1;
-  logic [    PHASE_W-1:0]                  carr_x2;
-  logic [    PHASE_W-1:0]                  carr_x4;
-  logic [    PHASE_W-1:0]                  carr_x8;
-  logic [CODE_MULT_W-1:0]                  code_x1;
-  logic [CODE_MULT_W-1:0]                  code_x2;
-  logic [CODE_MULT_W-1:0]                  code_x4;
-  logic [CODE_MULT_W-1:0]                  code_x8;
-
-  assign carr_x1 = slot_rate.carr_freq;
-  assign carr_x2 = carr_x1 << 1;
-  assign carr_x4 = carr_x1 << 2;
-  assign carr_x8 = carr_x1 << 3;
-  assign code_x1 = CODE_MULT_W'(slot_rate.code_rate);
-  assign code_x2 = code_x1 << 1;
-  assign code_x4 = code_x1 << 2;
-  assign code_x8 = code_x1 << 3;
-
-  // operand pairs of the multiples 3, 5, 6 and 7, the second one subtracted for 7
   localparam int PAIRS = 4;
 
-  logic [PAIRS-1:0][    PHASE_W-1:0] carr_a;
-  logic [PAIRS-1:0][    PHASE_W-1:0] carr_b;
+  // operand pairs of the multiples 3, 5, 6 and 7, the second one subtracted for 7
+  function automatic logic [PAIRS-1:0][CODE_MULT_W-1:0] pair_a(input logic [CODE_MULT_W-1:0] x);
+    return {x << 3, x << 1, x, x};
+  endfunction
+
+  function automatic logic [PAIRS-1:0][CODE_MULT_W-1:0] pair_b(input logic [CODE_MULT_W-1:0] x);
+    return {~x, x << 2, x << 2, x << 1};
+  endfunction
+
+  logic [      7:1][    PHASE_W-1:0] carr_mult;
+  logic [      8:1][CODE_MULT_W-1:0] code_mult;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] carr_in_a;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] carr_in_b;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] code_in_a;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] code_in_b;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] carr_a;
+  logic [PAIRS-1:0][CODE_MULT_W-1:0] carr_b;
   logic [PAIRS-1:0][CODE_MULT_W-1:0] code_a;
   logic [PAIRS-1:0][CODE_MULT_W-1:0] code_b;
   logic [PAIRS-1:0][       HALF_W:0] carr_low;
@@ -142,16 +134,20 @@ module wb_visit_setup
   logic [PAIRS-1:0][CARR_HIGH_W-1:0] carr_high;
   logic [PAIRS-1:0][CODE_HIGH_W-1:0] code_high;
 
-  assign carr_a = {carr_x8, carr_x2, carr_x1, carr_x1};
-  assign carr_b = {~carr_x1, carr_x4, carr_x4, carr_x2};
-  assign code_a = {code_x8, code_x2, code_x1, code_x1};
-  assign code_b = {~code_x1, code_x4, code_x4, code_x2};
+  assign carr_in_a = pair_a(CODE_MULT_W'(start_rate.carr_freq));
+  assign carr_in_b = pair_b(CODE_MULT_W'(start_rate.carr_freq));
+  assign code_in_a = pair_a(CODE_MULT_W'(start_rate.code_rate));
+  assign code_in_b = pair_b(CODE_MULT_W'(start_rate.code_rate));
+  assign carr_a    = pair_a(CODE_MULT_W'(slot_rate.carr_freq));
+  assign carr_b    = pair_b(CODE_MULT_W'(slot_rate.carr_freq));
+  assign code_a    = pair_a(CODE_MULT_W'(slot_rate.code_rate));
+  assign code_b    = pair_b(CODE_MULT_W'(slot_rate.code_rate));
 
   always_comb begin
     for (int p = 0; p < PAIRS; p++) begin
-      carr_low_d[p] = {1'b0, carr_a[p][HALF_W-1:0]} + {1'b0, carr_b[p][HALF_W-1:0]}
+      carr_low_d[p] = {1'b0, carr_in_a[p][HALF_W-1:0]} + {1'b0, carr_in_b[p][HALF_W-1:0]}
                       + (HALF_W + 1)'(p == PAIRS - 1);
-      code_low_d[p] = {1'b0, code_a[p][HALF_W-1:0]} + {1'b0, code_b[p][HALF_W-1:0]}
+      code_low_d[p] = {1'b0, code_in_a[p][HALF_W-1:0]} + {1'b0, code_in_b[p][HALF_W-1:0]}
                       + (HALF_W + 1)'(p == PAIRS - 1);
       carr_high[p] = carr_a[p][PHASE_W-1:HALF_W] + carr_b[p][PHASE_W-1:HALF_W]
                      + CARR_HIGH_W'(carr_low[p][HALF_W]);
@@ -161,14 +157,14 @@ module wb_visit_setup
   end
 
   always_ff @(posedge clk) begin
-    if (slot_fresh) begin
+    if (accept) begin
       carr_low <= carr_low_d;
       code_low <= code_low_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (half_valid) begin
+    if (slot_fresh) begin
       carr_mult[3] <= {carr_high[0], carr_low[0][HALF_W-1:0]};
       carr_mult[5] <= {carr_high[1], carr_low[1][HALF_W-1:0]};
       carr_mult[6] <= {carr_high[2], carr_low[2][HALF_W-1:0]};
@@ -181,13 +177,13 @@ module wb_visit_setup
   end
 
   // the power-of-two multiples are shifts of the slot's rate row
-  assign carr_mult[1]    = carr_x1;
-  assign carr_mult[2]    = carr_x2;
-  assign carr_mult[4]    = carr_x4;
-  assign code_mult[1]    = code_x1;
-  assign code_mult[2]    = code_x2;
-  assign code_mult[4]    = code_x4;
-  assign code_mult[8]    = code_x8;
+  assign carr_mult[1]    = slot_rate.carr_freq;
+  assign carr_mult[2]    = slot_rate.carr_freq << 1;
+  assign carr_mult[4]    = slot_rate.carr_freq << 2;
+  assign code_mult[1]    = CODE_MULT_W'(slot_rate.code_rate);
+  assign code_mult[2]    = CODE_MULT_W'(slot_rate.code_rate) << 1;
+  assign code_mult[4]    = CODE_MULT_W'(slot_rate.code_rate) << 2;
+  assign code_mult[8]    = CODE_MULT_W'(slot_rate.code_rate) << 3;
 
   assign setup.fresh     = slot_fresh;
   assign setup.cfg       = slot_cfg;
