@@ -163,7 +163,8 @@ module wb_carrier_nco
   logic [      DELTA_W-1:0]            b1_delta;
   logic [BLOCK_SAMPLES-1:0][LUT_W-1:0] b1_phase;
   logic [BLOCK_SAMPLES-1:0][LUT_W-1:0] sample_top;
-  logic [      PHASE_W-1:0]            b1_halves;
+  logic [       HIGH_W-1:0]            b1_high;
+  logic [         HALF_W:0]            b1_meas_low;
   logic                                b1_carry;
   logic [      DELTA_W-1:0]            b1_meas_carry;
 
@@ -197,7 +198,8 @@ module wb_carrier_nco
       b1_tag        <= issue.tok_tag;
       b1_delta      <= delta;
       b1_phase      <= sample_top;
-      b1_halves     <= {phase_high, phase_low};
+      b1_high       <= phase_high;
+      b1_meas_low   <= meas_low_sum;
       b1_carry      <= phase_carry;
       b1_meas_carry <= meas_carry;
     end
@@ -227,29 +229,35 @@ module wb_carrier_nco
     end
   end
 
-  assign latch.b1_phase = b1_halves + meas_low + (PHASE_W'(b1_carry) << HALF_W);
+  logic [HIGH_W-1:0] b1_meas_high;
+
+  assign b1_meas_high   = b1_high + meas_low[PHASE_W-1:HALF_W] + HIGH_W'(b1_carry)
+                          + HIGH_W'(b1_meas_low[HALF_W]);
+  assign latch.b1_phase = {b1_meas_high, b1_meas_low[HALF_W-1:0]};
   assign latch.b1_cycles = cycles_base
                            + {{(CYCLE_W - DELTA_W) {b1_meas_carry[DELTA_W-1]}}, b1_meas_carry};
 
   // ===========================================================================
   // Visit end
   // ===========================================================================
-  // The final phase is added up a cycle after the visit end, because a load
-  // in the end cycle overwrites the halves.
+  // The final phase is added up from registers of the end cycle and is ready
+  // two cycles after the end, because a load in the end cycle overwrites the
+  // halves.
   logic [PHASE_W-1:0] end_halves;
   logic               end_carry;
   logic [PHASE_W-1:0] end_step;
   logic               end_block;
+  logic [PHASE_W-1:0] end_phase;
 
   always_ff @(posedge clk) begin
     end_halves <= {phase_high, phase_low};
     end_carry  <= phase_carry;
     end_step   <= step;
     end_block  <= issue.tok_block;
+    end_phase  <= end_halves + (end_block ? end_step : '0) + (PHASE_W'(end_carry) << HALF_W);
   end
 
-  assign final_state.carr_phase = end_halves + (end_block ? end_step : '0)
-                                  + (PHASE_W'(end_carry) << HALF_W);
+  assign final_state.carr_phase  = end_phase;
   assign final_state.carr_cycles = cycles;
 
 endmodule

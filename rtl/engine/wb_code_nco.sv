@@ -167,9 +167,12 @@ module wb_code_nco
   assign advance  = issue.prime || issue.tok_block;
 
   // code phase at the code offset, in parallel with the block sums
-  logic [CODE_MULT_W-1:0] cand_sum;
+  localparam int HALF_W = 16;
+  localparam int CAND_HIGH_W = CODE_MULT_W - HALF_W;
 
-  assign cand_sum = CODE_MULT_W'(nxt_frac) + meas_mult;
+  logic [HALF_W:0] cand_low;
+
+  assign cand_low = {1'b0, nxt_frac[HALF_W-1:0]} + {1'b0, meas_mult[HALF_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (setup.load) begin
@@ -191,8 +194,7 @@ module wb_code_nco
   logic [BLOCK_SAMPLES-1:0]            mk_boc;
   logic                                mk_last;
   logic                                mk_second_last;
-  logic [        ADV_W-1:0]            mk_cand_adv;
-  logic [       FRAC_W-1:0]            mk_cand_frac;
+  logic [         HALF_W:0]            mk_cand_low;
 
   always_ff @(posedge clk) begin
     if (advance && !setup.load) begin
@@ -204,13 +206,20 @@ module wb_code_nco
       mk_boc         <= boc_new;
       mk_last        <= last_new;
       mk_second_last <= second_last_new;
-      mk_cand_adv    <= cand_sum[FRAC_W+:ADV_W];
-      mk_cand_frac   <= cand_sum[FRAC_W-1:0];
+      mk_cand_low    <= cand_low;
     end
   end
 
-  // The candidate chip is selected at issue from the registered carries, to
-  // keep the 34-bit add and the chip select in separate cycles.
+  // The code phase at the code offset is added in two halves, the low half
+  // with the block sums and the high half at issue, so neither cycle holds
+  // a 34-bit add ahead of a select.
+  logic [CAND_HIGH_W-1:0] cand_high;
+  logic [      ADV_W-1:0] cand_adv;
+
+  assign cand_high = CAND_HIGH_W'(cur_frac[FRAC_W-1:HALF_W]) + meas_mult[CODE_MULT_W-1:HALF_W]
+                     + CAND_HIGH_W'(mk_cand_low[HALF_W]);
+  assign cand_adv = cand_high[CAND_HIGH_W-1-:ADV_W];
+
   logic [CHIP_W-1:0] cur_plus1;
   logic [CHIP_W-1:0] cur_plus2;
   logic [CHIP_W-1:0] cand_chip;
@@ -219,7 +228,7 @@ module wb_code_nco
   assign cur_plus2 = mk_last ? CHIP_W'(1) : (mk_second_last ? '0 : cur_chip + CHIP_W'(2));
 
   always_comb begin
-    case (mk_cand_adv)
+    case (cand_adv)
       2'd0:    cand_chip = cur_chip;
       2'd1:    cand_chip = cur_plus1;
       default: cand_chip = cur_plus2;
@@ -334,7 +343,7 @@ module wb_code_nco
   assign marker.data_seq         = data_seq;
 
   assign latch.cand_chip         = cand_chip;
-  assign latch.cand_frac         = mk_cand_frac;
+  assign latch.cand_frac         = {cand_high[FRAC_W-HALF_W-1:0], mk_cand_low[HALF_W-1:0]};
   assign latch.cand_prim_cnt     = prim_cnt + PRIM_CNT_W'(meas_epoch);
 
   // state after the last issued block, for the visit end

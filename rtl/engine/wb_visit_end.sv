@@ -22,7 +22,7 @@ module wb_visit_end
 );
 
   // The issue-stage state is captured when the visit ends and the carrier
-  // phase one cycle later. The cycle count is read three cycles after the end,
+  // phase two cycles later. The cycle count is read three cycles after the end,
   // the delay lines four and the accumulators five, each after the visit's
   // last block has left that stage and before the next visit's first block,
   // which issues two cycles after the end at the earliest, has reached it.
@@ -112,8 +112,8 @@ module wb_visit_end
     if (final_state.end_now) begin
       entry[wr_ptr] <= entry_in;
     end
-    if (stage_valid[1]) begin
-      entry[stage_ptr[1]].dyn.carr_phase <= final_state.carr_phase;
+    if (stage_valid[2]) begin
+      entry[stage_ptr[2]].dyn.carr_phase <= final_state.carr_phase;
     end
   end
 

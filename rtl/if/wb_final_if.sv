@@ -45,7 +45,8 @@ interface wb_final_if #(
   logic [       FRAC_W-1:0] meas_frac;
   logic [    SEC_IDX_W-1:0] meas_sec_idx;
 
-  // carrier, phase with end_now, cycle count held until the next visit's token
+  // carrier, phase two cycles after end_now, cycle count held until the next
+  // visit's token
   logic [      PHASE_W-1:0] carr_phase;
   logic [      CYCLE_W-1:0] carr_cycles;
 
