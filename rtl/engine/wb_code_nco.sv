@@ -107,6 +107,34 @@ module wb_code_nco
   logic [       CHIP_W-1:0]            chip_carry1;
   logic [       CHIP_W-1:0]            chip_new;
 
+  // The carry of the block step is registered one step ahead, so the chip
+  // update that depends on it is a select on a register. With f the fraction
+  // and c its carry, the next carry is that of f + 2 m less c 2^32, where m is
+  // the low 32 bits of 8 r. The carry of the first step is added up from the
+  // setup slot in the cycles before the load.
+  logic [       FRAC_W+1:0]            twice_sum;
+  logic                                step_carry;
+  logic                                step_carry_next;
+  logic [         FRAC_W:0]            load_sum;
+  logic                                load_carry;
+
+  assign twice_sum = {2'b00, nxt_frac} + {1'b0, mult[BLOCK_SAMPLES][FRAC_W-1:0], 1'b0};
+  assign step_carry_next = twice_sum[FRAC_W+1] || (!step_carry && twice_sum[FRAC_W]);
+  assign load_sum        = {1'b0, setup.dyn.code_frac}
+                           + {1'b0, setup.code_mult[BLOCK_SAMPLES][FRAC_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    load_carry <= load_sum[FRAC_W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup.load) begin
+      step_carry <= load_carry;
+    end else if (advance) begin
+      step_carry <= step_carry_next;
+    end
+  end
+
   // The chip advance of sample i is the whole-chip part of the multiple, a
   // visit constant, plus the carry out of the 32-bit fraction add. Everything
   // behind the adds is a select on that carry, so the adds stay the long path.
@@ -114,7 +142,7 @@ module wb_code_nco
     for (int i = 1; i <= BLOCK_SAMPLES; i++) begin
       frac_sum[i] = {1'b0, nxt_frac} + {1'b0, mult[i][FRAC_W-1:0]};
       whole[i]    = mult[i][FRAC_W+:ADV_W];
-      carry[i]    = frac_sum[i][FRAC_W];
+      carry[i]    = (i == BLOCK_SAMPLES) ? step_carry : frac_sum[i][FRAC_W];
     end
   end
 
