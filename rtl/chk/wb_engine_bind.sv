@@ -42,6 +42,12 @@ bind wb_engine wb_engine_chk #(
     .psum_valid     (psum_bus.tok_valid),
     .psum_pre       (psum_bus.pre),
     .psum_post      (psum_bus.post),
+    .acc_wr         (setup_bus.acc_wr),
+    .acc_wr_tag     (setup_bus.tag),
+    .acc_rd         (psum_bus.read_first),
+    .acc_rd_tag     (psum_bus.read_tag),
+    .acc_load       (psum_bus.next_first),
+    .psum_block     (psum_bus.tok_block),
     .code_req       (code.req),
     .code_gnt       (code.gnt),
     .code_rvalid    (code.rvalid)

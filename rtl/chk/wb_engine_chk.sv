@@ -55,6 +55,14 @@ module wb_engine_chk
     input logic [NUM_ARMS-1:0][1:0][       PSUM_W-1:0]             psum_pre,
     input logic [NUM_ARMS-1:0][1:0][       PSUM_W-1:0]             psum_post,
 
+    // accumulators of the visits in flight
+    input logic                            acc_wr,
+    input logic [wb_engine_pkg::TAG_W-1:0] acc_wr_tag,
+    input logic                            acc_rd,
+    input logic [wb_engine_pkg::TAG_W-1:0] acc_rd_tag,
+    input logic                            acc_load,
+    input logic                            psum_block,
+
     // code RAM client
     input logic code_req,
     input logic code_gnt,
@@ -226,6 +234,19 @@ module wb_engine_chk
 
   a_code_rvalid :
   assert property (@(posedge clk) disable iff (!rst_n) code_rvalid |-> $past(code_req && code_gnt));
+
+  // ===========================================================================
+  // Accumulators of the visits in flight
+  // ===========================================================================
+  // A visit's row is read at B2 of its first token, never in the cycle the
+  // next visit under the same tag writes it, and it is loaded at B3 while no
+  // block of the previous visit is at B4.
+  a_acc_rd_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_rd && acc_wr |-> acc_rd_tag != acc_wr_tag);
+
+  a_acc_load :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_load |-> !(psum_valid && psum_block));
 
   // ===========================================================================
   // Split sums add up to the whole block
