@@ -45,6 +45,7 @@ bind wb_sched wb_sched_chk #(
     .read_free(u_visit.read_free),
     .credit_ok(u_visit.credit_ok),
     .engine_slot(u_visit.engine_slot),
+    .issue_slot(u_visit.issue_slot),
     .land_valid(land_valid),
     .land_ch(land_ch),
     .land_dump(land_dump),

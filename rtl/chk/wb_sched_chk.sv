@@ -58,6 +58,7 @@ module wb_sched_chk
     input logic                           read_free,
     input logic                           credit_ok,
     input logic                           engine_slot,
+    input logic                           issue_slot,
     input logic                           land_valid,
     input logic [               CH_W-1:0] land_ch,
     input logic                           land_dump,
@@ -389,7 +390,7 @@ module wb_sched_chk
     logic       ready;
 
     assign oldest = best_valid && (best_ch == CH_W'(c));
-    assign ready  = read_free && credit_ok && engine_slot && !(hold_valid && (hold_ch == CH_W'(c)));
+    assign ready  = read_free && credit_ok && issue_slot && !(hold_valid && (hold_ch == CH_W'(c)));
 
     always_ff @(posedge clk) begin
       if (!rst_n || !oldest || (select_valid && (select_ch == CH_W'(c)))) wait_q <= '0;

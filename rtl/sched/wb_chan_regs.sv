@@ -294,6 +294,18 @@ module wb_chan_regs
   assign target_needed_now = (32'(step_q) < SHADOW_WORDS) && TARGET_NEEDED[32'(step_q)];
 
   // ---------------------------------------------------------------------------
+  // Head copy
+  // ---------------------------------------------------------------------------
+  // The checks compare against a local copy of the head, one cycle old like
+  // the scheduler's own, to keep the head's fanout out of these paths.
+  logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) head_q <= '0;
+    else head_q <= head;
+  end
+
+  // ---------------------------------------------------------------------------
   // Enable checks
   // ---------------------------------------------------------------------------
   /* verilator lint_off UNUSEDSIGNAL */
@@ -302,17 +314,23 @@ module wb_chan_regs
   sec_row_t                    en_sec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [BLK_IDX_W-1:0] en_ahead;
+  logic        [BLK_IDX_W-1:0] start_ahead     [NUM_BANDS];
   logic                        en_band_idx;
   chan_cause_e                 en_cause_d;
   chan_cause_e                 en_cause_q;
   logic        [BLK_IDX_W-1:0] en_ahead_q;
   logic        [          2:0] code_slots_used;
 
+  // the band is chosen after the subtract
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_start_ahead
+    assign start_ahead[b] = start_cap_q - head_q[b];
+  end
+
   assign en_cfg = cfg_row_t'(cfg_cap_q[CFG_ROW_W-1:0]);
   assign en_rate = rate_row_t'(rate_cap_q[RATE_ROW_W-1:0]);
   assign en_sec = sec_row_t'(sec_cap_q[SEC_ROW_W-1:0]);
   assign en_band_idx = (NUM_BANDS > 1) ? en_rate.band : 1'b0;
-  assign en_ahead = start_cap_q - head[en_band_idx];
+  assign en_ahead = start_ahead[en_band_idx];
   assign code_slots_used = 3'((17'(en_cfg.code_len) + 17'(SLOT_WORDS * CODE_WORD_W - 1)) >> $clog2(
       SLOT_WORDS * CODE_WORD_W
   ));
@@ -350,7 +368,7 @@ module wb_chan_regs
   // Commit target check
   // ---------------------------------------------------------------------------
   logic [BLK_IDX_W-1:0] target;
-  logic [BLK_IDX_W-1:0] target_ahead;
+  logic [NUM_BANDS-1:0] target_ok_q;
   logic                 cmt_band_idx;
   logic                 cmt_live_ok;
   logic [   WORD_W-1:0] mask_word;
@@ -358,8 +376,17 @@ module wb_chan_regs
   assign ch_idx       = ch_q[IDX_W-1:0];
   assign target       = shadow_cap_q[TARGET_LSB+:BLK_IDX_W];
   assign cmt_band_idx = (NUM_BANDS > 1) ? band[ch_idx] : 1'b0;
-  assign target_ahead = target - head[cmt_band_idx];
   assign cmt_live_ok  = (own[ch_idx] != OWN_INACTIVE) && !stopping[ch_idx] && !commit[ch_idx];
+
+  // The target test is registered for both bands. The read sequence leaves at
+  // least one cycle between the last captured word and the check.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      logic [BLK_IDX_W-1:0] ahead;
+      ahead = target - head_q[b];
+      target_ok_q[b] <= (ahead != '0) && !ahead[BLK_IDX_W-1];
+    end
+  end
 
   always_comb begin
     mask_word                          = shadow_cap_q[MASK_WORD*WORD_W+:WORD_W];
@@ -505,7 +532,7 @@ module wb_chan_regs
         end
 
         REG_CMT_CHECK: begin
-          if (cmt_live_ok && (target_ahead != '0) && !target_ahead[BLK_IDX_W-1]) begin
+          if (cmt_live_ok && target_ok_q[cmt_band_idx]) begin
             word_req_q   <= 1'b1;
             word_we_q    <= 1'b1;
             word_bank_q  <= BANK_SHADOW;

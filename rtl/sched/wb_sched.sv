@@ -47,7 +47,7 @@ module wb_sched
   chan_cause_e [ NUM_CHANNELS-1:0]               cause;
   band_e       [ NUM_CHANNELS-1:0]               band;
   logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
-  logic        [    NUM_BANDS-1:0][POS_BITS-1:0] head_pos;
+  logic        [    NUM_BANDS-1:0][POS_BITS-1:0] head_next;
   logic        [ NUM_CHANNELS-1:0]               eligible;
   logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
   logic        [ NUM_CHANNELS-1:0]               buffered;
@@ -97,7 +97,7 @@ module wb_sched
       .rst_n        (rst_n),
       .head         (csr.head),
       .threshold    (csr.threshold),
-      .head_pos     (head_pos),
+      .head_next    (head_next),
       .enable_valid (enable_valid),
       .enable_ch    (enable_ch),
       .enable_ok    (enable_ok),
@@ -139,13 +139,17 @@ module wb_sched
       .overrun_event(csr.ev_overrun)
   );
 
+  logic [NUM_CHANNELS-1:0] active;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_active
-    assign csr.active[c] = (own[c] != OWN_INACTIVE);
+    assign active[c] = (own[c] != OWN_INACTIVE);
   end
+
+  assign csr.active  = active;
+  assign meas.active = active;
 
   // status seen by the measurement unit
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_meas
-    assign meas.active[c]  = (own[c] != OWN_INACTIVE);
     assign meas.overrun[c] = (cause[c] == CAUSE_OVERRUN);
     assign meas.pos[c]     = POS_W'(pos[c]);
   end
@@ -187,7 +191,7 @@ module wb_sched
       .commit      (commit),
       .band        (band),
       .pos         (pos),
-      .head_pos    (head_pos),
+      .head_next   (head_next),
       .hold_valid  (hold_valid),
       .hold_ch     (hold_ch),
       .visit       (visit),

@@ -4,11 +4,11 @@
 module wb_sched_select
   import wb_pkg::*;
 #(
-    parameter  int NUM_CHANNELS     = 64,
-    parameter  int KEY_W            = 9,
-    // two compare levels fit one cycle together with the lag subtract
-    parameter  int LEVELS_PER_STAGE = 2,
-    localparam int LEVELS           = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+    parameter  int NUM_CHANNELS = 64,
+    parameter  int KEY_W        = 9,
+    localparam int LEVELS       = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1,
+    // every register stage resolves two compare levels
+    localparam int STAGES       = LEVELS / 2
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -29,18 +29,51 @@ module wb_sched_select
 
   // The right node wins only with a strictly larger lag, so ties go to the
   // lower channel index.
+  function automatic logic right_wins(logic left_valid, logic right_valid, logic larger);
+    return right_valid && (!left_valid || larger);
+  endfunction
+
   function automatic node_t pick(node_t left, node_t right);
-    if (right.valid && (!left.valid || (right.key > left.key))) return right;
-    return left;
+    return right_wins(left.valid, right.valid, right.key > left.key) ? right : left;
+  endfunction
+
+  // Two levels in one. The four key compares across the pairs run beside the
+  // pair compares instead of after them, so only a select follows the first
+  // level.
+  function automatic node_t pick4(node_t n0, node_t n1, node_t n2, node_t n3);
+    logic  take1;
+    logic  take3;
+    logic  larger;
+    node_t left;
+    node_t right;
+    logic  gt02;
+    logic  gt03;
+    logic  gt12;
+    logic  gt13;
+
+    gt02   = n2.key > n0.key;
+    gt03   = n3.key > n0.key;
+    gt12   = n2.key > n1.key;
+    gt13   = n3.key > n1.key;
+
+    take1  = right_wins(n0.valid, n1.valid, n1.key > n0.key);
+    take3  = right_wins(n2.valid, n3.valid, n3.key > n2.key);
+    left   = take1 ? n1 : n0;
+    right  = take3 ? n3 : n2;
+    larger = take1 ? (take3 ? gt13 : gt12) : (take3 ? gt03 : gt02);
+
+    return right_wins(left.valid, right.valid, larger) ? right : left;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Comparison tree
   // ---------------------------------------------------------------------------
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    node_t nodes[LEAVES >> level];
+  // Only the valid bit is reset. Channel bits that a node cannot change are
+  // constant, so they need no register.
+  for (genvar stage = 0; stage <= STAGES; stage++) begin : g_stage
+    node_t nodes[LEAVES >> (2 * stage)];
 
-    if (level == 0) begin : g_leaves
+    if (stage == 0) begin : g_leaves
       for (genvar j = 0; j < LEAVES; j++) begin : g_leaf
         if (j < NUM_CHANNELS) begin : g_used
           assign nodes[j] = '{valid: eligible[j], key: key[j], ch: CH_W'(j)};
@@ -49,25 +82,54 @@ module wb_sched_select
         end
       end
     end else begin : g_inner
-      for (genvar j = 0; j < (LEAVES >> level); j++) begin : g_node
+      for (genvar j = 0; j < (LEAVES >> (2 * stage)); j++) begin : g_node
         node_t best;
 
-        assign best = pick(g_level[level-1].nodes[2*j], g_level[level-1].nodes[2*j+1]);
+        assign best = pick4(
+            g_stage[stage-1].nodes[4*j],
+            g_stage[stage-1].nodes[4*j+1],
+            g_stage[stage-1].nodes[4*j+2],
+            g_stage[stage-1].nodes[4*j+3]
+        );
 
-        if ((level % LEVELS_PER_STAGE == 0) || (level == LEVELS)) begin : g_reg
-          always_ff @(posedge clk) begin
-            if (!rst_n) nodes[j] <= '0;
-            else nodes[j] <= best;
-          end
-        end else begin : g_comb
-          assign nodes[j] = best;
+        always_ff @(posedge clk) begin
+          if (!rst_n) nodes[j].valid <= 1'b0;
+          else nodes[j].valid <= best.valid;
+        end
+
+        always_ff @(posedge clk) begin
+          nodes[j].key <= best.key;
+          nodes[j].ch  <= best.ch;
         end
       end
     end
   end
 
-  assign cand_valid = g_level[LEVELS].nodes[0].valid;
-  assign cand_ch    = g_level[LEVELS].nodes[0].ch;
-  assign cand_key   = g_level[LEVELS].nodes[0].key;
+  // ---------------------------------------------------------------------------
+  // Root
+  // ---------------------------------------------------------------------------
+  node_t root;
+
+  if (LEVELS % 2 == 1) begin : g_odd
+    node_t best;
+
+    assign best = pick(g_stage[STAGES].nodes[0], g_stage[STAGES].nodes[1]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) root.valid <= 1'b0;
+      else root.valid <= best.valid;
+    end
+
+    always_ff @(posedge clk) begin
+      root.key <= best.key;
+      root.ch  <= best.ch;
+    end
+  end else begin : g_even
+    assign root = g_stage[STAGES].nodes[0];
+  end
+
+  assign cand_valid = root.valid;
+  assign cand_ch    = root.ch;
+  assign cand_key   = root.key;
 
 endmodule

@@ -16,7 +16,7 @@ module wb_sched_status
     // time base
     input  logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
     input  logic [ THRESH_W-1:0]                threshold,
-    output logic [NUM_BANDS-1:0][ POS_BITS-1:0] head_pos,
+    output logic [NUM_BANDS-1:0][ POS_BITS-1:0] head_next,
 
     // host commands
     input logic                       enable_valid,
@@ -75,20 +75,28 @@ module wb_sched_status
   // ---------------------------------------------------------------------------
   logic [NUM_BANDS-1:0][POS_BITS-1:0] head_q;
   logic [NUM_BANDS-1:0][POS_BITS-1:0] head_thr_q;
+  logic [NUM_BANDS-1:0][POS_BITS-1:0] head_halt_q;
 
+  // The limits are subtracted from the head once here, so every channel
+  // tests each of them with one subtract and its sign.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_q     <= '0;
-      head_thr_q <= '0;
+      head_q      <= '0;
+      head_thr_q  <= '0;
+      head_halt_q <= '0;
     end else begin
       for (int b = 0; b < NUM_BANDS; b++) begin
-        head_q[b]     <= head[b][POS_BITS-1:0];
-        head_thr_q[b] <= head[b][POS_BITS-1:0] - POS_BITS'(threshold);
+        head_q[b]      <= head[b][POS_BITS-1:0];
+        head_thr_q[b]  <= head[b][POS_BITS-1:0] - POS_BITS'(threshold);
+        head_halt_q[b] <= head[b][POS_BITS-1:0] - POS_BITS'(HALT_LAG);
       end
     end
   end
 
-  assign head_pos = head_q;
+  // head that head_q will hold in the next cycle
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_head_next
+    assign head_next[b] = head[b][POS_BITS-1:0];
+  end
 
   // ---------------------------------------------------------------------------
   // Status flops
@@ -105,8 +113,10 @@ module wb_sched_status
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     logic [POS_BITS-1:0] lag;
     logic [POS_BITS-1:0] lag_thr;
+    logic [POS_BITS-1:0] lag_halt;
     logic                ahead;
     logic                thr_ok;
+    logic                halt_ok;
     logic                at_rest;
     logic                hit_enable;
     logic                hit_disable;
@@ -128,14 +138,17 @@ module wb_sched_status
 
     assign lag = head_q[band_idx] - pos_q[c];
     assign lag_thr = head_thr_q[band_idx] - pos_q[c];
+    assign lag_halt = head_halt_q[band_idx] - pos_q[c];
     assign ahead = lag[POS_BITS-1];
     assign thr_ok = !lag_thr[POS_BITS-1];
 
-    assign at_rest = (own_q[c] == OWN_IDLE) || (own_q[c] == OWN_APPLY);
-    assign overrun[c] = at_rest && !stopping_q[c] && !ahead && (lag >= POS_BITS'(HALT_LAG));
+    // below the halt lag, valid for every lag that is not ahead
+    assign halt_ok = lag_halt[POS_BITS-1];
 
-    assign eligible[c] = (own_q[c] == OWN_IDLE) && !stopping_q[c] && !ahead && thr_ok
-                         && (lag < POS_BITS'(HALT_LAG));
+    assign at_rest = (own_q[c] == OWN_IDLE) || (own_q[c] == OWN_APPLY);
+    assign overrun[c] = at_rest && !stopping_q[c] && !ahead && !halt_ok;
+
+    assign eligible[c] = (own_q[c] == OWN_IDLE) && !stopping_q[c] && !ahead && thr_ok && halt_ok;
     assign lag_key[c] = lag[LAG_W-1:0];
     assign waiting[c] = (own_q[c] != OWN_INACTIVE) && ahead;
 
@@ -216,23 +229,30 @@ module wb_sched_status
   // ---------------------------------------------------------------------------
   // The selection root carries the largest lag of every eligible channel, and
   // a lag only grows while its channel waits, so the root sees every peak.
+  // The sample is registered before the compare to keep the overrun reduction
+  // and the root apart from it, so WORST_LAG follows one cycle later.
   logic [POS_BITS-1:0] worst_q;
+  logic [   LAG_W-1:0] cand_lag_q;
   logic [POS_BITS-1:0] sample;
-
-  always_comb begin
-    sample = '0;
-    if (cand_valid) sample = POS_BITS'(cand_key);
-    if (|overrun) sample = POS_BITS'(HALT_LAG);
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      worst_q       <= '0;
+      cand_lag_q    <= '0;
       overrun_event <= 1'b0;
+    end else begin
+      cand_lag_q    <= cand_valid ? cand_key : '0;
+      overrun_event <= |overrun;
+    end
+  end
+
+  assign sample = overrun_event ? POS_BITS'(HALT_LAG) : POS_BITS'(cand_lag_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worst_q <= '0;
     end else begin
       if (worst_lag_clr) worst_q <= sample;
       else if (sample > worst_q) worst_q <= sample;
-      overrun_event <= |overrun;
     end
   end
 

@@ -25,7 +25,7 @@ module wb_sched_visit
     input logic       [NUM_CHANNELS-1:0]               commit,
     input band_e      [NUM_CHANNELS-1:0]               band,
     input logic       [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
-    input logic       [   NUM_BANDS-1:0][POS_BITS-1:0] head_pos,
+    input logic       [   NUM_BANDS-1:0][POS_BITS-1:0] head_next,
     input logic                                        hold_valid,
     input logic       [        CH_W-1:0]               hold_ch,
 
@@ -83,6 +83,7 @@ module wb_sched_visit
   // ---------------------------------------------------------------------------
   logic [1:0] phase_q;
   logic       engine_slot;
+  logic       issue_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n) phase_q <= '0;
@@ -91,29 +92,42 @@ module wb_sched_visit
 
   assign engine_slot = (phase_q != HOST_SLOT);
 
+  // a visit decided now reads the banks in the next cycle
+  assign issue_slot  = (phase_q != HOST_SLOT - 2'd1);
+
   // ---------------------------------------------------------------------------
   // Write-back buffer state
   // ---------------------------------------------------------------------------
-  logic       [  DYN_ACC_W-1:0] buf_row       [WB_DEPTH];
-  entry_tag_t                   buf_tag       [WB_DEPTH];
+  entry_tag_t                   buf_tag         [WB_DEPTH];
+  logic       [  DYN_ACC_W-1:0] buf_rdata;
+  logic       [      PTR_W-1:0] buf_raddr;
   logic       [      PTR_W-1:0] wr_ptr_q;
   logic       [      PTR_W-1:0] rd_ptr_q;
   logic       [      CNT_W-1:0] count_q;
   logic       [   WB_DEPTH-1:0] slot_valid;
+  logic                         head_ok_q;
+  logic                         fwd_read;
   logic                         push;
   logic                         pop;
 
-  // visits selected and not yet landed
+  // visits issued and not yet landed
   logic       [      CNT_W-1:0] owed_q;
 
   // ---------------------------------------------------------------------------
-  // Accept
+  // Decide
   // ---------------------------------------------------------------------------
+  logic                         issue_q;
+  logic       [       CH_W-1:0] issue_ch_q;
+  logic       [VISIT_CNT_W-1:0] issue_nblk_q;
+  logic                         issue_fwd_q;
+  logic       [      PTR_W-1:0] issue_fwd_idx_q;
+  logic       [      IDX_W-1:0] issue_idx;
+  logic                         issue_go;
+
   logic                         rsp_q;
   logic       [       CH_W-1:0] rsp_ch_q;
   logic       [VISIT_CNT_W-1:0] rsp_nblk_q;
   logic                         rsp_fwd_q;
-  logic       [      PTR_W-1:0] rsp_fwd_idx_q;
 
   logic                         ctx_valid_q;
   logic                         ctx_take;
@@ -131,7 +145,9 @@ module wb_sched_visit
 
   assign cand_idx = cand_ch[IDX_W-1:0];
   assign cand_band = (NUM_BANDS > 1) ? band[cand_idx] : 1'b0;
-  assign lag_now = head_pos[cand_band] - pos[cand_idx];
+  // The lag is taken against the head of the issue cycle, so a channel is
+  // never selected in the cycle its overrun halt begins.
+  assign lag_now = head_next[cand_band] - pos[cand_idx];
   assign ctx_take = ctx_valid_q && visit.start_ready;
 
   assign cand_ok   = cand_valid
@@ -142,10 +158,11 @@ module wb_sched_visit
                      && (lag_now != '0)
                      && (lag_now < POS_BITS'(HALT_LAG));
 
-  // The context register must be free by the time the read data returns.
-  assign read_free = !rsp_q && (!ctx_valid_q || ctx_take);
+  // The context register must be free by the time the read data returns, and
+  // one visit at a time is between decision and context.
+  assign read_free = !issue_q && !rsp_q && (!ctx_valid_q || ctx_take);
   assign credit_ok = (owed_q < CNT_W'(WB_DEPTH));
-  assign accept = cand_ok && read_free && credit_ok && engine_slot;
+  assign accept = cand_ok && read_free && credit_ok && issue_slot;
 
   assign grant     = (lag_now >= POS_BITS'(VISIT_LEN)) ? VISIT_CNT_W'(VISIT_LEN)
                                                     : VISIT_CNT_W'(lag_now);
@@ -164,23 +181,47 @@ module wb_sched_visit
     end
   end
 
-  assign select_valid = accept;
-  assign select_ch    = cand_ch;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp_q <= 1'b0;
+      issue_q <= 1'b0;
     end else begin
-      rsp_q <= accept;
+      issue_q <= accept;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      rsp_ch_q      <= cand_ch;
-      rsp_nblk_q    <= grant;
-      rsp_fwd_q     <= fwd_hit;
-      rsp_fwd_idx_q <= fwd_idx;
+      issue_ch_q      <= cand_ch;
+      issue_nblk_q    <= grant;
+      issue_fwd_q     <= fwd_hit;
+      issue_fwd_idx_q <= fwd_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  // The banks are read for every decided visit. A stop that arrives between
+  // decision and issue drops the visit, so a stopping channel never starts one.
+  assign issue_idx    = issue_ch_q[IDX_W-1:0];
+  assign issue_go     = issue_q && !stopping[issue_idx];
+
+  assign select_valid = issue_go;
+  assign select_ch    = issue_ch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_q <= 1'b0;
+    end else begin
+      rsp_q <= issue_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      rsp_ch_q   <= issue_ch_q;
+      rsp_nblk_q <= issue_nblk_q;
+      rsp_fwd_q  <= issue_fwd_q;
     end
   end
 
@@ -212,7 +253,7 @@ module wb_sched_visit
       ctx_cfg_q  <= cfg_row_t'(cfg_port.rdata);
       ctx_rate_q <= rate_row_t'(rate_port.rdata);
       ctx_sec_q  <= sec_row_t'(sec_port.rdata);
-      ctx_dyn_q  <= rsp_fwd_q ? buf_row[rsp_fwd_idx_q] : dyn_port.rdata;
+      ctx_dyn_q  <= rsp_fwd_q ? buf_rdata : dyn_port.rdata;
     end
   end
 
@@ -237,7 +278,6 @@ module wb_sched_visit
 
   always_ff @(posedge clk) begin
     if (push) begin
-      buf_row[wr_ptr_q] <= {visit.end_acc, visit.end_dyn};
       buf_tag[wr_ptr_q] <= '{
           ch: visit.end_ch,
           dump: visit.end_track_dump,
@@ -253,6 +293,37 @@ module wb_sched_visit
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (slot_valid[i] && (buf_tag[i].ch == CH_W'(c))) buffered[c] = 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-back rows
+  // ---------------------------------------------------------------------------
+  // The read port follows the oldest entry, except in the issue cycle of a
+  // revisit that takes its row from the buffer. The oldest row is valid one
+  // cycle after any push into an empty buffer, pop or forward read.
+  assign fwd_read  = issue_q && issue_fwd_q;
+  assign buf_raddr = fwd_read ? issue_fwd_idx_q : rd_ptr_q;
+
+  wb_ram_1r1w #(
+      .DEPTH(WB_DEPTH),
+      .WIDTH(DYN_ACC_W),
+      .MACRO("fakeregfile_32x46")
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(wr_ptr_q),
+      .wr_data({visit.end_acc, visit.end_dyn}),
+      .rd_en  (1'b1),
+      .rd_addr(buf_raddr),
+      .rd_data(buf_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_ok_q <= 1'b0;
+    end else begin
+      head_ok_q <= (count_q != '0) && !pop && !fwd_read;
     end
   end
 
@@ -281,12 +352,12 @@ module wb_sched_visit
   dyn_row_t                        dyn_out;
 
   assign head_tag    = buf_tag[rd_ptr_q];
-  assign head_row    = buf_row[rd_ptr_q];
+  assign head_row    = buf_rdata;
   assign head_dyn    = dyn_row_t'(head_row[DYN_ROW_W-1:0]);
   assign head_idx    = head_tag.ch[IDX_W-1:0];
 
   // state reads go first, then write-backs, never in the host slot
-  assign land_go     = engine_slot && !accept && (count_q != '0);
+  assign land_go     = engine_slot && !issue_q && (count_q != '0) && head_ok_q;
   assign apply_check = head_tag.dump && commit[head_idx];
 
   // The apply is decided from the live commit flag, because a disable may
@@ -352,25 +423,25 @@ module wb_sched_visit
 
   assign apply_read = land_go && (land_q == LAND_IDLE) && apply_check;
 
-  assign cfg_port.req = accept;
+  assign cfg_port.req = issue_q;
   assign cfg_port.we = 1'b0;
-  assign cfg_port.ch = cand_ch;
+  assign cfg_port.ch = issue_ch_q;
   assign cfg_port.wdata = '0;
 
-  assign sec_port.req = accept;
+  assign sec_port.req = issue_q;
   assign sec_port.we = 1'b0;
-  assign sec_port.ch = cand_ch;
+  assign sec_port.ch = issue_ch_q;
   assign sec_port.wdata = '0;
 
-  assign dyn_port.req = accept || pop;
-  assign dyn_port.we = !accept;
-  assign dyn_port.ch = accept ? cand_ch : head_tag.ch;
+  assign dyn_port.req = issue_q || pop;
+  assign dyn_port.we = !issue_q;
+  assign dyn_port.ch = issue_q ? issue_ch_q : head_tag.ch;
   assign dyn_port.wdata = {head_row[DYN_ACC_W-1:DYN_ROW_W], dyn_out};
 
-  assign rate_port.req     = accept || apply_read
+  assign rate_port.req     = issue_q || apply_read
                              || (pop && land_applied && (|mask_q[GRP_BAND:GRP_CARR_FREQ]));
-  assign rate_port.we = !accept && !apply_read;
-  assign rate_port.ch = accept ? cand_ch : head_tag.ch;
+  assign rate_port.we = !issue_q && !apply_read;
+  assign rate_port.ch = issue_q ? issue_ch_q : head_tag.ch;
   assign rate_port.wdata = rate_new_q;
 
   assign shadow_port.req = apply_read;
@@ -410,7 +481,7 @@ module wb_sched_visit
       if (push) wr_ptr_q <= wr_ptr_q + PTR_W'(1);
       if (pop) rd_ptr_q <= rd_ptr_q + PTR_W'(1);
       count_q <= count_q + CNT_W'(push) - CNT_W'(pop);
-      owed_q  <= owed_q + CNT_W'(accept) - CNT_W'(pop);
+      owed_q  <= owed_q + CNT_W'(issue_go) - CNT_W'(pop);
     end
   end
 

@@ -17,9 +17,9 @@ bound_prove: abc pdr
 reach_cover: smtbmc yices
 
 [script]
-blocks_prove: read_slang -D PROVE_BLOCKS --top wb_sched_formal -f files.f
-bound_prove: read_slang -D PROVE_BOUND --top wb_sched_formal -f files.f
-reach_cover: read_slang -D COVER_SCHED --top wb_sched_formal -f files.f
+blocks_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS --top wb_sched_formal -f files.f
+bound_prove: read_slang -U SYNTHESIS -D PROVE_BOUND --top wb_sched_formal -f files.f
+reach_cover: read_slang -U SYNTHESIS -D COVER_SCHED --top wb_sched_formal -f files.f
 prep -top wb_sched_formal
 memory_map
 opt_clean
@@ -32,6 +32,7 @@ files.f
 ../../../rtl/pkg/wb_pkg.sv
 ../../../rtl/if/wb_visit_if.sv
 ../../../rtl/if/wb_bank_if.sv
+../../../rtl/common/wb_ram_1r1w.sv
 ../../../rtl/sched/wb_sched_status.sv
 ../../../rtl/sched/wb_sched_select.sv
 ../../../rtl/sched/wb_sched_visit.sv

@@ -83,7 +83,7 @@ module wb_sched_formal
 
   logic        [      TRACK_W-1:0]               head;
   logic        [     THRESH_W-1:0]               threshold;
-  logic        [              0:0][POS_BITS-1:0] head_pos;
+  logic        [              0:0][POS_BITS-1:0] head_next;
   own_state_e  [ NUM_CHANNELS-1:0]               own;
   logic        [ NUM_CHANNELS-1:0]               stopping;
   logic        [ NUM_CHANNELS-1:0]               commit;
@@ -130,7 +130,7 @@ module wb_sched_formal
       .rst_n        (rst_n),
       .head         (BLK_IDX_W'(head)),
       .threshold    (threshold),
-      .head_pos     (head_pos),
+      .head_next    (head_next),
       .enable_valid (enable_valid),
       .enable_ch    (CH_W'(any_enable_ch)),
       .enable_ok    (any_enable_ok),
@@ -203,7 +203,7 @@ module wb_sched_formal
       .commit      (commit),
       .band        (band),
       .pos         (pos),
-      .head_pos    (head_pos),
+      .head_next   (head_next),
       .hold_valid  (hold_valid),
       .hold_ch     (CH_W'(any_hold_ch)),
       .visit       (visit.sched),
@@ -452,6 +452,7 @@ module wb_sched_formal
   // latest: the youngest buffered write-back, else the bank.
   localparam int PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
 
+  logic [NUM_CHANNELS-1:0] at_issue;
   logic [NUM_CHANNELS-1:0] at_rsp;
   logic [NUM_CHANNELS-1:0] at_ctx;
   logic [NUM_CHANNELS-1:0] at_setup;
@@ -461,12 +462,19 @@ module wb_sched_formal
   logic [     TRACK_W-1:0] young_pos      [NUM_CHANNELS];
   logic [             7:0] inflight_count;
   logic [       PTR_W-1:0] fwd_idx;
+  logic [     TRACK_W-1:0] fwd_pos;
+  logic [     TRACK_W-1:0] head_row_pos;
+  logic [     TRACK_W-1:0] buf_rd_pos;
 
-  assign fwd_idx = u_visit.rsp_fwd_idx_q;
+  assign fwd_idx      = u_visit.issue_fwd_idx_q;
+  assign fwd_pos      = u_visit.u_buffer.mem[fwd_idx][TRACK_W-1:0];
+  assign head_row_pos = u_visit.u_buffer.mem[u_visit.rd_ptr_q][TRACK_W-1:0];
+  assign buf_rd_pos   = u_visit.buf_rdata[TRACK_W-1:0];
 
   always_comb begin
     inflight_count = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
+      at_issue[c]    = u_visit.issue_q && (u_visit.issue_ch_q == CH_W'(c));
       at_rsp[c]      = u_visit.rsp_q && (u_visit.rsp_ch_q == CH_W'(c));
       at_ctx[c]      = u_visit.ctx_valid_q && (u_visit.ctx_ch_q == CH_W'(c));
       at_setup[c]    = setup_q && (setup_ch_q == IDX_W'(c));
@@ -479,7 +487,7 @@ module wb_sched_formal
         idx = u_visit.rd_ptr_q + PTR_W'(k);
         if ((k < int'(u_visit.count_q)) && (u_visit.buf_tag[idx].ch == CH_W'(c))) begin
           young_valid[c] = 1'b1;
-          young_pos[c]   = u_visit.buf_row[idx][TRACK_W-1:0];
+          young_pos[c]   = u_visit.u_buffer.mem[idx][TRACK_W-1:0];
         end
       end
       if (own[c] == OWN_INFLIGHT) inflight_count = inflight_count + 1'b1;
@@ -493,6 +501,12 @@ module wb_sched_formal
       assert (PTR_W'(u_visit.rd_ptr_q + PTR_W'(u_visit.count_q)) == u_visit.wr_ptr_q);
       assert (32'(u_visit.owed_q) <= WB_DEPTH);
       assert (!(u_visit.rsp_q && u_visit.ctx_valid_q));
+      assert (!(u_visit.issue_q && (u_visit.rsp_q || u_visit.ctx_valid_q)));
+      assert (!u_visit.head_ok_q || ((u_visit.count_q != '0) && (buf_rd_pos == head_row_pos)));
+      assert (!(u_visit.rsp_q && u_visit.rsp_fwd_q && u_visit.head_ok_q));
+      assert (!u_visit.issue_q || ((u_visit.issue_nblk_q != '0)
+                                   && (u_visit.issue_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      assert (!u_visit.issue_q || (u_visit.issue_ch_q < CH_W'(NUM_CHANNELS)));
       assert (u_status.head_q[0] == head_prev[POS_BITS-1:0]);
       assert ((head - head_prev) <= TRACK_W'(1));
       assert (!(busy_q && (left_q == '0)));
@@ -517,6 +531,13 @@ module wb_sched_formal
           else assert ({at_rsp[c], at_ctx[c], at_setup[c], at_busy[c], at_end[c]} == '0);
         assert (open_q[c] == (at_setup[c] || at_busy[c] || at_end[c]));
         if (own[c] == OWN_INACTIVE) assert (!young_valid[c]);
+        if (at_issue[c]) begin
+          assert (own[c] == OWN_IDLE);
+          assert (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.issue_nblk_q)) >> (TRACK_W - 1)));
+          if (u_visit.issue_fwd_q)
+            assert (fwd_pos == ref_pos[c]);
+            else assert (!young_valid[c]);
+        end
         if (own[c] != OWN_INACTIVE)
           assert (behind + TRACK_W'(AHEAD_MAX) <= TRACK_W'(AHEAD_MAX + LAG_CAP));
         if ((own[c] == OWN_IDLE) || (own[c] == OWN_APPLY)) begin
@@ -529,9 +550,7 @@ module wb_sched_formal
           assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
           assert (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.rsp_nblk_q)) >> (TRACK_W - 1)));
           if (u_visit.rsp_fwd_q) begin
-            assert (u_visit.slot_valid[fwd_idx]);
-            assert (u_visit.buf_tag[fwd_idx].ch == CH_W'(c));
-            assert (u_visit.buf_row[fwd_idx][TRACK_W-1:0] == ref_pos[c]);
+            assert (buf_rd_pos == ref_pos[c]);
           end else begin
             assert (!young_valid[c]);
             assert (bank_rd_pos == ref_pos[c]);
@@ -606,7 +625,7 @@ module wb_sched_formal
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_wait
     logic ready;
 
-    assign ready = u_visit.read_free && u_visit.credit_ok && u_visit.engine_slot
+    assign ready = u_visit.read_free && u_visit.credit_ok && u_visit.issue_slot
                    && !(hold_valid && (any_hold_ch == IDX_W'(c)));
 
     always_ff @(posedge clk) begin
