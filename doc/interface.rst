@@ -293,9 +293,9 @@ the channel's position and ends at the first of these:
 * a disable request, checked before every block.
 
 Results never depend on the order or length of visits. The selection tree
-has L pipeline stages (1 at 4 channels, 2 at 16 and 3 at 32 or 64), and the
-oldest eligible channel is selected within L + 1 cycles in which the visit
-pipeline can take a context. A channel is therefore visited once every
+has L pipeline stages (1 at 4 channels, 2 at 16 and 3 at 32 or 64) and is
+followed by one candidate register, and the oldest eligible channel is
+selected within L + 2 cycles in which the visit pipeline can take a context. A channel is therefore visited once every
 eligible channel with an older position has had its visit, and each visit
 takes at most 64 blocks and four bubble cycles. A channel is visited
 again only after its previous visit has ended. ``WORST_LAG`` holds the

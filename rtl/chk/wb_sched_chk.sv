@@ -82,8 +82,9 @@ module wb_sched_chk
   localparam int TREE_DELAY = (TREE_LEVELS + 1) / 2;
   localparam int DYN_ACC_W = DYN_ROW_W + ACC_ROW_W;
 
-  // an oldest eligible channel waits for the tree, then one accept
-  localparam int SELECT_BOUND = TREE_DELAY + 1;
+  // an oldest eligible channel waits for the tree and the candidate register,
+  // then one accept
+  localparam int SELECT_BOUND = TREE_DELAY + 2;
 
   // ---------------------------------------------------------------------------
   // Handshake and buffer

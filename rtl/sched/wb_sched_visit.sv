@@ -98,62 +98,89 @@ module wb_sched_visit
   // ---------------------------------------------------------------------------
   // Write-back buffer state
   // ---------------------------------------------------------------------------
-  entry_tag_t                   buf_tag         [WB_DEPTH];
-  logic       [  DYN_ACC_W-1:0] buf_rdata;
-  logic       [      PTR_W-1:0] buf_raddr;
-  logic       [      PTR_W-1:0] wr_ptr_q;
-  logic       [      PTR_W-1:0] rd_ptr_q;
-  logic       [      CNT_W-1:0] count_q;
-  logic       [   WB_DEPTH-1:0] slot_valid;
-  logic                         head_ok_q;
-  logic                         fwd_read;
-  logic                         push;
-  logic                         pop;
+  entry_tag_t                 buf_tag     [WB_DEPTH];
+  logic       [DYN_ACC_W-1:0] buf_rdata;
+  logic       [    PTR_W-1:0] buf_raddr;
+  logic       [    PTR_W-1:0] wr_ptr_q;
+  logic       [    PTR_W-1:0] rd_ptr_q;
+  logic       [    CNT_W-1:0] count_q;
+  logic       [ WB_DEPTH-1:0] slot_valid;
+  logic                       head_ok_q;
+  logic                       fwd_read;
+  logic                       push;
+  logic                       pop;
 
   // visits issued and not yet landed
-  logic       [      CNT_W-1:0] owed_q;
+  logic       [    CNT_W-1:0] owed_q;
+
+  // ---------------------------------------------------------------------------
+  // Candidate
+  // ---------------------------------------------------------------------------
+  // The root's channel state is registered before the checks. Position and band
+  // cannot change while a channel stays IDLE, so a candidate that was IDLE
+  // here and is still IDLE at the decision has its position in cand_pos_q.
+  logic                       cand_q;
+  logic       [     CH_W-1:0] cand_ch_q;
+  logic       [ POS_BITS-1:0] cand_pos_q;
+  logic                       cand_band_q;
+  logic       [    IDX_W-1:0] root_idx;
+  logic       [    IDX_W-1:0] cand_idx;
+
+  assign root_idx = cand_ch[IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_q <= 1'b0;
+    end else begin
+      cand_q <= cand_valid && (own[root_idx] == OWN_IDLE) && !stopping[root_idx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cand_ch_q   <= cand_ch;
+    cand_pos_q  <= pos[root_idx];
+    cand_band_q <= (NUM_BANDS > 1) ? band[root_idx] : 1'b0;
+  end
+
+  assign cand_idx = cand_ch_q[IDX_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Decide
   // ---------------------------------------------------------------------------
-  logic                         issue_q;
-  logic       [       CH_W-1:0] issue_ch_q;
-  logic       [VISIT_CNT_W-1:0] issue_nblk_q;
-  logic                         issue_fwd_q;
-  logic       [      PTR_W-1:0] issue_fwd_idx_q;
-  logic       [      IDX_W-1:0] issue_idx;
-  logic                         issue_go;
+  logic                   issue_q;
+  logic [       CH_W-1:0] issue_ch_q;
+  logic [VISIT_CNT_W-1:0] issue_nblk_q;
+  logic                   issue_fwd_q;
+  logic [      PTR_W-1:0] issue_fwd_idx_q;
+  logic [      IDX_W-1:0] issue_idx;
+  logic                   issue_go;
 
-  logic                         rsp_q;
-  logic       [       CH_W-1:0] rsp_ch_q;
-  logic       [VISIT_CNT_W-1:0] rsp_nblk_q;
-  logic                         rsp_fwd_q;
+  logic                   rsp_q;
+  logic [       CH_W-1:0] rsp_ch_q;
+  logic [VISIT_CNT_W-1:0] rsp_nblk_q;
+  logic                   rsp_fwd_q;
 
-  logic                         ctx_valid_q;
-  logic                         ctx_take;
+  logic                   ctx_valid_q;
+  logic                   ctx_take;
 
-  logic       [   POS_BITS-1:0] lag_now;
-  logic                         cand_ok;
-  logic                         read_free;
-  logic                         credit_ok;
-  logic                         accept;
-  logic       [VISIT_CNT_W-1:0] grant;
-  logic                         fwd_hit;
-  logic       [      PTR_W-1:0] fwd_idx;
-  logic                         cand_band;
-  logic       [      IDX_W-1:0] cand_idx;
+  logic [   POS_BITS-1:0] lag_now;
+  logic                   cand_ok;
+  logic                   read_free;
+  logic                   credit_ok;
+  logic                   accept;
+  logic [VISIT_CNT_W-1:0] grant;
+  logic                   fwd_hit;
+  logic [      PTR_W-1:0] fwd_idx;
 
-  assign cand_idx = cand_ch[IDX_W-1:0];
-  assign cand_band = (NUM_BANDS > 1) ? band[cand_idx] : 1'b0;
   // The lag is taken against the head of the issue cycle, so a channel is
   // never selected in the cycle its overrun halt begins.
-  assign lag_now = head_next[cand_band] - pos[cand_idx];
+  assign lag_now = head_next[cand_band_q] - cand_pos_q;
   assign ctx_take = ctx_valid_q && visit.start_ready;
 
-  assign cand_ok   = cand_valid
+  assign cand_ok   = cand_q
                      && (own[cand_idx] == OWN_IDLE)
                      && !stopping[cand_idx]
-                     && !(hold_valid && (hold_ch == cand_ch))
+                     && !(hold_valid && (hold_ch == cand_ch_q))
                      && !lag_now[POS_BITS-1]
                      && (lag_now != '0)
                      && (lag_now < POS_BITS'(HALT_LAG));
@@ -174,7 +201,7 @@ module wb_sched_visit
     for (int k = 0; k < WB_DEPTH; k++) begin
       logic [PTR_W-1:0] idx;
       idx = rd_ptr_q + PTR_W'(k);
-      if ((k < int'(count_q)) && (buf_tag[idx].ch == cand_ch)) begin
+      if ((k < int'(count_q)) && (buf_tag[idx].ch == cand_ch_q)) begin
         fwd_hit = 1'b1;
         fwd_idx = idx;
       end
@@ -191,7 +218,7 @@ module wb_sched_visit
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      issue_ch_q      <= cand_ch;
+      issue_ch_q      <= cand_ch_q;
       issue_nblk_q    <= grant;
       issue_fwd_q     <= fwd_hit;
       issue_fwd_idx_q <= fwd_idx;

@@ -57,7 +57,7 @@ module wb_sched_formal
 );
 
   localparam int TREE_DELAY = (IDX_W + 1) / 2;
-  localparam int SELECT_BOUND = TREE_DELAY + 1;
+  localparam int SELECT_BOUND = TREE_DELAY + 2;
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -531,6 +531,8 @@ module wb_sched_formal
           else assert ({at_rsp[c], at_ctx[c], at_setup[c], at_busy[c], at_end[c]} == '0);
         assert (open_q[c] == (at_setup[c] || at_busy[c] || at_end[c]));
         if (own[c] == OWN_INACTIVE) assert (!young_valid[c]);
+        if (u_visit.cand_q && (u_visit.cand_ch_q == CH_W'(c)) && (own[c] == OWN_IDLE))
+          assert (u_visit.cand_pos_q == pos[c]);
         if (at_issue[c]) begin
           assert (own[c] == OWN_IDLE);
           assert (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.issue_nblk_q)) >> (TRACK_W - 1)));

@@ -30,8 +30,8 @@ module tb_sched;
   localparam int TREE_STAGES = (TREE_LEVELS + 1) / 2;
 
   // A channel counts as seen by the selector once it has been eligible for
-  // the head register, the tree stages and the accept stage.
-  localparam int SEEN_WINDOW = TREE_STAGES + 2;
+  // the head register, the tree stages, the candidate and the accept stage.
+  localparam int SEEN_WINDOW = TREE_STAGES + 3;
 
   // ---------------------------------------------------------------------------
   // Host wait bounds, derived from the bank frame
