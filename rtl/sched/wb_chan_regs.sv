@@ -293,6 +293,21 @@ module wb_chan_regs
 
   assign target_needed_now = (32'(step_q) < SHADOW_WORDS) && TARGET_NEEDED[32'(step_q)];
 
+  // Block index difference with the high half chosen by the low half's borrow,
+  // to keep a full-width carry chain out of one cycle.
+  localparam int HALF_W = BLK_IDX_W / 2;
+
+  function automatic logic [BLK_IDX_W-1:0] blk_diff(logic [BLK_IDX_W-1:0] a,
+                                                    logic [BLK_IDX_W-1:0] b);
+    logic [HALF_W:0] low;
+    logic [BLK_IDX_W-HALF_W-1:0] high;
+    logic [BLK_IDX_W-HALF_W-1:0] high_borrow;
+    low         = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
+    high        = a[BLK_IDX_W-1:HALF_W] - b[BLK_IDX_W-1:HALF_W];
+    high_borrow = a[BLK_IDX_W-1:HALF_W] + ~b[BLK_IDX_W-1:HALF_W];
+    return {low[HALF_W] ? high_borrow : high, low[HALF_W-1:0]};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Head copy
   // ---------------------------------------------------------------------------
@@ -323,7 +338,7 @@ module wb_chan_regs
 
   // the band is chosen after the subtract
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_start_ahead
-    assign start_ahead[b] = start_cap_q - head_q[b];
+    assign start_ahead[b] = blk_diff(start_cap_q, head_q[b]);
   end
 
   assign en_cfg = cfg_row_t'(cfg_cap_q[CFG_ROW_W-1:0]);
@@ -383,8 +398,8 @@ module wb_chan_regs
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BANDS; b++) begin
       logic [BLK_IDX_W-1:0] ahead;
-      ahead = target - head_q[b];
-      target_ok_q[b] <= (ahead != '0) && !ahead[BLK_IDX_W-1];
+      ahead = blk_diff(target, head_q[b]);
+      target_ok_q[b] <= (target != head_q[b]) && !ahead[BLK_IDX_W-1];
     end
   end
 

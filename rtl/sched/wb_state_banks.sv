@@ -31,11 +31,12 @@ module wb_state_banks
   localparam int PAD_W = 32 * ((MAX_W + 31) / 32);
   localparam int WORD_W = 32;
 
-  typedef enum logic [1:0] {
-    HOST_IDLE  = 2'd0,
-    HOST_READ  = 2'd1,
-    HOST_DATA  = 2'd2,
-    HOST_WRITE = 2'd3
+  typedef enum logic [2:0] {
+    HOST_IDLE  = 3'd0,
+    HOST_READ  = 3'd1,
+    HOST_DATA  = 3'd2,
+    HOST_WRITE = 3'd3,
+    HOST_DONE  = 3'd4
   } host_state_e;
 
   host_state_e                    host_state_q;
@@ -277,7 +278,8 @@ module wb_state_banks
         HOST_IDLE:  if (host.req) host_state_q <= HOST_READ;
         HOST_READ:  if (host_gnt_sel) host_state_q <= HOST_DATA;
         HOST_DATA:  host_state_q <= host.we ? HOST_WRITE : HOST_IDLE;
-        HOST_WRITE: if (host_gnt_sel) host_state_q <= HOST_IDLE;
+        HOST_WRITE: if (host_gnt_sel) host_state_q <= HOST_DONE;
+        HOST_DONE:  host_state_q <= HOST_IDLE;
         default:    host_state_q <= HOST_IDLE;
       endcase
     end
@@ -287,8 +289,9 @@ module wb_state_banks
     if (host_state_q == HOST_DATA) host_row_q <= row_new[MAX_W-1:0];
   end
 
-  assign host.ack   = ((host_state_q == HOST_DATA) && !host.we)
-                      || ((host_state_q == HOST_WRITE) && host_gnt_sel);
+  // The write is acknowledged a cycle after its grant, so the acknowledge
+  // comes from the state alone and not from the engine's bank requests.
+  assign host.ack   = ((host_state_q == HOST_DATA) && !host.we) || (host_state_q == HOST_DONE);
   assign host.rdata = row_sel[host.word*WORD_W+:WORD_W];
 
 endmodule
