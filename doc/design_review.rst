@@ -118,18 +118,32 @@ README.
    CR-3  The power sum of an acquisition wrapped  moderate  The sum is held in 64 bits, which no     ``unit_acq`` (case ``max_sum``).
          in 56 bits for grids beyond 2^18 cells             grid of the register ranges can wrap
          at full power.                                     (section 14.2).
-   CR-4  A pass of a short coherent length with   minor     None yet. The next pass fills its delay  ``unit_acq`` (case
-         a long hypothesis step takes longer than           line while the current pass runs, which  ``bounds_step_ahead``), a listed known
-         K N + 16 cycles.                                   covers every full-snapshot search.       failure.
-   CR-5  An armed channel that stops and is       serious   ENABLE is refused while the channel's    ``unit_meas`` and ``meas_race``.
-         enabled again before its missed record             missed record is pending (section 5.2).
+   CR-4  A pass of a short coherent length with   minor     None yet. Two replica streams of eight   ``unit_acq`` (case
+         a long hypothesis step takes longer than           samples a cycle cannot produce the       ``bounds_step_ahead``), a listed known
+         K N + 16 cycles.                                   8 K N + 15 step samples of such a pass   failure.
+                                                            in time. Every full-snapshot search
+                                                            meets the bound.
+   CR-5  An armed channel that stops and is       serious   ENABLE is refused while the channel's    ``unit_meas``, ``meas_race`` and
+         enabled again before its missed record             missed record is pending (section 5.2).  ``meas_enable_pending``.
          is written loses the record, and
          ``irq_meas`` may never rise.
    CR-6  A measurement record read waited for the moderate  Host record reads go before the scan,    ``unit_meas`` and ``meas_refusals``.
          whole ARM scan, up to 3 + NUM_CHANNELS             so the wait is a constant (section 11).
          wait states.
-   CR-7  An ARM during the scan of the previous   minor     None yet. The START records are          ``meas_refusals`` covers the ARM
-         measurement restarts the scan, and                 rewritten by the new ARM, so only bits   refusals only.
-         records the old scan had not reached               of stale records differ.
-         keep stale bits.
+   CR-7  An ARM during the scan of the previous   minor     An ARM while the scan runs is refused    ``unit_meas`` (case ``meas_arm_in_scan``),
+         measurement restarted the scan, and                with an ERROR response (section 13.1).   ``meas_scan_arm`` and
+         records the old scan had not reached                                                        ``meas_scan_arm_small``.
+         kept stale bits.
+   CR-8  The ARM scan took up to 75 cycles at 64  moderate  The record RAM is split by channel       ``unit_meas`` (scan bound asserted),
+         channels against a margin of just over             parity and the scan visits both halves   ``meas_scan_margin`` and
+         80 cycles before the first record can              per cycle, 38 cycles at 64 channels.     ``meas_scan_early``.
+         arrive.
+   CR-9  A memory-code fill of an acquisition     moderate  None yet. A share rule that met the      ``unit_acq`` (case
+         has the lowest code RAM priority and no            bound (820 cycles at full engine load)   ``memory_code_full_load``), a listed
+         bound, so under full engine load it                conflicts with the engine's refusal      known failure, and ``acq_busy_fill``
+         misses the 10,240 cycles of                        rule at the code RAM and was not         at the top level (747 cycles).
+         section 14.5.                                      merged.
+   CR-10 Filter clamps and sticky bits of the     minor     A top-level case seeds the integrators   ``loop_clamps``.
+         loop assist were reached only in the               near their limits.
+         unit vectors.
    ===== ======================================== ========= ======================================== ========================================

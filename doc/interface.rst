@@ -1179,8 +1179,9 @@ A START in ``ACQ_CMD`` runs three steps.
 The code RAM serves the engine first, then the host, then the code fill, so
 the fill gets the cycles that the engine and the host leave free. A memory
 code of 10,240 chips (320 words) needs 320 such cycles, and an LFSR code is
-generated at two chips per cycle. The fill is therefore bounded only while
-the engine leaves code RAM cycles free, and it does not advance while the
+generated at two chips per cycle. The fill must end within the 10,240
+cycles of section 14.5. This release meets that bound only while the engine
+leaves code RAM cycles free, because the fill does not advance while the
 engine requests the code RAM in every cycle.
 
 The START checks of section 14.4 use the head of two cycles before the
