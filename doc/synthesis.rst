@@ -18,8 +18,9 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores and took
-about 40 minutes on a loaded machine. It writes every result under
-``build/syn_<build>`` and prints the summary to ``build/syn_report.txt``.
+about 20 minutes while the tests ran on the same machine. It writes every
+result under ``build/syn_<build>`` and prints the summary to
+``build/syn_report.txt``.
 The target fails when a step cannot run, when a report cannot be parsed, or
 when a target below is missed.
 
@@ -58,48 +59,56 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on the RTL with every unit
-in place, before the power sum of the acquisition unit was widened to 64 bits
-and before the measurement fixes of the record read slot and the ENABLE
-refusal. Those later changes touch a few hundred cells and were not
-synthesized again.
+The figures below were measured by ``make synth`` on this release with every
+unit in place.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            226,878   212,460   180,935
-   Flip-flops                       28,783    27,779    24,558
+   Cells                            194,830   179,703   155,486
+   Flip-flops                       22,945    21,943    19,949
    Latches                          0         0         0         0
-   Macro instances                  44        44        32
-   Worst setup slack on ``clk``     -183 ps   -91 ps    -132 ps   0 ps or more
-   Failing endpoints                497       237       191       0
+   Macro instances                  75        75        57
+   Chip area from Yosys (um2)       72,148
+   Worst setup slack on ``clk``     +434 ps   +400 ps   +450 ps   250 ps or more
+   Endpoints under 250 ps           0         0         0         0
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (28,783 - 27,779) / 32 = 31.4, against
-a limit of 32. The measurement unit's pending flag adds one per channel to the
-29.4 of the scheduler, the selection tree and the result flags.
+The flip-flops per added channel are (22,945 - 21,943) / 32 = 31.3, against
+a limit of 32. The status flip-flops of the scheduler, the selection tree, the
+result flags and the measurement unit's pending flag make up that cost.
 
 The table below gives the cells and flip-flops of each unit of the large
 build. A cell is counted in the unit of the register or macro it feeds, so
-the cell figures are estimates.
+the cell figures are estimates. The previous release is given for
+comparison.
 
 .. table:: Cells and flip-flops per unit, large build
 
-   ============== ======== ===========
-   Unit           Cells    Flip-flops
-   ============== ======== ===========
-   ``u_sched``    69,006   8,290
-   ``u_acq``      68,553   7,892
-   ``u_engine``   51,742   8,472
-   ``u_loop``     21,541   2,748
-   ``u_meas``     7,759    262
-   ``u_ingest``   2,947    639
-   ``u_host``     2,904    184
-   ``u_dump``     2,005    284
-   ``u_code_ram`` 421      12
-   ============== ======== ===========
+   ============== ======== =========== ================ ===================
+   Unit           Cells    Flip-flops  Cells, previous  Flip-flops, previous
+   ============== ======== =========== ================ ===================
+   ``u_acq``      68,062   8,136       68,553           7,892
+   ``u_sched``    50,993   4,959       69,006           8,290
+   ``u_engine``   44,931   6,925       51,742           8,472
+   ``u_loop``     14,354   1,544       21,541           2,748
+   ``u_meas``     7,787    263         7,759            262
+   ``u_host``     3,315    184         2,904            184
+   ``u_ingest``   2,913    639         2,947            639
+   ``u_dump``     2,022    283         2,005            284
+   ``u_code_ram`` 453      12          421              12
+   ============== ======== =========== ================ ===================
+
+The scheduler's write-back buffer moved from about 3,400 flip-flops into 19
+register-file macros, of which it uses four rows each, and the engine's
+accumulator start values moved into seven register-file macros. Both trade
+flip-flops and cells for macro instances, and neither saves silicon area on
+its own, because a 32 x 46 register file takes about the area of 280
+flip-flops. The acquisition unit stays the largest unit. Its replica delay
+chains became one delay line per stream, and the registers added to meet the
+clock took back what that saved.
 
 4. Channel banks
 ================
@@ -133,27 +142,32 @@ The other macros are shared by all channels: the code RAM
 5. Critical paths
 =================
 
-The worst endpoint of each failing group of the large build on ``clk`` is
-listed below, with the register that would cut it.
+The paths of the previous release with under 250 ps of slack were cut with
+registers: the loop assist's CORDIC step, divider, multiplier and sums, the
+scheduler's selection root (now followed by a candidate and an issue
+register, section 5.3 of the interface specification), the worst-lag compare
+and the channel register checks, the code and carrier NCO measurement adds of
+the engine, and the acquisition unit's NCOs, multiplies, power sums and head
+compares. The chip area fell from 74,638 to 72,148 um2. The five worst endpoint
+groups of the large build are listed below.
 
 .. table:: Worst paths, large build
 
-   ======== ===== ==================================== ====================================
-   Slack    Depth From, to                             Cut
-   ======== ===== ==================================== ====================================
-   -183 ps  37    loop CORDIC step counter to ``x_q``  register the shifted operands one
-                                                       step ahead, or give the divider its
-                                                       own adder
-   -181 ps  35    selection tree root to the           register the selected channel
-                  channel register captures            before the capture
-   -179 ps  --    acquisition sequencer to the         register the pass start decision
-                  replica streams
-   -178 ps  --    acquisition registers to the         register the configuration fan-out
-                  mixer
-   -178 ps  --    acquisition power accumulation       split the 38-bit noncoherent add
-   -120 ps  --    code NCO to the measurement          move the latch adder one stage
-                  candidates                           later
-   ======== ===== ==================================== ====================================
+   ======== ===== ====================================================
+   Slack    Depth From, to
+   ======== ===== ====================================================
+   +434 ps  20    acquisition squarer to the power sum low half
+   +437 ps  17    ``HADDR`` to the AHB read data register
+   +452 ps  22    scheduler head copy to the selection tree stage 1
+   +456 ps  25    engine setup channel to the data code window
+   +456 ps  22    data code window to the code RAM address
+   ======== ===== ====================================================
+
+The mapper recovers area on every path that is not critical, so a single
+long path anywhere in the design lengthens the others. The unit runs of the
+last changes each showed paths of 12 to 220 ps while another unit still
+failed, and the merged design met 434 ps. A change to any unit should
+therefore be judged by a run of the whole design.
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any path misses the clock.

@@ -282,9 +282,9 @@ reference model.
                                     search and of a capture
    meas_enable_pending        large ENABLE refused while the channel's missed record is pending, STATUS    pass
                                     and measurement state unchanged, taken once the record is written
-   meas_scan_arm              large an ARM during the scan of an ARM that is done at once is refused, with  fail
+   meas_scan_arm              large an ARM during the scan of an ARM that is done at once is refused, with  pass
                                     no channel and with 64 START records, status and records unchanged
-   meas_scan_arm_small        small the same in the small build                                            fail
+   meas_scan_arm_small        small the same in the small build                                            pass
    meas_scan_margin           large ARM at head + 8 with 64 channels, 16 START records, records read       pass
                                     during the scan, every record and status bit
    meas_scan_early            large the same with six running channels, so that the records follow the     pass
@@ -296,12 +296,14 @@ reference model.
 The measurement cases above rest on the following timing, which the script
 checks with cycle marks.
 
-* The scan after an ARM lasts at least NUM_CHANNELS + 1 cycles. Section
-  13.1 does not state the order in which it visits the records, and the case
-  takes it to be channel order, so the scan reaches channel 63 at least 64
-  cycles after the ARM. ``meas_enable_pending`` stops channel 63 with
-  ``RUN`` clear, so that it becomes INACTIVE at once, and issues the ENABLE
-  within 40 cycles of the ARM, while the missed record is still pending.
+* The scan after an ARM visits one even and one odd channel per cycle and
+  lasts at least NUM_CHANNELS / 2 + 1 cycles. Section 13.1 does not state the
+  order of the pairs, and the case takes it to be channel order, so the scan
+  reaches channel 63 at least 32 cycles after the ARM. ``meas_enable_pending``
+  stops channel 63 with ``RUN`` clear, so that it becomes INACTIVE at once,
+  and issues the ENABLE within 40 cycles of the ARM mark. The case fails if
+  the ENABLE comes after the missed record, so a run that passes has hit the
+  window.
 * A channel that stops after the scan has passed it gets its missed record
   about one cycle after it becomes INACTIVE. A ``STATUS`` read cannot resolve
   that window, so channel 62 is enabled directly after INACTIVE is read, and

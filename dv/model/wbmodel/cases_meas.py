@@ -767,8 +767,9 @@ def pending_script(position, in_scan, after_scan, case, directory, model_channel
     script.command("POLL_GAP", 0)
 
     # RUN is clear, so the channel stops at once and only the scan decides
-    # when its missed record is written. The scan reaches the last channel
-    # NUM_CHANNELS cycles after the ARM at the earliest.
+    # when its missed record is written. The scan takes two channels a cycle
+    # and reaches the last one NUM_CHANNELS / 2 cycles after the ARM at the
+    # earliest.
     script.comment(f"channel {in_scan}: stopped and enabled again before the scan reaches it")
     script.command("MARK")
     script.write(MEAS_CMD, MEAS_ARM)
