@@ -396,6 +396,23 @@ def ctrl_word(case, run):
     return int(run) | (case.formats[0] << 1) | (case.formats[1] << 3)
 
 
+def drain_and_stop(script, case, running):
+    """Wait for each running channel to reach the end of the file, then disable it."""
+    page = regs.page
+    script.comment("drain, stop and check the final state")
+    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
+    for channel in running:
+        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
+                    0xFFFFFFFF, POLL_MARGIN)
+    for channel in running:
+        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
+        script.poll(page(channel.index, "STATUS"), STATE_INACTIVE,
+                    STATUS_STATE | STATUS_STOPPING, POLL_MARGIN)
+    script.read(regs.ACTIVE_LO, 0)
+    if case.build.channels > 32:
+        script.read(regs.VALUES["ACTIVE_HI"], 0)
+
+
 def enable_channel(script, case, channel, expect_status, expect_mask):
     arms = case.build.arms
     script.comment(f"channel {channel.index}")

@@ -620,20 +620,9 @@ def loop_script(case, model_channels, records, final, stops):
         script.read(regs.HEAD_L5, case.blocks)
     script.write(regs.THRESHOLD, 1)
 
-    script.comment("drain, stop and check the final state")
     stopped = {stop.channel for stop in stops if stop.second is None}
     running = [channel for channel in model_channels if channel.index not in stopped]
-    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
-    for channel in running:
-        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
-                    0xFFFFFFFF, cases.POLL_MARGIN)
-    for channel in running:
-        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
-        script.poll(page(channel.index, "STATUS"), cases.STATE_INACTIVE,
-                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
-    script.read(regs.ACTIVE_LO, 0)
-    if case.build.channels > 32:
-        script.read(regs.VALUES["ACTIVE_HI"], 0)
+    cases.drain_and_stop(script, case, running)
 
     seconds = {stop.channel: stop.second for stop in stops if stop.second is not None}
     for channel in running:

@@ -330,18 +330,7 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
         script.write(MEAS_CMD, MEAS_ARM, error=True)
         script.read(MEAS_STATUS, arms[-1].status())
 
-    script.comment("drain, stop and check the final state")
-    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
-    for channel in running:
-        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
-                    0xFFFFFFFF, cases.POLL_MARGIN)
-    for channel in running:
-        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
-        script.poll(page(channel.index, "STATUS"), cases.STATE_INACTIVE,
-                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
-    script.read(regs.ACTIVE_LO, 0)
-    if case.build.channels > 32:
-        script.read(ACTIVE_HI, 0)
+    cases.drain_and_stop(script, case, running)
     for channel in running:
         final_lines(script, case, channel, records, final[channel.index])
 
@@ -698,7 +687,6 @@ def lfsr_setups(sat_l1, sat_l5, indices, build, start_blocks=None):
 
 def drain_lines(script, case, running, records, final, last_arm):
     """Playback end, drain, stop and final state, as in the other measurement cases."""
-    page = regs.page
     block_cycles = 8 * cases.CYCLES_PER_SAMPLE
     script.comment("end of playback")
     script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF,
@@ -706,18 +694,7 @@ def drain_lines(script, case, running, records, final, last_arm):
     if case.build.bands > 1:
         script.read(regs.HEAD_L5, case.blocks)
     script.write(regs.THRESHOLD, 1)
-    script.comment("drain, stop and check the final state")
-    position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
-    for channel in running:
-        script.poll(page(channel.index, "DYN") + 4 * (position_lsb // 32), case.blocks,
-                    0xFFFFFFFF, cases.POLL_MARGIN)
-    for channel in running:
-        script.write(page(channel.index, "CMD"), regs.CMD_DISABLE)
-        script.poll(page(channel.index, "STATUS"), cases.STATE_INACTIVE,
-                    cases.STATUS_STATE | cases.STATUS_STOPPING, cases.POLL_MARGIN)
-    script.read(regs.ACTIVE_LO, 0)
-    if case.build.channels > 32:
-        script.read(ACTIVE_HI, 0)
+    cases.drain_and_stop(script, case, running)
     for channel in running:
         final_lines(script, case, channel, records, final[channel.index])
     for index in last_arm.armed:
