@@ -89,8 +89,13 @@ outputs and every AHB output come from flip-flops.
 
 The core domain contains everything except the ADC side of the ingest, which
 runs on ``adc_clk`` and holds only the input registers, the packer and the
-write side of the two FIFOs. Control registers live in the core domain. The
-only signal that crosses into the ADC domain is the synchronized ``run`` bit.
+write side of the two FIFOs. Control registers live in the core domain. Four
+kinds of signal cross between the domains, each through a two-flop
+synchronizer: the ``run`` bit and the FIFO clear request into the ADC domain,
+the acknowledge of that request into the core domain, and the Gray-coded
+write and read pointers of each FIFO towards the other side. The FIFO data
+words are read on ``clk`` from registers written on ``adc_clk`` and are stable
+from the write until the synchronized write pointer shows them.
 
 3.2 Reset of the core domain alone
 ----------------------------------
@@ -141,8 +146,9 @@ the last core reset while ``RUN`` was set.
 4.1 ADC formats
 ---------------
 
-Each band has its own format, selected in ``CTRL``. The two-bit code is
-converted on the core side to the levels {+-1, +-3}.
+Each band has its own format, selected in ``CTRL`` by the value 0
+(sign-magnitude), 1 (offset binary) or 2 (two's complement). The two-bit
+code is converted on the core side to the levels {+-1, +-3}.
 
 .. table:: Code to level
 
@@ -427,8 +433,9 @@ counter equals S - 1 reloads its initial state and clears its counter. From
 chip L - 1 to chip 0 every register reloads. The tracking code bit is
 out(A) xor out(B) and the data code bit is out(A) xor out(B2). The dynamic
 row holds the registers and counters for the chip of the next block's
-sample 0, and both counters are zero at chip 0. While ``code_src`` selects a
-memory code, the registers and counters hold their values.
+sample 0, and both counters are zero at chip 0. The config field ``code_src``
+selects the LFSRs (0) or a memory code (1). While it selects a memory code,
+the registers and counters hold their values.
 
 *Memory codes.* The code RAM holds 32-chip words. Slot S starts at word
 128 S, so a slot holds 4,096 chips, and chip c of a code in slot S is bit
@@ -542,7 +549,8 @@ Each channel has two result streams, tracking and data (large build only).
 Each stream has its own double buffer, sequence number, ready flag and
 visible half. A dump writes its record into the half that is not visible,
 then makes that half visible, then sets the stream's ready bit in
-``TRACK_READY`` or ``DATA_READY`` and ``IRQ_STATUS.RESULT``.
+``TRACK_READY_LO``/``_HI`` or ``DATA_READY_LO``/``_HI`` and
+``IRQ_STATUS.RESULT``.
 
 The host reads a record through the channel page. A read of the record's
 first word (offset 0) selects the half that is visible at that moment, and
@@ -1304,8 +1312,8 @@ configuration register while the unit is capturing or searching.
    0x000  ACQ_CMD             WO   1 = START, 2 = ABORT; another value gets ERROR
    0x004  ACQ_STATUS          RO   [2:0] state (0 IDLE, 1 CAPTURING, 2 SEARCHING,
                                    3 DONE, 4 ERROR), [7:4] cause (1 gap, 2 overflow)
-   0x008  ACQ_CTRL            RW   [1:0] CAPTURE (bit 0 L1, bit 1 L5), [2] search band,
-                                   [3] DATA
+   0x008  ACQ_CTRL            RW   [1:0] CAPTURE (bit 0 L1, bit 1 L5), [2] search band
+                                   (0 L1, 1 L5), [3] DATA
    0x00C  ACQ_START_BLK       RW   first block of the capture
    0x010  ACQ_CODE_RATE       RW   code rate word r
    0x014  ACQ_HYP_START       RW   [15:0] delay of hypothesis 0 in samples
