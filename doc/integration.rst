@@ -203,7 +203,8 @@ software reads ``STATUS`` of each channel it has enabled and looks for
 The sequences below are those of the host scripts and tests of the
 top-level testbench, which check them against the reference model, except
 where a step says otherwise. The encodings in the table below are used by
-the sequences. They are those of the RTL package and the reference model.
+the sequences. They are stated in sections 3.1, 4.1, 6.3 and 14 of the
+specification.
 
 .. table:: Field encodings
 

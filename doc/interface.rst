@@ -89,11 +89,13 @@ outputs and every AHB output come from flip-flops.
 
 The core domain contains everything except the ADC side of the ingest, which
 runs on ``adc_clk`` and holds only the input registers, the packer and the
-write side of the two FIFOs. Control registers live in the core domain. Four
-kinds of signal cross between the domains, each through a two-flop
-synchronizer: the ``run`` bit and the FIFO clear request into the ADC domain,
-the acknowledge of that request into the core domain, and the Gray-coded
-write and read pointers of each FIFO towards the other side. The FIFO data
+write side of the two FIFOs. Control registers live in the core domain. The
+signals that cross between the domains each pass a two-flop synchronizer:
+the ``run`` bit and the FIFO clear request into the ADC domain, the
+acknowledge of that request and the overflow toggle into the core domain,
+and the Gray-coded write and read pointers of each FIFO towards the other
+side. The band of a channel is 0 for L1/E1 and 1 for L5/E5a in every row and
+register that holds one. The FIFO data
 words are read on ``clk`` from registers written on ``adc_clk`` and are stable
 from the write until the synchronized write pointer shows them.
 
