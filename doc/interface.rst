@@ -94,8 +94,7 @@ signals that cross between the domains each pass a two-flop synchronizer:
 the ``run`` bit and the FIFO clear request into the ADC domain, the
 acknowledge of that request and the overflow toggle into the core domain,
 and the Gray-coded write and read pointers of each FIFO towards the other
-side. The band of a channel is 0 for L1/E1 and 1 for L5/E5a in every row and
-register that holds one. The FIFO data
+side. The FIFO data
 words are read on ``clk`` from registers written on ``adc_clk`` and are stable
 from the write until the synchronized write pointer shows them.
 
@@ -144,6 +143,10 @@ the last core reset while ``RUN`` was set.
 
 4. Sample input
 ===============
+
+The block takes two bands, L1/E1 (``adc_l1``) and L5/E5a (``adc_l5``). Every
+row field and register that selects a band holds 0 for L1/E1 and 1 for
+L5/E5a.
 
 4.1 ADC formats
 ---------------
