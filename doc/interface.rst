@@ -94,9 +94,9 @@ signals that cross between the domains each pass a two-flop synchronizer:
 the ``run`` bit and the FIFO clear request into the ADC domain, the
 acknowledge of that request and the overflow toggle into the core domain,
 and the Gray-coded write and read pointers of each FIFO towards the other
-side. The FIFO data
-words are read on ``clk`` from registers written on ``adc_clk`` and are stable
-from the write until the synchronized write pointer shows them.
+side. The FIFO data words are read on ``clk`` from registers written on
+``adc_clk`` and are stable from the write until the synchronized write
+pointer shows them.
 
 3.2 Reset of the core domain alone
 ----------------------------------
