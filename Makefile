@@ -54,7 +54,11 @@ test:
 model:
 	bash dv/murphi/run.sh
 
-formal: $(patsubst dv/formal/%/,formal_%,$(sort $(dir $(wildcard dv/formal/*/*.sby))))
+FORMAL_TARGETS := $(patsubst dv/formal/%/,formal_%,$(sort $(dir $(wildcard dv/formal/*/*.sby))))
+
+# every proof runs and prints its own line, also after another one fails
+formal:
+	@$(MAKE) --no-print-directory -k $(FORMAL_TARGETS)
 
 synth:
 	bash syn/run_synth.sh

@@ -14,9 +14,9 @@ formal_epoch_split:
 	  if (cd $(ROOT)/dv/formal/epoch_split && $(SBY) -f -d $(EPOCH_FORMAL)/epoch_split_$$task \
 	      epoch_split.sby $$task) > $(EPOCH_FORMAL)/$$task.log 2>&1 \
 	      && grep -q "DONE (PASS" $(EPOCH_FORMAL)/$$task.log; then \
-	    echo "formal_epoch_split $$task: PASS"; \
+	    echo "PASS formal_epoch_split_$$task"; \
 	  else \
-	    echo "formal_epoch_split $$task: FAIL (see $(EPOCH_FORMAL)/$$task.log)"; \
+	    echo "FAIL formal_epoch_split_$$task (see $(EPOCH_FORMAL)/$$task.log)"; \
 	    status=1; \
 	  fi; \
 	done; \

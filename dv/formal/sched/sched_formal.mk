@@ -2,7 +2,7 @@
 # sched_formal.mk : scheduler proofs
 # =============================================================================
 SCHED_FORMAL_DIR   := $(abspath $(BUILD_DIR))/sched_formal
-SCHED_FORMAL_TASKS := blocks_prove bound_prove reach_cover
+SCHED_FORMAL_TASKS := blocks_prove bound_prove retire_prove reach_cover
 
 .PHONY: formal_sched
 

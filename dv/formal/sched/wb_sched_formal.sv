@@ -34,6 +34,7 @@ module wb_sched_formal
     input logic [   IDX_W-1:0] any_disable_ch,
     input logic                any_commit,
     input logic [   IDX_W-1:0] any_commit_ch,
+    input logic [ TRACK_W-1:0] any_target,
     input logic                any_hold,
     input logic [   IDX_W-1:0] any_hold_ch,
     input logic                any_worst_clr,
@@ -299,7 +300,9 @@ module wb_sched_formal
   assign dyn_port.rdata     = {any_row[DYN_ACC_W-1:TRACK_W], bank_rd_pos};
   assign cfg_port.rdata     = any_cfg;
   assign rate_port.rdata    = any_rate;
+`ifndef PROVE_SHADOW
   assign shadow_port.rdata  = any_shadow;
+`endif
   assign loop_port.rdata    = any_loop;
   assign sec_port.rdata     = any_sec;
 
@@ -667,6 +670,167 @@ module wb_sched_formal
       cover (land_valid && land_dump);
       cover (u_status.overrun_event);
       cover (wait_q[0] == 4'(SELECT_BOUND - 1));
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Property 3: a shadow commit applies at exactly one dump
+  // ---------------------------------------------------------------------------
+`ifdef PROVE_SHADOW
+  // A commit passes the checks of the channel page: a live channel without a
+  // pending commit, and a target at or ahead of the head. The target check
+  // uses a head up to two cycles old, which the head passes by at most one
+  // block, so a target equal to the head is accepted here.
+  localparam int TARGET_AHEAD = 8;
+  localparam int TARGET_PAST = 32;
+  localparam int SHADOW_PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
+
+  logic [     TRACK_W-1:0] target_q   [NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] pending_q;
+  logic [     TRACK_W-1:0] commit_ahead;
+  logic                    target_may_pass;
+
+  assign commit_ahead = any_target - head;
+
+  always_comb begin
+    assume (!any_commit || ((own[any_commit_ch] != OWN_INACTIVE) && !stopping[any_commit_ch]
+                            && !commit[any_commit_ch]
+                            && (commit_ahead <= TRACK_W'(TARGET_AHEAD))));
+  end
+
+  // Block indices are followed in TRACK_W bits, so the head stays within
+  // TARGET_PAST blocks of a pending target to keep the compare exact.
+  always_comb begin
+    target_may_pass = 1'b1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      logic [TRACK_W-1:0] past;
+      past = head - target_q[c];
+      if (pending_q[c] && !past[TRACK_W-1] && (past >= TRACK_W'(TARGET_PAST)))
+        target_may_pass = 1'b0;
+    end
+    assume (!head_step || target_may_pass);
+  end
+
+  // reference commit, cleared by its apply or by a stop
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (u_status.overrun[c] || (disable_valid && (any_disable_ch == IDX_W'(c))
+                                    && (own[c] != OWN_INACTIVE)))
+          pending_q[c] <= 1'b0;
+        else if (land_valid && land_applied && (land_ch == CH_W'(c))) pending_q[c] <= 1'b0;
+        else if (commit_valid && (any_commit_ch == IDX_W'(c))) pending_q[c] <= 1'b1;
+      end
+      if (commit_valid) target_q[any_commit_ch] <= any_target;
+    end
+  end
+
+  // Shadow bank. The row read at a landing carries the committed target at
+  // full width, rebuilt from its distance to the dump block.
+  logic        [  TRACK_W-1:0] land_rel;
+  logic                        land_at_target;
+  shadow_row_t                 shadow_rd;
+
+  assign land_rel = u_visit.head_tag.dump_blk[TRACK_W-1:0] - target_q[u_visit.head_idx];
+  assign land_at_target = !land_rel[TRACK_W-1];
+
+  always_comb begin
+    shadow_rd = any_shadow;
+    shadow_rd.commit_target = u_visit.head_tag.dump_blk
+                              - {{(BLK_IDX_W - TRACK_W) {land_rel[TRACK_W-1]}}, land_rel};
+  end
+
+  assign shadow_port.rdata = shadow_rd;
+
+  // dump block of the landing in the harness's block window
+  logic [TRACK_W-1:0] land_blk;
+  logic               land_live;
+
+  assign land_blk  = u_visit.head_tag.dump_blk[TRACK_W-1:0];
+  assign land_live = land_valid && land_dump && pending_q[land_ch[IDX_W-1:0]];
+
+  always_comb begin
+    if (rst_n) begin
+      // only a pending commit applies, once, at a dump at or after its target
+      if (land_valid && land_applied) begin
+        assert (pending_q[land_ch[IDX_W-1:0]]);
+        assert (land_dump);
+        assert (land_at_target);
+        assert (!loop_owed_q[land_ch[IDX_W-1:0]]);
+      end
+
+      // the first dump at or after the target applies it
+      if (land_live && land_at_target) assert (land_applied);
+
+      // the scheduler writes the rate row only in an apply
+      if (rate_port.req && rate_port.we) assert (land_valid && land_applied);
+
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        assert (commit[c] == pending_q[c]);
+        if (pending_q[c]) assert (own[c] != OWN_INACTIVE);
+      end
+
+      // induction strengthening: a merge holds a dump entry whose commit is
+      // pending or cancelled, and the loop is owed only with nothing buffered
+      if (u_visit.land_q != 2'd0) begin
+        assert (u_visit.count_q != '0);
+        assert (u_visit.head_tag.dump);
+        assert (u_visit.head_tag.ch < CH_W'(NUM_CHANNELS));
+        assert (commit[u_visit.head_idx] || stopping[u_visit.head_idx]);
+      end
+      if (u_visit.land_q == 2'd2) assert (u_visit.due_q == land_at_target);
+      assert (u_visit.land_q != 2'd3);
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (loop_owed_q[c]) assert ((own[c] == OWN_APPLY) && !buffered[c]);
+        if (own[c] == OWN_INACTIVE) assert (!buffered[c]);
+        if (stopping[c]) assert (!pending_q[c]);
+      end
+
+      // a buffered dump is its channel's youngest entry, and a running
+      // channel waits in APPLY while it is buffered
+      for (int k = 0; k < WB_DEPTH; k++) begin
+        logic [SHADOW_PTR_W-1:0] older;
+        older = SHADOW_PTR_W'(u_visit.rd_ptr_q + SHADOW_PTR_W'(k));
+        if ((k < int'(u_visit.count_q)) && u_visit.buf_tag[older].dump) begin
+          assert ((own[u_visit.buf_tag[older].ch[IDX_W-1:0]] == OWN_APPLY)
+                  || stopping[u_visit.buf_tag[older].ch[IDX_W-1:0]]);
+          for (int j = k + 1; j < WB_DEPTH; j++) begin
+            logic [SHADOW_PTR_W-1:0] younger;
+            younger = SHADOW_PTR_W'(u_visit.rd_ptr_q + SHADOW_PTR_W'(j));
+            if (j < int'(u_visit.count_q))
+              assert (u_visit.buf_tag[younger].ch != u_visit.buf_tag[older].ch);
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Property 4: a retired channel keeps no stop request
+  // ---------------------------------------------------------------------------
+`ifdef PROVE_RETIRE
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (own[c] == OWN_INACTIVE) assert (!stopping[c] && !commit[c]);
+      end
+    end
+  end
+`endif
+
+`ifdef COVER_SHADOW
+  always_comb begin
+    if (rst_n) begin
+      cover (land_valid && land_applied && (land_rel == '0));
+      cover (land_valid && land_applied && (land_rel != '0));
+      cover (land_valid && land_dump && !land_applied && (land_ch == CH_W'(0))
+             && !land_at_target);
+      cover (land_valid && land_dump && u_visit.due_q && !land_applied);
+      cover (loop_done && (any_loop_done_ch == IDX_W'(0)) && !commit[0] && (target_q[0] != '0));
     end
   end
 `endif
