@@ -4,8 +4,10 @@
 bind wb_sched wb_sched_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_ARMS    (NUM_ARMS),
+    .NUM_BANDS   (NUM_BANDS),
     .POS_BITS    (POS_BITS),
     .HALT_LAG    (HALT_LAG),
+    .AHEAD_MAX   (AHEAD_MAX),
     .WB_DEPTH    (WB_DEPTH)
 ) u_chk (
     .clk(clk),
@@ -59,5 +61,19 @@ bind wb_sched wb_sched_chk #(
     .loop_post_valid(loop_req.req_valid),
     .loop_post_ch(loop_req.req_ch),
     .loop_done_valid(loop_req.done_valid),
-    .loop_done_ch(loop_req.done_ch)
+    .loop_done_ch(loop_req.done_ch),
+    .head(csr.head),
+    .band(band),
+    .enable_valid(enable_valid),
+    .enable_ch(enable_ch),
+    .enable_ok(enable_ok),
+    .enable_band(enable_band),
+    .enable_start(u_regs.start_cap_q),
+    .commit_valid(commit_valid),
+    .commit_ch(commit_ch),
+    .commit_target(u_regs.target),
+    .land_dump_blk(u_visit.head_tag.dump_blk),
+    .merge_valid(u_visit.land_q == 2'd1),
+    .merge_target(u_visit.shadow.commit_target),
+    .rate_write(eng_rate.req && eng_rate.we)
 );

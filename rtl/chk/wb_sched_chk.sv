@@ -6,8 +6,10 @@ module wb_sched_chk
 #(
     parameter  int NUM_CHANNELS = 64,
     parameter  int NUM_ARMS     = 6,
+    parameter  int NUM_BANDS    = 2,
     parameter  int POS_BITS     = wb_pkg::POS_W,
     parameter  int HALT_LAG     = wb_pkg::OVERRUN_LAG,
+    parameter  int AHEAD_MAX    = wb_pkg::FUTURE_LIMIT,
     parameter  int WB_DEPTH     = 4,
     localparam int LAG_W        = $clog2(HALT_LAG),
     localparam int ACC_ROW_W    = NUM_ARMS * 2 * ACC_W
@@ -73,7 +75,23 @@ module wb_sched_chk
     input logic            loop_post_valid,
     input logic [CH_W-1:0] loop_post_ch,
     input logic            loop_done_valid,
-    input logic [CH_W-1:0] loop_done_ch
+    input logic [CH_W-1:0] loop_done_ch,
+
+    // host commands and shadow apply
+    input logic  [   NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
+    input band_e [NUM_CHANNELS-1:0]                band,
+    input logic                                    enable_valid,
+    input logic  [        CH_W-1:0]                enable_ch,
+    input logic                                    enable_ok,
+    input band_e                                   enable_band,
+    input logic  [   BLK_IDX_W-1:0]                enable_start,
+    input logic                                    commit_valid,
+    input logic  [        CH_W-1:0]                commit_ch,
+    input logic  [   BLK_IDX_W-1:0]                commit_target,
+    input logic  [   BLK_IDX_W-1:0]                land_dump_blk,
+    input logic                                    merge_valid,
+    input logic  [   BLK_IDX_W-1:0]                merge_target,
+    input logic                                    rate_write
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -340,6 +358,64 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) land_valid && land_applied |=> !commit[$past(
       land_ch[IDX_W-1:0]
   )]);
+
+  // ---------------------------------------------------------------------------
+  // Shadow apply at its target
+  // ---------------------------------------------------------------------------
+  // Twins of the shadow proof, and the checks of what its harness assumes:
+  // a commit target at or ahead of the head, a shadow row that still holds
+  // the committed target at the apply, and enables of inactive channels only
+  // with a start block that the harness allows.
+  logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] target_q;
+  logic [   BLK_IDX_W-1:0]                land_behind;
+  logic                                   land_at_target;
+  logic [   BLK_IDX_W-1:0]                commit_ahead;
+  logic [   BLK_IDX_W-1:0]                enable_ahead;
+  logic                                   commit_band_idx;
+  logic                                   enable_band_idx;
+
+  always_ff @(posedge clk) begin
+    if (commit_valid) target_q[commit_ch[IDX_W-1:0]] <= commit_target;
+  end
+
+  assign commit_band_idx = (NUM_BANDS > 1) ? band[commit_ch[IDX_W-1:0]] : 1'b0;
+  assign enable_band_idx = (NUM_BANDS > 1) ? enable_band : 1'b0;
+  assign land_behind     = land_dump_blk - target_q[land_ch[IDX_W-1:0]];
+  assign land_at_target  = !land_behind[BLK_IDX_W-1];
+  assign commit_ahead    = commit_target - head[commit_band_idx];
+  assign enable_ahead    = enable_start - head[enable_band_idx];
+
+  a_apply_at_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_applied |-> land_at_target);
+
+  a_apply_first_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_dump && commit[land_ch[IDX_W-1:0]] && land_at_target |-> land_applied);
+
+  a_apply_before_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid && land_applied |-> !loop_owed_q[land_ch[IDX_W-1:0]]);
+
+  a_rate_write_at_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_write |-> land_valid && land_applied);
+
+  a_commit_target_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> !commit_ahead[BLK_IDX_W-1] && !commit[commit_ch[IDX_W-1:0]]);
+
+  a_shadow_target_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid && commit[land_ch[IDX_W-1:0]] |-> merge_target == target_q[land_ch[IDX_W-1:0]]);
+
+  a_enable_inactive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_valid && enable_ok |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);
+
+  a_enable_start_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable_valid && enable_ok |-> (enable_ahead <= BLK_IDX_W'(AHEAD_MAX))
+      || (enable_ahead > BLK_IDX_W'(-HALT_LAG)));
 
   // ---------------------------------------------------------------------------
   // Selection

@@ -678,10 +678,11 @@ module wb_sched_formal
   // Property 3: a shadow commit applies at exactly one dump
   // ---------------------------------------------------------------------------
 `ifdef PROVE_SHADOW
-  // A commit passes the checks of the channel page: a live channel without a
-  // pending commit, and a target at or ahead of the head. The target check
-  // uses a head up to two cycles old, which the head passes by at most one
-  // block, so a target equal to the head is accepted here.
+  // A commit passes the target check of the channel page: no commit pending,
+  // and a target at or ahead of the head. The check uses a head up to two
+  // cycles old, which the head passes by at most one block, so a target equal
+  // to the head is taken here. A channel that stops between the check and the
+  // commit ignores it.
   localparam int TARGET_AHEAD = 8;
   localparam int TARGET_PAST = 32;
   localparam int SHADOW_PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
@@ -694,9 +695,7 @@ module wb_sched_formal
   assign commit_ahead = any_target - head;
 
   always_comb begin
-    assume (!any_commit || ((own[any_commit_ch] != OWN_INACTIVE) && !stopping[any_commit_ch]
-                            && !commit[any_commit_ch]
-                            && (commit_ahead <= TRACK_W'(TARGET_AHEAD))));
+    assume (!any_commit || (!commit[any_commit_ch] && (commit_ahead <= TRACK_W'(TARGET_AHEAD))));
   end
 
   // Block indices are followed in TRACK_W bits, so the head stays within
@@ -722,9 +721,13 @@ module wb_sched_formal
                                     && (own[c] != OWN_INACTIVE)))
           pending_q[c] <= 1'b0;
         else if (land_valid && land_applied && (land_ch == CH_W'(c))) pending_q[c] <= 1'b0;
-        else if (commit_valid && (any_commit_ch == IDX_W'(c))) pending_q[c] <= 1'b1;
+        else if (commit_valid && (any_commit_ch == IDX_W'(c)) && (own[c] != OWN_INACTIVE)
+                 && !stopping[c])
+          pending_q[c] <= 1'b1;
+        if (commit_valid && (any_commit_ch == IDX_W'(c)) && (own[c] != OWN_INACTIVE)
+            && !stopping[c])
+          target_q[c] <= any_target;
       end
-      if (commit_valid) target_q[any_commit_ch] <= any_target;
     end
   end
 
