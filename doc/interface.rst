@@ -273,8 +273,29 @@ this rule can put two prompt epochs into one block, and the engine then
 counts only the later one.
 
 The start block is the dynamic row's ``blk_pos``. It is compared at full
-width with the head of the channel's band at the time of the enable. A start
-block ahead of the head is legal: the channel is IDLE but not eligible, and
+width with the head of the channel's band as it was up to two ``clk`` cycles
+before the check, which is made in the wait states of the ENABLE write. A
+block lasts at least eight ``adc_clk`` cycles, and so at least 16 ``clk``
+cycles, so the head moves at most once in that window. The check therefore
+sees either the head H of the cycle in which it is made or H - 1, and the
+outcome for a start block s is given in the table below, with blocks compared
+as in section 4.2.
+
+.. table:: Start block outcome against the head H at the check
+
+   ================================== ======================================
+   Start block s                      Outcome
+   ================================== ======================================
+   H - 495 to H + 2,047               accepted
+   H - 496 or H + 2,048               accepted, or refused with START_BLK
+   more than 2,048 ahead of H, or     refused with START_BLK
+   497 or more behind H
+   ================================== ======================================
+
+A channel accepted with its start block 496 blocks behind the head has
+reached the overrun lag and is halted at once with OVERRUN (section 5.4).
+Software keeps one block of margin from both limits to get a known outcome.
+A start block ahead of the head is legal: the channel is IDLE but not eligible, and
 ``STATUS.WAITING`` is set, until the head passes the start block. A start
 block behind the head is processed from the ring.
 
@@ -335,7 +356,15 @@ row's ``commit_mask`` field, replacing whatever the host wrote there.
 
 A commit gets an ERROR response and changes nothing when the channel is
 inactive or stopping, when a commit is already pending, when the mask is zero, or when the
-target is not ahead of the head of the channel's band. An accepted commit sets
+target is not ahead of the head of the channel's band. Like the start block
+of an enable, the target is compared with the head as it was up to two
+``clk`` cycles before the check, which is the head H of the cycle of the
+check or H - 1. A target from H + 1 to less than 2^31 blocks ahead of H is
+accepted, a target at H - 1 or behind it gets an ERROR response, and a target
+equal to H can get either. An accepted target equal to H still applies at
+exactly one dump, because no visit of the channel starts from the first wait
+state of the COMMIT write until the commit is stored, and the blocks of a
+visit that started earlier are all behind H. An accepted commit sets
 ``STATUS.COMMIT``. It applies in the write-back of the visit that holds the
 first tracking dump whose dump block is at or after the target, exactly once,
 to the selected groups only, and the commit clears in that write-back. The

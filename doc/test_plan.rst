@@ -189,11 +189,110 @@ The status is that of the last run of ``make test_top`` against the
 assembled top level. A failing test stays in the suite until the design or
 the specification is fixed.
 
-The proofs of ``make formal`` also run under ``make test`` (``dv/run_tests.py``),
-with a limit of 900 s. On two cores (``taskset -c 0,1 make formal``) they
-took 143 s, and 102 s through ``dv/run_tests.py``. Only the scheduler proofs
-print ``PASS`` lines that the summary counts, and a failing epoch split proof
-fails the target through its exit code.
+The test ``head_age`` checks ENABLE and COMMIT one block inside and one
+block outside the margin that the head age of section 5.2 of the interface
+specification leaves. It plays random samples, so its records are not
+compared, and waits until the head is 600 blocks in. Each check is pinned to
+a known head: the test reads ``HEAD_L1`` back to back until it steps to a new
+value H, writes the one row word that depends on H and the command, and
+reads ``HEAD_L1`` again. A block lasts 144 ``clk`` cycles at the test's
+``adc_clk``, so when the second read still returns H the check was made in
+block H at least two cycles after the step, and the head it used was H. A
+second read that differs fails the test. The expected outcomes come from the
+tables of sections 5.2 and 5.5. Start blocks at H + 2,047 and H - 495 are
+accepted (the first channel waits, the second runs from the ring), and
+H + 2,049 and H - 497 are refused with START_BLK. A COMMIT with its target at
+H - 1 gets ERROR and leaves ``STATUS``, the shadow row and the rate row
+unchanged. A COMMIT with its target at H + 1 sets ``STATUS.COMMIT``, which
+clears at the next dump, and the rate row then holds the shadow carrier word.
+
+The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
+write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
+blocks. Each prints its own ``PASS`` or ``FAIL`` line, which
+``dv/run_tests.py`` counts, and an undecided proof, a solver error or a
+time-out is a failure. The proofs are listed in the table below.
+
+.. table:: Proofs
+
+   ============================= ============ =========== ====================================
+   Proof                         Engine       Depth       Property
+   ============================= ============ =========== ====================================
+   formal_epoch_split_prove_smt  smtbmc       1,          pre-epoch and post-epoch partial sums
+                                 yices        unbounded   add up to the whole block
+   formal_epoch_split_prove_pdr  abc pdr      unbounded   the same
+   formal_sched_blocks_prove     smtbmc       6,          every block of a channel once and in
+                                 bitwuzla     unbounded   order, from its start block
+   formal_sched_bound_prove      abc pdr      unbounded   the oldest eligible channel is
+                                                          selected within L + 2 ready cycles
+   formal_sched_retire_prove     smtbmc       6           an INACTIVE channel holds no stop
+                                 yices                    request and no commit (fails, see
+                                                          below)
+   formal_sched_reach_cover      smtbmc       24 (cover)  the proof conditions are reachable
+                                 yices
+   formal_shadow_shadow_prove    smtbmc       6,          a commit applies at exactly one dump
+                                 bitwuzla     unbounded
+   formal_shadow_shadow_cover    smtbmc       40 (cover)  the apply cases are reachable
+                                 yices
+   ============================= ============ =========== ====================================
+
+The shadow proof follows each channel's accepted commit and its target in
+the harness. It asserts that an apply lands only for a pending commit, only
+in the write-back of a dump and only at a dump block at or after the target,
+that the first dump at or after the target applies the commit, that the
+scheduler writes the rate row only in an apply, and that no apply lands while
+the loop assist still owes the rate write of an earlier dump of the channel.
+A disable or an overrun cancels the commit, and no apply may follow. The
+cover task reaches an apply on the target block itself, an apply after it, a
+dump before the target, a dump at the target whose commit a disable
+cancelled during the merge, and a loop done after an apply.
+
+``formal_sched_retire_prove`` fails. A second DISABLE that reaches a stopping
+channel in the cycle in which it retires leaves ``STATUS.STOPPING`` set on the
+INACTIVE channel, because the stop request takes priority over the clear. The
+expected outcome is an INACTIVE channel with ``STOPPING`` clear, so that a
+later ENABLE is accepted and the channel runs. What is seen is a later ENABLE
+that is accepted with OKAY, after which the channel retires again at once
+with no cause. The proof is listed in ``dv/known_issues.txt`` and the
+scheduler is not changed here. The concurrent twin ``a_inactive_holds_nothing``
+of the scheduler checker fails at the same point in simulation, but no
+top-level test times a DISABLE to that cycle.
+
+The harness replaces the channel registers, the state banks, the engine and
+the loop assist. The channel registers and the banks were not brought into
+the proofs, because their row words (several hundred bits per channel) make
+the state space too large for the solvers within the time limit. What the
+harness assumes, and the assertion of the scheduler checker that checks it in
+every top-level test, are listed in the table below.
+
+.. table:: Harness assumptions
+
+   =========================================== ===========================
+   Assumption                                  Checked by
+   =========================================== ===========================
+   an accepted ENABLE is for an INACTIVE       ``a_enable_inactive``
+   channel
+   an accepted start block is at most          ``a_enable_start_limits``
+   AHEAD_MAX blocks ahead of the head or less
+   than HALT_LAG behind it
+   a COMMIT reaches the scheduler with no      ``a_commit_target_ahead``
+   commit pending and a target at or ahead of
+   the head
+   the shadow row read at the apply holds the  ``a_shadow_target_kept``
+   target of the accepted commit
+   the dynamic row read at a visit start holds ``a_start_latest``
+   the latest position
+   the loop assist reports done only for a     ``a_done_owed``
+   channel whose dump has landed
+   =========================================== ===========================
+
+The harness also keeps the head within LAG_CAP (16) blocks of every active
+channel and within 32 blocks of a pending target, and takes targets at most
+8 blocks ahead of the head, because it follows block indices in 8 bits. The
+design halts a channel at 496 blocks and accepts targets up to 2^31 blocks
+ahead, so these limits are a reduction of size and are not checked in
+simulation. The head of the harness may step in any cycle, which is more
+often than the design's head does. The rows other than the position word of
+the dynamic row and the target of the shadow row are free values.
 
 3. Known issues
 ===============
