@@ -288,8 +288,7 @@ as in section 4.2.
    ================================== ======================================
    H - 495 to H + 2,047               accepted
    H - 496 or H + 2,048               accepted, or refused with START_BLK
-   more than 2,048 ahead of H, or     refused with START_BLK
-   497 or more behind H
+   below H - 496 or above H + 2,048   refused with START_BLK
    ================================== ======================================
 
 A channel accepted with its start block 496 blocks behind the head has

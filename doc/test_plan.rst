@@ -214,26 +214,29 @@ time-out is a failure. The proofs are listed in the table below.
 
 .. table:: Proofs
 
-   ============================= ============ =========== ====================================
-   Proof                         Engine       Depth       Property
-   ============================= ============ =========== ====================================
-   formal_epoch_split_prove_smt  smtbmc       1,          pre-epoch and post-epoch partial sums
-                                 yices        unbounded   add up to the whole block
-   formal_epoch_split_prove_pdr  abc pdr      unbounded   the same
-   formal_sched_blocks_prove     smtbmc       6,          every block of a channel once and in
-                                 bitwuzla     unbounded   order, from its start block
-   formal_sched_bound_prove      abc pdr      unbounded   the oldest eligible channel is
-                                                          selected within L + 2 ready cycles
-   formal_sched_retire_prove     smtbmc       6           an INACTIVE channel holds no stop
-                                 yices                    request and no commit (fails, see
-                                                          below)
-   formal_sched_reach_cover      smtbmc       24 (cover)  the proof conditions are reachable
-                                 yices
-   formal_shadow_shadow_prove    smtbmc       6,          a commit applies at exactly one dump
-                                 bitwuzla     unbounded
-   formal_shadow_shadow_cover    smtbmc       40 (cover)  the apply cases are reachable
-                                 yices
-   ============================= ============ =========== ====================================
+   ============================= =============== =========== ====== ==================================
+   Proof                         Engine          Depth       Time   Property
+   ============================= =============== =========== ====== ==================================
+   formal_epoch_split_prove_smt  smtbmc yices    1,          78 s   pre-epoch and post-epoch partial
+                                                 unbounded          sums add up to the whole block
+   formal_epoch_split_prove_pdr  abc pdr         unbounded   79 s   the same
+   formal_sched_blocks_prove     smtbmc bitwuzla 6,          27 s   every block of a channel once and
+                                                 unbounded          in order, from its start block
+   formal_sched_bound_prove      abc pdr         unbounded   225 s  the oldest eligible channel is
+                                                                    selected within L + 2 ready cycles
+   formal_sched_retire_prove     smtbmc yices    6           5 s    an INACTIVE channel holds no stop
+                                                                    request and no commit (fails, see
+                                                                    below)
+   formal_sched_reach_cover      smtbmc yices    24, cover   8 s    the proof conditions are reachable
+   formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
+                                                 unbounded          dump
+   formal_shadow_shadow_cover    smtbmc yices    40, cover   10 s   the apply cases are reachable
+   ============================= =============== =========== ====== ==================================
+
+The times are the solver process times that SymbiYosys reported in one run of
+``taskset -c 0,1 make formal`` on a shared machine (load average about 29).
+That run took 467 s of processor time and 880 s of wall time, against 430 s of
+processor time for the proofs before the shadow and retire proofs were added.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
@@ -258,32 +261,28 @@ of the scheduler checker fails at the same point in simulation, but no
 top-level test times a DISABLE to that cycle.
 
 The harness replaces the channel registers, the state banks, the engine and
-the loop assist. The channel registers and the banks were not brought into
-the proofs, because their row words (several hundred bits per channel) make
-the state space too large for the solvers within the time limit. What the
-harness assumes, and the assertion of the scheduler checker that checks it in
-every top-level test, are listed in the table below.
+the loop assist. Bringing the channel registers and the shadow and rate banks
+into the proofs has not been tried. What the harness assumes, and the
+assertion of the scheduler checker that checks it in every top-level test,
+are listed in the table below.
 
 .. table:: Harness assumptions
 
-   =========================================== ===========================
-   Assumption                                  Checked by
-   =========================================== ===========================
-   an accepted ENABLE is for an INACTIVE       ``a_enable_inactive``
-   channel
-   an accepted start block is at most          ``a_enable_start_limits``
-   AHEAD_MAX blocks ahead of the head or less
-   than HALT_LAG behind it
-   a COMMIT reaches the scheduler with no      ``a_commit_target_ahead``
-   commit pending and a target at or ahead of
-   the head
-   the shadow row read at the apply holds the  ``a_shadow_target_kept``
-   target of the accepted commit
-   the dynamic row read at a visit start holds ``a_start_latest``
-   the latest position
-   the loop assist reports done only for a     ``a_done_owed``
-   channel whose dump has landed
-   =========================================== ===========================
+   ========================== ==================================================
+   Checked by                 Assumption
+   ========================== ==================================================
+   ``a_enable_inactive``      an accepted ENABLE is for an INACTIVE channel
+   ``a_enable_start_limits``  an accepted start block is at most AHEAD_MAX blocks
+                              ahead of the head or less than HALT_LAG behind it
+   ``a_commit_target_ahead``  a COMMIT reaches the scheduler with no commit
+                              pending and a target at or ahead of the head
+   ``a_shadow_target_kept``   the shadow row read at the apply holds the target
+                              of the accepted commit
+   ``a_start_latest``         the dynamic row read at a visit start holds the
+                              latest position
+   ``a_done_owed``            the loop assist reports done only for a channel
+                              whose dump has landed
+   ========================== ==================================================
 
 The harness also keeps the head within LAG_CAP (16) blocks of every active
 channel and within 32 blocks of a pending target, and takes targets at most
