@@ -189,22 +189,24 @@ The status is that of the last run of ``make test_top`` against the
 assembled top level. A failing test stays in the suite until the design or
 the specification is fixed.
 
-The test ``head_age`` checks ENABLE and COMMIT one block inside and one
-block outside the margin that the head age of section 5.2 of the interface
-specification leaves. It plays random samples, so its records are not
-compared, and waits until the head is 600 blocks in. Each check is pinned to
-a known head: the test reads ``HEAD_L1`` back to back until it steps to a new
-value H, writes the one row word that depends on H and the command, and
-reads ``HEAD_L1`` again. A block lasts 144 ``clk`` cycles at the test's
-``adc_clk``, so when the second read still returns H the check was made in
-block H at least two cycles after the step, and the head it used was H. A
-second read that differs fails the test. The expected outcomes come from the
-tables of sections 5.2 and 5.5. Start blocks at H + 2,047 and H - 495 are
-accepted (the first channel waits, the second runs from the ring), and
-H + 2,049 and H - 497 are refused with START_BLK. A COMMIT with its target at
-H - 1 gets ERROR and leaves ``STATUS``, the shadow row and the rate row
-unchanged. A COMMIT with its target at H + 1 sets ``STATUS.COMMIT``, which
-clears at the next dump, and the rate row then holds the shadow carrier word.
+The case ``head_age`` checks ENABLE and COMMIT one block inside and one
+block outside the margin that the head age of sections 5.2 and 5.5 of the
+interface specification leaves. The host script pins every check to a known
+head H. It reads ``HEAD_L1`` back to back (``POLL_GAP`` 0) until it returns
+H, writes the command, and reads ``HEAD_L1`` again. A block lasts 144
+``clk`` cycles at the case's ``adc_clk``, so when the second read still
+returns H the check was made in block H at least two cycles after the step,
+and the head it used was H. A second read that differs fails the test. The
+expected outcomes come from the tables of sections 5.2 and 5.5, and the
+records and final rows of the running channel from the model. Start blocks
+at H + 2,047 and H - 495 are accepted (the first channel waits, the second
+runs from the ring and produces every record of the case), and H + 2,049 and
+H - 497 are refused with START_BLK. A COMMIT with its target at H - 1 gets
+ERROR and leaves ``STATUS``, the shadow row and the rate row unchanged. A
+COMMIT with its target at H + 1 sets ``STATUS.COMMIT``, which clears at the
+first dump at or after the target, and the model's records and final rate
+row include its new carrier word from that dump on. The case runs 1,200
+blocks (about 300 us of simulated time, 8 s on one core).
 
 The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
 write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4

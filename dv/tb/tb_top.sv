@@ -84,7 +84,6 @@ module tb_top;
       "meas_race":     test = wb_test_meas_race::new(env);
       "acq_gap":       test = wb_test_acq_gap::new(env);
       "accept":        test = wb_test_accept::new(env);
-      "head_age":      test = wb_test_head_age::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

@@ -202,5 +202,4 @@ package wb_tb_pkg;
   `include "wb_test_meas_halt.svh"
   `include "wb_test_acq_gap.svh"
   `include "wb_test_accept.svh"
-  `include "wb_test_head_age.svh"
 endpackage

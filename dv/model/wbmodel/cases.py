@@ -636,3 +636,8 @@ for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track", "acq_busy_fill"):
 from . import cases_accept  # noqa: E402
 
 CASES.update(cases_accept.CASES)
+
+# cases at the head margin of the enable and commit checks
+from . import cases_head  # noqa: E402
+
+CASES.update(cases_head.CASES)
