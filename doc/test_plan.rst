@@ -286,6 +286,16 @@ are listed in the table below.
                               whose dump has landed
    ========================== ==================================================
 
+Two of these checks are narrower than the specification at the head-age
+margin. An ENABLE whose start block is 496 blocks behind the head may be
+accepted (section 5.2), and ``a_enable_start_limits`` then fails. A COMMIT
+whose target equals the head may be accepted (section 5.5), and with
+``adc_clk`` near half of ``clk`` the head can pass that target before the
+commit is stored, so ``a_commit_target_ahead`` can fail although the commit
+still applies at exactly one dump. The proofs do not cover these two cases,
+and ``head_age`` keeps one block away from both margins, so no test reaches
+them.
+
 The harness also keeps the head within LAG_CAP (16) blocks of every active
 channel and within 32 blocks of a pending target, and takes targets at most
 8 blocks ahead of the head, because it follows block indices in 8 bits. The
