@@ -233,12 +233,17 @@ time-out is a failure. The proofs are listed in the table below.
    formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
                                                  unbounded          dump
    formal_shadow_shadow_cover    smtbmc yices    40, cover   10 s   the apply cases are reachable
+   formal_chan_regs_margin_prove smtbmc bitwuzla 4,          2 s    the start block and target
+                                                 unbounded          outcomes of sections 5.2 and 5.5
+                                                                    against the head at the decision
+   formal_chan_regs_margin_cover smtbmc yices    30, cover   26 s   both margins are reachable
    ============================= =============== =========== ====== ==================================
 
 The times are the solver process times that SymbiYosys reported in one run of
 ``taskset -c 0,1 make formal`` on a shared machine (load average about 29).
 That run took 467 s of processor time and 880 s of wall time, against 430 s of
 processor time for the proofs before the shadow and retire proofs were added.
+The channel register proofs were timed alone, at 30 s for both tasks.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
@@ -262,9 +267,18 @@ scheduler is not changed here. The concurrent twin ``a_inactive_holds_nothing``
 of the scheduler checker fails at the same point in simulation, but no
 top-level test times a DISABLE to that cycle.
 
-The harness replaces the channel registers, the state banks, the engine and
-the loop assist. Bringing the channel registers and the shadow and rate banks
-into the proofs has not been tried. What the harness assumes, and the
+The channel register proof takes ``wb_chan_regs`` alone, with any host
+access, bank grants within 14 cycles, any channel status and a head that
+steps at most once in 16 cycles (a block of eight ``adc_clk`` cycles at half
+the ``clk`` rate). It shows that the start block check in ``REG_EN_DECIDE``
+and the target check in ``REG_CMT_CHECK`` give the outcomes of the tables of
+sections 5.2 and 5.5 against the head of that cycle, and its cover task
+reaches an ENABLE accepted 2,048 blocks ahead of the head and a commit stored
+with its target equal to the head.
+
+The scheduler and shadow harnesses replace the channel registers, the state
+banks, the engine and the loop assist. Joining the channel registers and the
+shadow and rate banks to the scheduler harness has not been tried. What the harness assumes, and the
 assertion of the scheduler checker that checks it in every top-level test,
 are listed in the table below.
 
@@ -292,7 +306,9 @@ accepted (section 5.2), and ``a_enable_start_limits`` then fails. A COMMIT
 whose target equals the head may be accepted (section 5.5), and with
 ``adc_clk`` near half of ``clk`` the head can pass that target before the
 commit is stored, so ``a_commit_target_ahead`` can fail although the commit
-still applies at exactly one dump. The proofs do not cover these two cases,
+still applies at exactly one dump. The task ``stored_bmc`` of
+``dv/formal/chan_regs/chan_regs.sby``, which is not part of ``make formal``,
+finds such a trace at step 33 of 48 with bank grants of up to 14 cycles. The proofs do not cover these two cases,
 and ``head_age`` keeps one block away from both margins, so no test reaches
 them.
 
