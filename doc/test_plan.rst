@@ -219,31 +219,33 @@ time-out is a failure. The proofs are listed in the table below.
    ============================= =============== =========== ====== ==================================
    Proof                         Engine          Depth       Time   Property
    ============================= =============== =========== ====== ==================================
-   formal_epoch_split_prove_smt  smtbmc yices    1,          78 s   pre-epoch and post-epoch partial
+   formal_epoch_split_prove_smt  smtbmc yices    1,          72 s   pre-epoch and post-epoch partial
                                                  unbounded          sums add up to the whole block
    formal_epoch_split_prove_pdr  abc pdr         unbounded   79 s   the same
-   formal_sched_blocks_prove     smtbmc bitwuzla 6,          27 s   every block of a channel once and
+   formal_sched_blocks_prove     smtbmc bitwuzla 6,          21 s   every block of a channel once and
                                                  unbounded          in order, from its start block
-   formal_sched_bound_prove      abc pdr         unbounded   225 s  the oldest eligible channel is
+   formal_sched_bound_prove      abc pdr         unbounded   452 s  the oldest eligible channel is
                                                                     selected within L + 2 ready cycles
    formal_sched_retire_prove     smtbmc yices    6           5 s    an INACTIVE channel holds no stop
                                                                     request and no commit (fails, see
                                                                     below)
-   formal_sched_reach_cover      smtbmc yices    24, cover   8 s    the proof conditions are reachable
+   formal_sched_reach_cover      smtbmc yices    24, cover   9 s    the proof conditions are reachable
    formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
                                                  unbounded          dump
    formal_shadow_shadow_cover    smtbmc yices    40, cover   10 s   the apply cases are reachable
-   formal_chan_regs_margin_prove smtbmc bitwuzla 4,          2 s    the start block and target
+   formal_chan_regs_margin_prove smtbmc bitwuzla 4,          3 s    the start block and target
                                                  unbounded          outcomes of sections 5.2 and 5.5
                                                                     against the head at the decision
-   formal_chan_regs_margin_cover smtbmc yices    30, cover   26 s   both margins are reachable
+   formal_chan_regs_margin_cover smtbmc yices    30, cover   42 s   both margins are reachable
    ============================= =============== =========== ====== ==================================
 
 The times are the solver process times that SymbiYosys reported in one run of
-``taskset -c 0,1 make formal`` on a shared machine (load average about 29).
-That run took 467 s of processor time and 880 s of wall time, against 430 s of
-processor time for the proofs before the shadow and retire proofs were added.
-The channel register proofs were timed alone, at 30 s for both tasks.
+``taskset -c 0,1 make formal`` on a shared machine (load average about 24).
+That run took 730 s of processor time and 754 s of wall time. The proofs
+added with the shadow proof (shadow, retire and channel register tasks) took
+91 s of it. ``formal_sched_bound_prove`` varies most: it took 225 s in an
+earlier run, and the proofs before these additions took 430 s of processor
+time in a run at a load average of about 4.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
