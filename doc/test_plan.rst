@@ -189,11 +189,139 @@ The status is that of the last run of ``make test_top`` against the
 assembled top level. A failing test stays in the suite until the design or
 the specification is fixed.
 
-The proofs of ``make formal`` also run under ``make test`` (``dv/run_tests.py``),
-with a limit of 900 s. On two cores (``taskset -c 0,1 make formal``) they
-took 143 s, and 102 s through ``dv/run_tests.py``. Only the scheduler proofs
-print ``PASS`` lines that the summary counts, and a failing epoch split proof
-fails the target through its exit code.
+The case ``head_age`` checks ENABLE and COMMIT one block inside and one
+block outside the margin that the head age of sections 5.2 and 5.5 of the
+interface specification leaves. The host script pins every check to a known
+head H. It reads ``HEAD_L1`` back to back (``POLL_GAP`` 0) until it returns
+H, writes the command, and reads ``HEAD_L1`` again. A block lasts 144
+``clk`` cycles at the case's ``adc_clk``, so when the second read still
+returns H the check was made in block H at least two cycles after the step,
+and the head it used was H. A second read that differs fails the test. The
+expected outcomes come from the tables of sections 5.2 and 5.5, and the
+records and final rows of the running channel from the model. Start blocks
+at H + 2,047 and H - 495 are accepted (the first channel waits, the second
+runs from the ring and produces every record of the case), and H + 2,049 and
+H - 497 are refused with START_BLK. A COMMIT with its target at H - 1 gets
+ERROR and leaves ``STATUS``, the shadow row and the rate row unchanged. A
+COMMIT with its target at H + 1 sets ``STATUS.COMMIT``, which clears at the
+first dump at or after the target, and the model's records and final rate
+row include its new carrier word from that dump on. The case runs 1,200
+blocks (about 300 us of simulated time, 8 s on one core).
+
+The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
+write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
+blocks. Each prints its own ``PASS`` or ``FAIL`` line, which
+``dv/run_tests.py`` counts, and an undecided proof, a solver error or a
+time-out is a failure. The proofs are listed in the table below.
+
+.. table:: Proofs
+
+   ============================= =============== =========== ====== ==================================
+   Proof                         Engine          Depth       Time   Property
+   ============================= =============== =========== ====== ==================================
+   formal_epoch_split_prove_smt  smtbmc yices    1,          72 s   pre-epoch and post-epoch partial
+                                                 unbounded          sums add up to the whole block
+   formal_epoch_split_prove_pdr  abc pdr         unbounded   79 s   the same
+   formal_sched_blocks_prove     smtbmc bitwuzla 6,          21 s   every block of a channel once and
+                                                 unbounded          in order, from its start block
+   formal_sched_bound_prove      abc pdr         unbounded   452 s  the oldest eligible channel is
+                                                                    selected within L + 2 ready cycles
+   formal_sched_retire_prove     smtbmc yices    6           5 s    an INACTIVE channel holds no stop
+                                                                    request and no commit (fails, see
+                                                                    below)
+   formal_sched_reach_cover      smtbmc yices    24, cover   9 s    the proof conditions are reachable
+   formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
+                                                 unbounded          dump
+   formal_shadow_shadow_cover    smtbmc yices    40, cover   10 s   the apply cases are reachable
+   formal_chan_regs_margin_prove smtbmc bitwuzla 4,          3 s    the start block and target
+                                                 unbounded          outcomes of sections 5.2 and 5.5
+                                                                    against the head at the decision
+   formal_chan_regs_margin_cover smtbmc yices    30, cover   42 s   both margins are reachable
+   ============================= =============== =========== ====== ==================================
+
+The times are the solver process times that SymbiYosys reported in one run of
+``taskset -c 0,1 make formal`` on a shared machine (load average about 24).
+That run took 730 s of processor time and 754 s of wall time. The proofs
+added with the shadow proof (shadow, retire and channel register tasks) took
+91 s of it. ``formal_sched_bound_prove`` varies most: it took 225 s in an
+earlier run, and the proofs before these additions took 430 s of processor
+time in a run at a load average of about 4.
+
+The shadow proof follows each channel's accepted commit and its target in
+the harness. It asserts that an apply lands only for a pending commit, only
+in the write-back of a dump and only at a dump block at or after the target,
+that the first dump at or after the target applies the commit, that the
+scheduler writes the rate row only in an apply, and that no apply lands while
+the loop assist still owes the rate write of an earlier dump of the channel.
+A disable or an overrun cancels the commit, and no apply may follow. The
+cover task reaches an apply on the target block itself, an apply after it, a
+dump before the target, a dump at the target whose commit a disable
+cancelled during the merge, and a loop done after an apply.
+
+``formal_sched_retire_prove`` fails. A second DISABLE that reaches a stopping
+channel in the cycle in which it retires leaves ``STATUS.STOPPING`` set on the
+INACTIVE channel, because the stop request takes priority over the clear. The
+expected outcome is an INACTIVE channel with ``STOPPING`` clear, so that a
+later ENABLE is accepted and the channel runs. What is seen is a later ENABLE
+that is accepted with OKAY, after which the channel retires again at once
+with no cause. The proof is listed in ``dv/known_issues.txt`` and the
+scheduler is not changed here. The concurrent twin ``a_inactive_holds_nothing``
+of the scheduler checker fails at the same point in simulation, but no
+top-level test times a DISABLE to that cycle.
+
+The channel register proof takes ``wb_chan_regs`` alone, with any host
+access, bank grants within 14 cycles, any channel status and a head that
+steps at most once in 16 cycles (a block of eight ``adc_clk`` cycles at half
+the ``clk`` rate). It shows that the start block check in ``REG_EN_DECIDE``
+and the target check in ``REG_CMT_CHECK`` give the outcomes of the tables of
+sections 5.2 and 5.5 against the head of that cycle, and its cover task
+reaches an ENABLE accepted 2,048 blocks ahead of the head and a commit stored
+with its target equal to the head.
+
+The scheduler and shadow harnesses replace the channel registers, the state
+banks, the engine and the loop assist. Joining the channel registers and the
+shadow and rate banks to the scheduler harness has not been tried. What the harness assumes, and the
+assertion of the scheduler checker that checks it in every top-level test,
+are listed in the table below.
+
+.. table:: Harness assumptions
+
+   ========================== ==================================================
+   Checked by                 Assumption
+   ========================== ==================================================
+   ``a_enable_inactive``      an accepted ENABLE is for an INACTIVE channel
+   ``a_enable_start_limits``  an accepted start block is at most AHEAD_MAX blocks
+                              ahead of the head or less than HALT_LAG behind it
+   ``a_commit_target_ahead``  a COMMIT reaches the scheduler with no commit
+                              pending and a target at or ahead of the head
+   ``a_shadow_target_kept``   the shadow row read at the apply holds the target
+                              of the accepted commit
+   ``a_start_latest``         the dynamic row read at a visit start holds the
+                              latest position
+   ``a_done_owed``            the loop assist reports done only for a channel
+                              whose dump has landed
+   ========================== ==================================================
+
+Two of these checks are narrower than the specification at the head-age
+margin. An ENABLE whose start block is 496 blocks behind the head may be
+accepted (section 5.2), and ``a_enable_start_limits`` then fails. A COMMIT
+whose target equals the head may be accepted (section 5.5), and with
+``adc_clk`` near half of ``clk`` the head can pass that target before the
+commit is stored, so ``a_commit_target_ahead`` can fail although the commit
+still applies at exactly one dump. The task ``stored_bmc`` of
+``dv/formal/chan_regs/chan_regs.sby``, which is not part of ``make formal``,
+finds such a trace at step 33 of 48 with bank grants of up to 14 cycles. The proofs do not cover these two cases,
+and ``head_age`` keeps one block away from both margins, so no test reaches
+them.
+
+The harness also keeps the head within LAG_CAP (16) blocks of every active
+channel and within 32 blocks of a pending target, and takes targets at most
+8 blocks ahead of the head, because it follows block indices in 8 bits. The
+design halts a channel at 496 blocks and accepts targets up to 2^31 blocks
+ahead, so these limits are a reduction of size and are not checked in
+simulation. The head of the harness may step in any cycle, which is more
+often than the design's head does. The rows other than the position word of
+the dynamic row and the target of the shadow row are free values.
 
 3. Known issues
 ===============
