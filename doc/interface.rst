@@ -707,6 +707,10 @@ the package by ``sw/gen_regs.py``.
                                   A host write to a slot that an active channel
                                   uses is not refused, and the engine may fetch
                                   the old or the new word
+   code fill and engine or host   the fill goes last, except that a fill read that
+   on the code RAM                has waited 16 cycles takes the next cycle in
+                                  which no host access is pending, and the
+                                  engine's request waits (section 14.1)
    commit and dump                decided by the target block alone (section 5.5)
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
@@ -1173,16 +1177,56 @@ A START in ``ACQ_CMD`` runs three steps.
    through the lowest-priority code RAM port.
 3. Search: for every Doppler bin and every group of 16 hypotheses, the
    snapshot is replayed at eight samples per cycle through 16 correlators.
-   Each pass takes K N blocks, which is 5,625 cycles for a full snapshot,
-   plus a setup of at most 16 cycles.
+   Each pass takes max(K N, ceil(15 s / 8)) cycles, where s is
+   ``ACQ_HYP_STEP``, plus a setup of at most 16 cycles. A pass over the full
+   snapshot therefore takes 5,625 cycles.
 
-The code RAM serves the engine first, then the host, then the code fill, so
-the fill gets the cycles that the engine and the host leave free. A memory
-code of 10,240 chips (320 words) needs 320 such cycles, and an LFSR code is
-generated at two chips per cycle. The fill must end within the 10,240
-cycles of section 14.5. This release meets that bound only while the engine
-leaves code RAM cycles free, because the fill does not advance while the
-engine requests the code RAM in every cycle.
+The second term of the pass time applies only to a short coherent length
+with a long step. The unit has two replica streams, and while a pass runs on
+one of them the other fills its delay line for the next pass. The line holds
+the 15 s samples that separate hypothesis 0 from hypothesis 15, and it is
+filled at eight samples per cycle.
+
+The code RAM serves the engine first, then the host, then the code fill. A
+fill read that has waited 16 cycles takes the next cycle in which no host
+access is pending, and the engine's request waits for that cycle. A host
+access is granted within three cycles of its request, so a fill read is
+granted within 20 cycles. A memory code of 10,240 chips (320 words) is
+therefore read within 6,400 cycles under any engine and host load, and an
+LFSR code is generated at two chips per cycle. The fill ends within the
+10,240 cycles of section 14.5.
+
+The engine takes the forced host and fill cycles from the slack of its code
+windows. A running window requests a word at least 15 blocks before the
+first chip of that word is used. The shortest case is a jump over a
+one-chip last word at two chips per block. Since a word must be granted two
+cycles before its first use, and the engine issues at most one block per
+cycle, the request has 13 cycles. The table below counts the cycles of those
+13 that can go to other requests first.
+
+.. table:: Code RAM cycles ahead of a running window's read, in any 13 cycles
+
+   ========================== ====== ===================================================
+   Requester                  Cycles Limit
+   ========================== ====== ===================================================
+   setup of the next visit    6      three words for each of the two windows, once a
+                                     visit
+   other running window       2      a jump over a one-chip last word empties two words
+   host                       3      one code RAM access in five cycles, the pace of the
+                                     AHB slave
+   code fill                  1      one forced cycle in 17 cycles
+   total                      12     one cycle is left for the read
+   ========================== ====== ===================================================
+
+The host pace holds because the AHB slave ends a transfer in the cycle after
+the code RAM's done and presents the next access a cycle later. The code RAM
+checker asserts both spacings and the 20-cycle fill wait. ``make
+unit_engine`` (``engine_code_stress``) runs the engine with a forced host
+cycle in every fifth cycle and a forced fill cycle after every 16 cycles of
+fill wait, and checks that no chip is taken from a word not yet read and that
+back-to-back visits keep their single idle cycle. ``make unit_acq``
+(``memory_code_full_load`` and ``memory_longest_full_load``) measures the
+fill while the engine requests in every cycle and the host reads at random.
 
 The START checks of section 14.4 use the head of two cycles before the
 response.
@@ -1336,4 +1380,5 @@ A full L1 C/A search (H = 2,046 at a step of 22 samples, B = 21, N = 5,625,
 K = 1) makes 128 x 21 = 2,688 passes of at most 5,641 cycles, about 15.2
 million cycles or 25.3 ms at 600 MHz, after a code fill of at most 10,240
 cycles. For a search without capture, ``ACQ_CYCLES`` is therefore at most
-10,240 + P (K N + 16), where P = ceil(H / 16) B is the number of passes.
+10,240 + P (max(K N, ceil(15 s / 8)) + 16), where P = ceil(H / 16) B is the
+number of passes and s is ``ACQ_HYP_STEP``.

@@ -14,6 +14,7 @@ module wb_code_ram_chk (
     input logic acq_we,
     input logic acq_gnt,
     input logic acq_rvalid,
+    input logic acq_forced,
 
     // host port and its grant
     input logic host_req,
@@ -27,6 +28,14 @@ module wb_code_ram_chk (
   // done follows the first cycle of req by at most this many cycles
   localparam int HOST_BOUND = 3;
   localparam int WAIT_W = 3;
+
+  // refusals of a fill read in a row: the forced wait and one host access
+  localparam int FILL_REFUSALS_MAX = 19;
+  // cycles between two engine refusals of one kind; the host spacing is the
+  // pace of the AHB slave, which takes its next transfer after the done cycle
+  localparam int FILL_SPACING_MIN = 17;
+  localparam int HOST_SPACING_MIN = 5;
+  localparam int GAP_W = 5;
 
   // ===========================================================================
   // Grants
@@ -44,10 +53,55 @@ module wb_code_ram_chk (
   assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_req);
 
   a_engine_first :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_req && !engine_gnt |-> host_forced);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_req && !engine_gnt |-> host_forced || (acq_forced && !host_pending));
 
   a_acq_last :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> !engine_req && !host_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    acq_gnt |-> !host_pending && (!engine_req || acq_forced));
+
+  // ===========================================================================
+  // Forced slots: bounded fill wait, spacing of engine refusals
+  // ===========================================================================
+  logic [GAP_W-1:0] acq_refused;
+  logic [GAP_W-1:0] fill_gap;
+  logic [GAP_W-1:0] host_gap;
+  logic             fill_took;
+  logic             host_took;
+
+  assign fill_took = engine_req && acq_gnt;
+  assign host_took = engine_req && host_gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_refused <= '0;
+      fill_gap    <= '1;
+      host_gap    <= '1;
+    end else begin
+      acq_refused <= (acq_req && !acq_gnt) ? acq_refused + 1'b1 : '0;
+      if (fill_took) begin
+        fill_gap <= '0;
+      end else if (fill_gap != '1) begin
+        fill_gap <= fill_gap + 1'b1;
+      end
+      if (host_took) begin
+        host_gap <= '0;
+      end else if (host_gap != '1) begin
+        host_gap <= host_gap + 1'b1;
+      end
+    end
+  end
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_refused <= GAP_W'(FILL_REFUSALS_MAX));
+
+  a_fill_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_took |-> fill_gap >= GAP_W'(FILL_SPACING_MIN - 1));
+
+  a_host_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_took |-> host_gap >= GAP_W'(HOST_SPACING_MIN - 1));
 
   // ===========================================================================
   // Read data one cycle after the grant

@@ -64,6 +64,7 @@ bind wb_code_ram wb_code_ram_chk u_code_ram_chk (
     .acq_we       (acq.we),
     .acq_gnt      (acq.gnt),
     .acq_rvalid   (acq.rvalid),
+    .acq_forced   (acq_forced),
     .host_req     (host.req),
     .host_done    (host.done),
     .host_err     (host.err),

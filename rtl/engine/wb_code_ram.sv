@@ -17,11 +17,14 @@ module wb_code_ram
   localparam int RAM_ADDR_W = $clog2(DEPTH);
   localparam int WINDOW_W = 15;
   localparam int HOST_WAIT_W = 2;
+  localparam int FILL_WAIT_W = 5;
 
   // The engine has priority. A host access that has waited HOST_WAIT_MAX
-  // cycles takes the next cycle, and the engine's request waits instead,
-  // because engine reads have many blocks of slack and the host needs a bound.
+  // cycles, or a fill read that has waited FILL_WAIT_MAX cycles, takes the
+  // next cycle and the engine's request waits instead. The engine's code
+  // window absorbs both forced slots, and the host and the fill need a bound.
   localparam logic [HOST_WAIT_W-1:0] HOST_WAIT_MAX = 2'd2;
+  localparam logic [FILL_WAIT_W-1:0] FILL_WAIT_MAX = 5'd16;
 
   typedef enum logic [1:0] {
     HOST_IDLE = 2'd0,
@@ -101,18 +104,37 @@ module wb_code_ram
   end
 
   // ===========================================================================
+  // Fill wait
+  // ===========================================================================
+  logic [FILL_WAIT_W-1:0] acq_waited;
+  logic                   acq_forced;
+  logic                   acq_gnt;
+
+  // A forced fill read still yields to a host access, so the host bound holds.
+  assign acq_forced = acq.req && (acq_waited == FILL_WAIT_MAX);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_waited <= '0;
+    end else if (!acq.req || acq_gnt) begin
+      acq_waited <= '0;
+    end else if (!acq_forced) begin
+      acq_waited <= acq_waited + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Port arbitration: engine, then host, then acquisition
   // ===========================================================================
   logic                   engine_gnt;
-  logic                   acq_gnt;
   logic                   ram_en;
   logic                   ram_we;
   logic [ RAM_ADDR_W-1:0] ram_addr;
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  assign engine_gnt = rst_n && engine.req && !host_forced;
-  assign acq_gnt    = rst_n && acq.req && !engine.req && !host_pending;
+  assign engine_gnt = rst_n && engine.req && !host_forced && !(acq_forced && !host_pending);
+  assign acq_gnt    = rst_n && acq.req && !host_pending && (!engine.req || acq_forced);
 
   always_comb begin
     ram_en    = engine_gnt || host_gnt || acq_gnt;

@@ -88,6 +88,7 @@ module tb_acq
       .acq_we       (code.we),
       .acq_gnt      (code.gnt),
       .acq_rvalid   (code.rvalid),
+      .acq_forced   (u_code_ram.acq_forced),
       .host_req     (code_host.req),
       .host_done    (code_host.done),
       .host_err     (code_host.err),
@@ -371,6 +372,8 @@ module tb_acq
     logic        [31:0] head;
     logic        [31:0] value;
     logic        [31:0] kn;
+    logic        [31:0] step;
+    logic        [31:0] pass_max;
     logic        [31:0] groups;
     logic        [31:0] bin_count;
     logic               err;
@@ -430,6 +433,7 @@ module tb_acq
 
     // configuration
     kn             = 0;
+    step           = 0;
     groups         = 0;
     bin_count      = 0;
     foreach (offsets[i]) begin
@@ -446,7 +450,13 @@ module tb_acq
       if (offsets[i] == ACQ_DOPP_COUNT) bin_count = values[i][7:0];
       if (offsets[i] == ACQ_COH_LEN) kn = values[i][12:0];
       if (offsets[i] == ACQ_NONCOH) kn = kn * values[i][7:0];
+      if (offsets[i] == ACQ_HYP_STEP) step = values[i][6:0];
     end
+
+    // A pass takes max(K N, ceil(15 step / 8)) cycles plus its setup, because
+    // the replica streams warm their delay lines over 15 hypothesis steps.
+    pass_max = ((15 * step + 7) / 8 > kn) ? (15 * step + 7) / 8 : kn;
+    pass_max = pass_max + PASS_SETUP_MAX;
 
     // START
     reg_write(ACQ_CMD, ACQ_START, err);
@@ -581,10 +591,11 @@ module tb_acq
       $display("PASS %s_fill_time", name);
     end
 
-    // pass time against the specified setup
+    // pass time against the specified bound
     if (passes_seen > 1) begin
-      $display("%s %s_pass_time", (worst_pass <= kn + PASS_SETUP_MAX) ? "PASS" : "FAIL", name);
-      if (worst_pass > kn + PASS_SETUP_MAX) errors++;
+      $display("%s: longest pass %0d cycles, bound %0d", name, worst_pass, pass_max);
+      $display("%s %s_pass_time", (worst_pass <= pass_max) ? "PASS" : "FAIL", name);
+      if (worst_pass > pass_max) errors++;
     end
   endtask
 
@@ -596,6 +607,7 @@ module tb_acq
     string first_dir;
     string first_name;
     string memory_dir;
+    string longest_dir;
     string dir;
     string name;
     int    fd;
@@ -618,6 +630,7 @@ module tb_acq
       case_index = count;
       run_case(dir, name, MODE_VECTOR);
       if (name == "memory_code") memory_dir = dir;
+      if (name == "memory_longest") longest_dir = dir;
       if (count == 0) begin
         first_dir  = dir;
         first_name = name;
@@ -634,6 +647,7 @@ module tb_acq
       run_case(first_dir, {first_name, "_abort"}, MODE_ABORT);
     end
     if (memory_dir != "") run_case(memory_dir, "memory_code_full_load", MODE_FULL_LOAD);
+    if (longest_dir != "") run_case(longest_dir, "memory_longest_full_load", MODE_FULL_LOAD);
     if (count == 0) begin
       $display("FAIL no_cases");
       errors++;

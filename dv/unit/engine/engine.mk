@@ -90,6 +90,16 @@ unit_engine: $(foreach b,$(ENGINE_BUILDS),$(UNIT_ENGINE)/$(b)/Vtb_engine $(UNIT_
 	      fi; \
 	    done; \
 	  done; \
+	  log=$(UNIT_ENGINE)/$$build/code_stress.log; \
+	  if timeout 120 $(UNIT_ENGINE)/$$build/Vtb_engine +seed=1 +code_stress \
+	      +verilator+rand+reset+2 +verilator+seed+1 > $$log 2>&1 \
+	      && grep -q "unit_engine: PASS" $$log; then \
+	    echo "PASS engine_code_stress_$${build} ($$(grep -m1 ' passed, ' $$log))"; \
+	  else \
+	    echo "FAIL engine_code_stress_$${build} (see $$log)"; \
+	    grep -m10 "ERROR\|Error\|Assertion" $$log; \
+	    status=1; \
+	  fi; \
 	done; \
 	if [ $$status -eq 0 ]; then echo "unit_engine: PASS"; else echo "unit_engine: FAIL"; fi; \
 	exit $$status

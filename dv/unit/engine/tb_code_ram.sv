@@ -7,6 +7,8 @@ module tb_code_ram;
 
   localparam int DEPTH = CODE_SLOTS * SLOT_WORDS;
   localparam int HOST_BOUND = 3;
+  localparam int FILL_WAIT = 16;
+  localparam int FILL_REFUSALS_MAX = 19;
   localparam int TRAFFIC = 20000;
   localparam int RESET_CYCLES = 4;
 
@@ -71,16 +73,23 @@ module tb_code_ram;
   int engine_denied;
   int engine_reads;
   int acq_reads;
+  int acq_streak;
+  int acq_streak_max;
+  int fill_refusals;
+  longint fill_last;
+  int fill_spacing_min;
 
   // handshakes sampled at the clock edge
   bit engine_took;
   bit acq_took;
   bit engine_refused;
+  bit acq_refused;
 
   always @(posedge clk) begin
     engine_took    <= engine.req && engine.gnt;
     acq_took       <= acq.req && acq.gnt;
     engine_refused <= rst_n && engine.req && !engine.gnt;
+    acq_refused    <= rst_n && acq.req && !acq.gnt;
   end
 
   // ===========================================================================
@@ -93,7 +102,7 @@ module tb_code_ram;
 
   host_phase_e                   host_phase;
   int                            host_waiting;
-  bit                            host_gap;
+  int                            host_gap;
   longint                        host_start;
   bit                            host_want_err;
   bit                            host_write;
@@ -175,14 +184,34 @@ module tb_code_ram;
       host_accesses++;
       host.req   = 1'b0;
       host_phase = H_IDLE;
-      host_gap   = 1'b1;
-    end else begin
-      host_gap = 1'b0;
+      host_gap   = 2;
+    end else if (host_gap > 0) begin
+      host_gap--;
     end
 
+    // The engine may be refused for a host access that has waited two cycles,
+    // or for a fill read that has waited FILL_WAIT cycles and meets no host
+    // access.
     if (engine_refused) begin
       engine_denied++;
-      check(host_waiting >= 2, "engine refused without a host access waiting two cycles");
+      if (host_waiting < 2) begin
+        fill_refusals++;
+        check(acq_took && acq_streak >= FILL_WAIT, $sformatf(
+              "engine refused for a fill read that waited %0d cycles", acq_streak));
+        if (fill_last >= 0 && int'(cycle - fill_last) < fill_spacing_min)
+          fill_spacing_min = int'(cycle - fill_last);
+        fill_last = cycle;
+      end
+    end
+    if (acq_took) begin
+      check(acq_streak <= FILL_REFUSALS_MAX, $sformatf(
+            "fill read granted after %0d refusals", acq_streak));
+      if (acq_streak > acq_streak_max) acq_streak_max = acq_streak;
+      acq_streak = 0;
+    end else if (acq_refused) begin
+      acq_streak++;
+    end else begin
+      acq_streak = 0;
     end
     if (engine_took) engine_pending = 1'b0;
     if (acq_took) acq_pending = 1'b0;
@@ -201,47 +230,53 @@ module tb_code_ram;
     engine.addr = 13'(engine_last);
     acq.req     = acq_pending;
     acq.addr    = 13'(acq_last);
-    // a registered master presents its next access after the done cycle
-    if (host_enable && host_phase == H_IDLE && !host_gap && rnd() % 3 != 0) host_new();
+    // Like the AHB slave, the master presents its next access two cycles
+    // after the done cycle at the earliest.
+    if (host_enable && host_phase == H_IDLE && host_gap == 0 && rnd() % 3 != 0) host_new();
   endtask
 
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state      = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
-    errors         = 0;
-    checks         = 0;
-    cycle          = 0;
-    engine_pending = 1'b0;
-    acq_pending    = 1'b0;
-    engine_expect  = 1'b0;
-    acq_expect     = 1'b0;
-    engine_denied  = 0;
-    engine_reads   = 0;
-    acq_reads      = 0;
-    host_wait_max  = 0;
-    host_accesses  = 0;
-    host_errs      = 0;
-    host_phase     = H_IDLE;
-    host_waiting   = 0;
-    host_gap       = 1'b0;
-    host_enable    = 1'b0;
-    engine.req     = 1'b0;
-    engine.we      = 1'b0;
-    engine.addr    = '0;
-    engine.wdata   = '0;
-    acq.req        = 1'b0;
-    acq.we         = 1'b0;
-    acq.addr       = '0;
-    acq.wdata      = '0;
-    host.req       = 1'b0;
-    host.we        = 1'b0;
-    host.addr      = '0;
-    host.wdata     = '0;
-    engine_load    = 0;
-    acq_load       = 0;
+    rng_state        = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    errors           = 0;
+    checks           = 0;
+    cycle            = 0;
+    engine_pending   = 1'b0;
+    acq_pending      = 1'b0;
+    engine_expect    = 1'b0;
+    acq_expect       = 1'b0;
+    engine_denied    = 0;
+    engine_reads     = 0;
+    acq_reads        = 0;
+    acq_streak       = 0;
+    acq_streak_max   = 0;
+    fill_refusals    = 0;
+    fill_last        = -1;
+    fill_spacing_min = 1000;
+    host_wait_max    = 0;
+    host_accesses    = 0;
+    host_errs        = 0;
+    host_phase       = H_IDLE;
+    host_waiting     = 0;
+    host_gap         = 0;
+    host_enable      = 1'b0;
+    engine.req       = 1'b0;
+    engine.we        = 1'b0;
+    engine.addr      = '0;
+    engine.wdata     = '0;
+    acq.req          = 1'b0;
+    acq.we           = 1'b0;
+    acq.addr         = '0;
+    acq.wdata        = '0;
+    host.req         = 1'b0;
+    host.we          = 1'b0;
+    host.addr        = '0;
+    host.wdata       = '0;
+    engine_load      = 0;
+    acq_load         = 0;
 
-    rst_n          = 1'b0;
+    rst_n            = 1'b0;
     repeat (RESET_CYCLES) step(1'b1);
     rst_n = 1'b1;
 
@@ -269,6 +304,11 @@ module tb_code_ram;
     engine_load = 100;
     repeat (TRAFFIC) step(1'b0);
 
+    // the fill asking every cycle as well
+    acq_load = 100;
+    repeat (TRAFFIC) step(1'b0);
+    acq_load = 30;
+
     // reset in mid-traffic, then an access in the first cycle after it
     while (host_phase == H_BUSY) step(1'b0);
     host_enable = 1'b0;
@@ -276,6 +316,8 @@ module tb_code_ram;
     repeat (RESET_CYCLES) step(1'b1);
     engine_pending = 1'b0;
     acq_pending = 1'b0;
+    acq_streak = 0;
+    fill_last = -1;
     rst_n = 1'b1;
     host_new();
     host_enable = 1'b1;
@@ -289,7 +331,13 @@ module tb_code_ram;
     $display("  engine reads %0d, refused %0d times, acquisition reads %0d", engine_reads,
              engine_denied, acq_reads);
     $display("  host access to done, at most %0d cycles (bound %0d)", host_wait_max, HOST_BOUND);
-    check(host_errs > 100 && acq_reads > 100 && engine_denied > 100, "traffic mix reached");
+    $display("  engine refused %0d times for the fill, at least %0d cycles apart", fill_refusals,
+             fill_spacing_min);
+    $display("  fill read granted after at most %0d refusals (bound %0d)", acq_streak_max,
+             FILL_REFUSALS_MAX);
+    check(host_errs > 100 && acq_reads > 100 && engine_denied > 100 && fill_refusals > 100,
+          "traffic mix reached");
+    check(fill_spacing_min > FILL_WAIT, "engine refusals for the fill spaced by the fill wait");
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) begin
       $display("unit_code_ram: PASS");

@@ -136,9 +136,94 @@ module tb_engine;
   tb_engine_code u_code (
       .clk   (clk),
       .rst_n (rst_n),
-      .refuse(refuse),
+      .refuse(refuse || forced_slot),
       .code  (code)
   );
+
+  // ===========================================================================
+  // Forced code RAM slots of the host and the fill
+  // ===========================================================================
+  // With +code_stress the engine loses every cycle that the code RAM rule can
+  // give away: a host slot in every fifth cycle, the fastest that the AHB
+  // slave presents code RAM accesses, and a fill slot after each 16 cycles
+  // that the fill has waited.
+  localparam int HOST_SPACING = 5;
+  localparam int FILL_WAIT = 16;
+
+  bit code_stress;
+  int host_phase;
+  int fill_wait;
+  bit host_slot;
+  bit fill_slot;
+  bit forced_slot;
+
+  assign host_slot   = code_stress && (host_phase == 0);
+  assign fill_slot   = code_stress && (fill_wait >= FILL_WAIT) && !host_slot;
+  assign forced_slot = host_slot || fill_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_phase <= 0;
+      fill_wait  <= 0;
+    end else begin
+      host_phase <= (host_phase == HOST_SPACING - 1) ? 0 : host_phase + 1;
+      if (fill_slot || (!code.req && !host_slot)) fill_wait <= 0;
+      else fill_wait <= fill_wait + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Running code windows: no chip from a word that has not arrived
+  // ===========================================================================
+  int window_dry;
+  int window_uses;
+  int run_wait    [2];
+  int run_wait_max[2];
+
+  function automatic bit window_dry_now(input bit issue, input bit run_en, input bit v1,
+                                        input bit v2, input int pos1, input int pos2,
+                                        input int fill0, input int fill1);
+    bit need1;
+    bit need2;
+    need1 = (pos1 >= fill0) || (pos2 == fill0) || ((pos2 > fill0) && (fill1 > 1));
+    need2 = (pos2 > fill0) && (fill1 <= 1);
+    return issue && run_en && ((need1 && !v1) || (need2 && !v2));
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_code_gen.u_track_window.issue && dut.u_code_gen.u_track_window.run_en)
+        window_uses++;
+      if (window_dry_now(
+              dut.u_code_gen.u_track_window.issue,
+              dut.u_code_gen.u_track_window.run_en,
+              dut.u_code_gen.u_track_window.v1,
+              dut.u_code_gen.u_track_window.v2,
+              int'(dut.u_code_gen.u_track_window.pos1),
+              int'(dut.u_code_gen.u_track_window.pos2),
+              int'(dut.u_code_gen.u_track_window.fill0),
+              int'(dut.u_code_gen.u_track_window.fill1)
+          ) || window_dry_now(
+              dut.u_code_gen.u_data_window.issue,
+              dut.u_code_gen.u_data_window.run_en,
+              dut.u_code_gen.u_data_window.v1,
+              dut.u_code_gen.u_data_window.v2,
+              int'(dut.u_code_gen.u_data_window.pos1),
+              int'(dut.u_code_gen.u_data_window.pos2),
+              int'(dut.u_code_gen.u_data_window.fill0),
+              int'(dut.u_code_gen.u_data_window.fill1)
+          )) begin
+        window_dry++;
+      end
+
+      // cycles a running window's read has waited for its grant
+      run_wait[0] = dut.u_code_gen.track_run_req && !dut.u_code_gen.track_run_gnt ?
+          run_wait[0] + 1 : 0;
+      run_wait[1] = dut.u_code_gen.data_run_req && !dut.u_code_gen.data_run_gnt ?
+          run_wait[1] + 1 : 0;
+      for (int w = 0; w < 2; w++) if (run_wait[w] > run_wait_max[w]) run_wait_max[w] = run_wait[w];
+    end
+  end
 
   // ===========================================================================
   // Jobs in flight
@@ -732,7 +817,7 @@ module tb_engine;
       if (stop_hold[ch] > 0) stop_hold[ch]--;
     end
 
-    refuse = (rnd() % 10 == 0);
+    refuse = (rnd() % 10 == 0) && !code_stress;
   endtask
 
   // ===========================================================================
@@ -791,6 +876,16 @@ module tb_engine;
     $display("  setup latency from accept to first block, idle engine: %0d to %0d cycles",
              setup_min, setup_max);
     cover_check("back-to-back visits measured", bubble_pairs >= 100);
+
+    // code windows against the forced slots
+    $display("  code windows: %0d chip uses from a missing word in %0d running uses", window_dry,
+             window_uses);
+    $display("  running window read waited at most %0d cycles (tracking), %0d (data)",
+             run_wait_max[0], run_wait_max[1]);
+    expect_eq("chips taken from a code word not yet read", longint'(window_dry), 0);
+    if (code_stress) begin
+      expect_eq("idle issue cycles between back-to-back visits", longint'(bubble_max), 1);
+    end
 
     // identical records from long and short visits
     foreach (jobs[jid]) begin
@@ -857,6 +952,11 @@ module tb_engine;
   // ===========================================================================
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    code_stress = $test$plusargs("code_stress");
+    window_dry = 0;
+    window_uses = 0;
+    run_wait = '{default: 0};
+    run_wait_max = '{default: 0};
     sched = new(seed, 64'hC2B2_AE3D_27D4_EB4F);
     builder = new(seed);
     meas_rng = new(seed, 64'h5851_F42D_4C95_7F2D);
@@ -938,8 +1038,8 @@ module tb_engine;
       end
     end
 
-    $display("unit_engine (%0d arms, %0d channels, seed %0d): %0d cycles", NUM_ARMS, NUM_CHANNELS,
-             seed, cycle);
+    $display("unit_engine (%0d arms, %0d channels, seed %0d%s): %0d cycles", NUM_ARMS,
+             NUM_CHANNELS, seed, code_stress ? ", forced code RAM slots" : "", cycle);
     final_checks();
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) begin
