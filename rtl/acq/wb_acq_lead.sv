@@ -24,9 +24,11 @@ module wb_acq_lead
   localparam int HIGH_W = RATE_MULT_W - HALF_W;
   localparam int WIN_W = 2 * CODE_WORD_W;
   localparam int WIN_IDX_W = CHIP_OFS_W + 1;
-  localparam int LINE_W = (ACQ_CORRELATORS - 1) * ACQ_STEP_MAX;
-  localparam int LINE_EXT_W = LINE_W + BLOCK_SAMPLES;
   localparam int SHIFT_W = $clog2(ACQ_STEP_MAX);
+  localparam int NEAR_STEP_MAX = BLOCK_SAMPLES - 1;
+  localparam int NEAR_W = (ACQ_CORRELATORS - 1) * NEAR_STEP_MAX;
+  localparam int NEAR_EXT_W = NEAR_W + BLOCK_SAMPLES;
+  localparam int HIST_W = ACQ_STEP_MAX;
 
   // ===========================================================================
   // Code NCO, one block per cycle, in 16-bit halves
@@ -187,34 +189,66 @@ module wb_acq_lead
   end
 
   // ===========================================================================
-  // Tapped delay line, h steps of delay for correlator h
+  // Delay line, h steps of delay for correlator h
   // ===========================================================================
-  // The line holds the last 15 x 64 samples behind the current block, so
-  // sample 8 b + i of correlator h is bit LINE_W + i - h step of
-  // {block b, line}.
-  logic [  LINE_W-1:0] line;
-  logic [LINE_EXT_W-1:0] line_ext;
-  logic [   SHIFT_W-1:0] step_index;
+  // Correlator h takes the replica of correlator h - 1 one step later. A step
+  // of eight samples or more comes from the last eight blocks of that replica,
+  // so every tap shifts a 64-bit history by one amount instead of choosing
+  // among h x 64 positions. A shorter step would need the block in flight,
+  // so it comes from the last 105 samples of the leading replica.
+  logic [         NEAR_W-1:0]             near;
+  logic [     NEAR_EXT_W-1:0]             near_ext;
+  logic [        SHIFT_W-1:0]             step_index;
+  logic [        SHIFT_W-1:0]             far_shift;
+  logic                                   step_near;
+  logic [ACQ_CORRELATORS-2:0][HIST_W-1:0] history;
 
-  assign line_ext = {newest, line};
+  assign near_ext   = {newest, near};
+  assign history[0] = near[NEAR_W-1-:HIST_W];
 
   always_ff @(posedge clk) begin
-    line       <= line_ext[LINE_EXT_W-1:BLOCK_SAMPLES];
+    near       <= near_ext[NEAR_EXT_W-1:BLOCK_SAMPLES];
     step_index <= SHIFT_W'(hyp_step - STEP_W'(1));
+    step_near  <= (hyp_step <= STEP_W'(NEAR_STEP_MAX));
   end
 
+  // the history holds 64 - step samples before the wanted ones
+  assign far_shift = ~step_index;
+
+  // Shift by the largest amount first, so each later stage is narrower.
+  function automatic logic [BLOCK_SAMPLES-1:0] pick(input logic [HIST_W-1:0] samples,
+                                                    input logic [SHIFT_W-1:0] amount);
+    logic [HIST_W-1:0] shifted;
+    shifted = samples;
+    for (int b = SHIFT_W - 1; b >= 0; b--) begin
+      if (amount[b]) shifted = shifted >> (1 << b);
+    end
+    return shifted[BLOCK_SAMPLES-1:0];
+  endfunction
+
   for (genvar h = 1; h < ACQ_CORRELATORS; h++) begin : g_tap
-    logic [ACQ_STEP_MAX-1:0][BLOCK_SAMPLES-1:0] choice;
+    logic [NEAR_STEP_MAX-1:0][BLOCK_SAMPLES-1:0] near_choice;
+    logic [BLOCK_SAMPLES-1:0]                    far;
+    logic [BLOCK_SAMPLES-1:0]                    tap;
 
     always_comb begin
-      for (int k = 0; k < ACQ_STEP_MAX; k++) begin
-        choice[k] = line_ext[LINE_W-h*(k+1)+:BLOCK_SAMPLES];
+      for (int k = 0; k < NEAR_STEP_MAX; k++) begin
+        near_choice[k] = near_ext[NEAR_W-h*(k+1)+:BLOCK_SAMPLES];
       end
     end
 
-    // registered, because the tap select fans out to every correlator
+    assign far = pick(history[h-1], far_shift);
+    assign tap = step_near ? near_choice[step_index[2:0]] : far;
+
+    // registered, because the tap fans out to every correlator
     always_ff @(posedge clk) begin
-      taps[h] <= choice[step_index];
+      taps[h] <= tap;
+    end
+
+    if (h < ACQ_CORRELATORS - 1) begin : g_history
+      always_ff @(posedge clk) begin
+        history[h] <= {tap, history[h][HIST_W-1:BLOCK_SAMPLES]};
+      end
     end
   end
 

@@ -221,6 +221,45 @@ module tb_acq
   end
 
   // ---------------------------------------------------------------------------
+  // Correlator taps against a shared delay line
+  // ---------------------------------------------------------------------------
+  // Every block that a correlator takes must hold, for correlator h, the
+  // samples of tap 0 from h steps earlier, as one line shared by the taps
+  // would give them.
+  localparam int TAP_BLOCKS = 256;
+
+  logic   [BLOCK_SAMPLES-1:0] tap_line       [2][TAP_BLOCKS];
+  longint                     tap_cycle = 0;
+  int                         tap_errors = 0;
+  int                         tap_checks = 0;
+
+  always @(posedge clk) begin
+    int                           stream;
+    longint                       first;
+    logic   [2*BLOCK_SAMPLES-1:0] pair;
+    logic   [  BLOCK_SAMPLES-1:0] expected;
+    for (int k = 0; k < 2; k++) tap_line[k][tap_cycle%TAP_BLOCKS] = u_dut.taps[k][0];
+    if (u_dut.u_corr.mix_valid && tap_cycle >= TAP_BLOCKS) begin
+      stream = int'(u_dut.u_corr.mix_flags.stream);
+      for (int h = 1; h < ACQ_CORRELATORS; h++) begin
+        first = BLOCK_SAMPLES * tap_cycle - h * int'(u_dut.hyp_step);
+        pair = {
+          tap_line[stream][(first/BLOCK_SAMPLES+1)%TAP_BLOCKS],
+          tap_line[stream][(first/BLOCK_SAMPLES)%TAP_BLOCKS]
+        };
+        expected = BLOCK_SAMPLES'(pair >> (first % BLOCK_SAMPLES));
+        tap_checks++;
+        if (u_dut.taps[stream][h] !== expected) begin
+          if (tap_errors < 10)
+            $display("tap %0d of stream %0d differs at step %0d", h, stream, u_dut.hyp_step);
+          tap_errors++;
+        end
+      end
+    end
+    tap_cycle++;
+  end
+
+  // ---------------------------------------------------------------------------
   // Case files
   // ---------------------------------------------------------------------------
   int errors;
@@ -600,6 +639,61 @@ module tb_acq
   endtask
 
   // ---------------------------------------------------------------------------
+  // Every hypothesis step on the snapshot just searched
+  // ---------------------------------------------------------------------------
+  // Runs after a case with 16 hypotheses, a short coherent length and a period
+  // that every step fits, and checks the taps and the pass time of each step.
+  task automatic step_sweep(input string name);
+    logic   [31:0] value;
+    logic   [31:0] kn;
+    logic   [31:0] pass_max;
+    logic          err;
+    int            mismatches;
+    int            errors_before;
+    longint        worst;
+
+    mismatches    = 0;
+    errors_before = tap_errors;
+    worst         = 0;
+    reg_read(ACQ_COH_LEN, kn, err);
+    kn = kn[12:0];
+    reg_read(ACQ_NONCOH, value, err);
+    kn = kn * value[7:0];
+    reg_write(ACQ_CTRL, 32'h0, err);
+    if (err) mismatches++;
+    for (int step = 1; step <= ACQ_STEP_MAX; step++) begin
+      reg_write(ACQ_HYP_STEP, step, err);
+      if (err) mismatches++;
+      passes_seen = 0;
+      worst_pass  = 0;
+      reg_write(ACQ_CMD, ACQ_START, err);
+      if (err) begin
+        $display("%s: START refused at step %0d", name, step);
+        mismatches++;
+        continue;
+      end
+      do begin
+        repeat (16) @(posedge clk);
+        #1;
+        reg_read(ACQ_STATUS, value, err);
+      end while (value[2:0] == ACQ_SEARCHING);
+      if (value[2:0] != ACQ_DONE) mismatches++;
+      pass_max = ((15 * step + 7) / 8 > kn) ? (15 * step + 7) / 8 : kn;
+      pass_max = pass_max + PASS_SETUP_MAX;
+      if (worst_pass > pass_max) begin
+        $display("%s: step %0d, pass of %0d cycles, bound %0d", name, step, worst_pass, pass_max);
+        mismatches++;
+      end
+      if (worst_pass > worst) worst = worst_pass;
+    end
+    $display("%s: steps 1 to %0d, %0d tap checks in all, longest pass %0d cycles", name,
+             ACQ_STEP_MAX, tap_checks, worst);
+    if (tap_errors != errors_before) mismatches++;
+    $display("%s %s", (mismatches == 0) ? "PASS" : "FAIL", name);
+    if (mismatches != 0) errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Case list
   // ---------------------------------------------------------------------------
   initial begin
@@ -631,6 +725,7 @@ module tb_acq
       run_case(dir, name, MODE_VECTOR);
       if (name == "memory_code") memory_dir = dir;
       if (name == "memory_longest") longest_dir = dir;
+      if (name == "bounds_step_ahead") step_sweep("step_sweep");
       if (count == 0) begin
         first_dir  = dir;
         first_name = name;
@@ -652,6 +747,9 @@ module tb_acq
       $display("FAIL no_cases");
       errors++;
     end
+    $display("%s correlator_taps (%0d checks, %0d wrong)",
+             (tap_errors == 0 && tap_checks > 0) ? "PASS" : "FAIL", tap_checks, tap_errors);
+    if (tap_errors != 0 || tap_checks == 0) errors++;
     $finish;
   end
 
