@@ -1228,7 +1228,7 @@ back-to-back visits keep their single idle cycle. In the last run a running
 window's read waited at most 9 cycles. ``make unit_acq``
 (``memory_code_full_load`` and ``memory_longest_full_load``) measures the
 fill while the engine requests in every cycle and the host reads at random.
-In the last run the 10,240-chip code filled in 5,866 cycles.
+In the last run the 10,240-chip code filled in 5,856 cycles.
 
 The START checks of section 14.4 use the head of two cycles before the
 response.

@@ -114,9 +114,7 @@ module wb_code_ram
   assign acq_forced = acq.req && (acq_waited == FILL_WAIT_MAX);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acq_waited <= '0;
-    end else if (!acq.req || acq_gnt) begin
+    if (!rst_n || !acq.req || acq_gnt) begin
       acq_waited <= '0;
     end else if (!acq_forced) begin
       acq_waited <= acq_waited + 1'b1;
