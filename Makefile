@@ -11,7 +11,7 @@ PYTHON     ?= python3
 VBUILD     := $(PYTHON) dv/vbuild.py --verilator $(VERILATOR)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model formal synth mutants mutants-ci regs clean
+.PHONY: all lint elab test model formal synth pnr lint-blocks mutants mutants-ci regs clean
 .DEFAULT_GOAL := all
 
 all: lint elab test
@@ -19,7 +19,7 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every build, with and without checkers
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-blocks
 
 lint-%:
 	@echo "== lint $*"
@@ -58,6 +58,22 @@ formal: $(patsubst dv/formal/%/,formal_%,$(sort $(dir $(wildcard dv/formal/*/*.s
 
 synth:
 	bash syn/run_synth.sh
+
+# Layout of the hardened blocks, for example make pnr BLOCK=engine
+BLOCK ?=
+pnr:
+	bash syn/run_pnr.sh $(BLOCK)
+
+# A wrapper carries one side of each interface and a block uses only part of
+# the shared packages, so unused signals and parameters are not reported here.
+BLOCK_TOPS := wb_acq_block wb_engine_block wb_sched_block
+lint-blocks:
+	@for top in $(BLOCK_TOPS); do \
+	  echo "== lint $$top"; \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+	    --top-module $$top -f rtl/blocks.f || exit 1; \
+	  $(SLANG) --quiet --top $$top -f rtl/blocks.f || exit 1; \
+	done
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py

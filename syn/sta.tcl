@@ -1,5 +1,5 @@
 # =============================================================================
-# sta.tcl : slow-corner timing of the synthesized netlist
+# sta.tcl : timing of a synthesized or routed netlist
 # =============================================================================
 set out $::env(WB_OUT)
 file mkdir $out
@@ -8,8 +8,18 @@ foreach lib $::env(WB_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(WB_NETLIST)
-link_design wb_gnss_top
+if {[info exists ::env(WB_TOP)]} {
+  link_design $::env(WB_TOP)
+} else {
+  link_design wb_gnss_top
+}
 read_sdc $::env(WB_SDC)
+
+# a routed netlist brings its clock tree and extracted parasitics
+if {[info exists ::env(WB_SPEF)]} {
+  set_propagated_clock [all_clocks]
+  read_spef $::env(WB_SPEF)
+}
 
 # paths with less slack than this before placement are listed one by one
 set near_margin_ps 250
@@ -111,6 +121,7 @@ puts $channel "worst_slack_from_registers_ps $from_registers"
 puts $channel "worst_slack_from_inputs_ps $from_inputs"
 puts $channel "worst_slack_to_outputs_ps $to_outputs"
 puts $channel "worst_hold_slack_ps [format %.1f [worst_slack -min]]"
+puts $channel "total_negative_hold_slack_ps [format %.1f [total_negative_slack -min]]"
 puts $channel "flip_flops $flops"
 puts $channel "latches [llength [all_registers -level_sensitive]]"
 puts $channel "near_margin_ps $near_margin_ps"
@@ -123,3 +134,5 @@ close $channel
 report_checks -path_delay max -to [get_clocks clk] -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/worst_paths.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
+report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $out/hold_paths.rpt

@@ -1,0 +1,7 @@
+// =============================================================================
+// blocks.f : flat-port wrappers of the hardened blocks, large build
+// =============================================================================
+-f rtl/large.f
+rtl/blocks/wb_acq_block.sv
+rtl/blocks/wb_engine_block.sv
+rtl/blocks/wb_sched_block.sv

@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_pnr.sh : lay out hardened blocks and report them
+# =============================================================================
+set -euo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+
+# --report reads finished layouts again without running the flow
+layout=1
+if [ "${1:-}" = "--report" ]; then
+  layout=0
+  shift
+fi
+blocks=("$@")
+if [ ${#blocks[@]} -eq 0 ]; then
+  blocks=(engine sched acq)
+fi
+
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
+for tool in make yosys openroad sta python3; do
+  command -v "$tool" > /dev/null || { echo "run_pnr: $tool not found" >&2; exit 1; }
+done
+
+# One block at a time on four cores keeps the peak near 14 GB.
+cores=${NUM_CORES:-4}
+export TMPDIR=/tmp
+export WB_ROOT="$root"
+export WB_BUILD=large
+
+# The flow gets source files only, so comments, options and nested lists go.
+files=$( (cat "$root/rtl/large.f"; cat "$root/rtl/blocks.f") \
+         | grep -v -e '^\s*//' -e '^\s*#' -e '^\s*-' -e '^\s*$' \
+         | grep -v '\.f$' | sed "s#^#$root/#" | tr '\n' ' ')
+
+flow() {
+  local block=$1
+  shift
+  WB_VERILOG_FILES="$files" make -C "$root/build/pnr_$block" -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/blocks/$block/config.mk" WORK_HOME="$root/build/pnr_$block" \
+    NUM_CORES="$cores" "$@"
+}
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+for block in "${blocks[@]}"; do
+  [ -f "$root/syn/blocks/$block/config.mk" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
+  [ "$layout" -eq 1 ] || continue
+  work="$root/build/pnr_$block"
+  rm -rf "$work"
+  mkdir -p "$work"
+
+  echo "== pnr $block ($(date -u +%H:%M) UTC)"
+  if ! flow "$block" finish generate_abstract > "$work/flow.log" 2>&1; then
+    tail -n 30 "$work/flow.log" >&2
+    echo "run_pnr: layout of $block failed" >&2
+    exit 1
+  fi
+done
+
+# -----------------------------------------------------------------------------
+# Timing, setup at WC and hold at BC
+# -----------------------------------------------------------------------------
+for block in "${blocks[@]}"; do
+  work="$root/build/pnr_$block"
+  results="$work/results/asap7/wb_${block}_block/base"
+  for file in 6_final.v 6_final.sdc 6_final.spef; do
+    [ -s "$results/$file" ] || { echo "run_pnr: $results/$file missing" >&2; exit 1; }
+  done
+
+  for corner in WC BC; do
+    libs=$(flow "$block" -s "print-${corner}_LIB_FILES" | sed -n "s/^${corner}_LIB_FILES: //p")
+    [ -n "$libs" ] || { echo "run_pnr: no $corner libraries from the flow" >&2; exit 1; }
+
+    echo "== sta $block $corner"
+    WB_NETLIST="$results/6_final.v" WB_SDC="$results/6_final.sdc" \
+      WB_SPEF="$results/6_final.spef" WB_TOP="wb_${block}_block" WB_LIBS="$libs" \
+      WB_OUT="$work/sta_$corner" sta -no_splash -exit "$root/syn/sta.tcl" \
+      > "$work/sta_$corner.log" 2>&1 \
+      || { tail -n 20 "$work/sta_$corner.log" >&2; echo "run_pnr: sta of $block failed" >&2; exit 1; }
+  done
+done
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+python3 "$root/syn/pnr_report.py" "${blocks[@]/#/$root/build/pnr_}" \
+  | tee "$root/build/pnr_report.txt"
