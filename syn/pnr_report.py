@@ -52,7 +52,13 @@ def read_summary(path, keys):
             raise ReportError(f"{path}: no {key}")
     if float(summary["clock_period_ps"]) != CLOCK_PERIOD_PS:
         raise ReportError(f"{path}: clk period {summary['clock_period_ps']} ps")
-    return {key: float(summary[key]) for key in keys}
+    values = {}
+    for key in keys:
+        try:
+            values[key] = None if summary[key] == "none" else float(summary[key])
+        except ValueError as error:
+            raise ReportError(f"{path}: {key} {summary[key]} unparsed") from error
+    return values
 
 
 def read_metrics(path, keys):
@@ -87,12 +93,20 @@ def read_step(path):
 # -----------------------------------------------------------------------------
 def block_figures(work):
     block = work.name.removeprefix("pnr_")
-    design = "wb_gnss_top" if block == "top" else f"wb_{block}_block"
+    designs = sorted(path.name for path in (work / "logs" / "asap7").glob("*"))
+    if len(designs) != 1:
+        raise ReportError(f"{work}: expected one design, found {designs}")
+    design = designs[0]
     logs = work / "logs" / "asap7" / design / "base"
     results = work / "results" / "asap7" / design / "base"
 
-    setup = read_summary(work / "sta_WC" / "summary.txt",
-                         ["worst_setup_slack_all_clocks_ps", "total_negative_slack_ps"])
+    setup = read_summary(work / "sta_WC" / "summary.txt", [
+        "worst_setup_slack_all_clocks_ps",
+        "total_negative_slack_ps",
+        "worst_slack_from_registers_ps",
+        "worst_slack_from_inputs_ps",
+        "worst_slack_to_outputs_ps",
+    ])
     hold = read_summary(work / "sta_BC" / "summary.txt",
                         ["worst_hold_slack_ps", "total_negative_hold_slack_ps"])
     final = read_metrics(logs / "6_report.json", [
@@ -114,6 +128,9 @@ def block_figures(work):
     figures = [
         ("Setup WNS at WC (ps)", setup["worst_setup_slack_all_clocks_ps"], ">= 0"),
         ("Setup TNS at WC (ps)", setup["total_negative_slack_ps"], None),
+        ("  from registers (ps)", setup["worst_slack_from_registers_ps"], None),
+        ("  from inputs (ps)", setup["worst_slack_from_inputs_ps"], None),
+        ("  to outputs (ps)", setup["worst_slack_to_outputs_ps"], None),
         ("Hold WNS at BC (ps)", hold["worst_hold_slack_ps"], ">= 0"),
         ("Hold TNS at BC (ps)", hold["total_negative_hold_slack_ps"], None),
         ("Clock skew (ps)", final["finish__clock__skew__setup"], None),
@@ -130,7 +147,9 @@ def block_figures(work):
 def misses(figures, steps):
     found = []
     for name, value, target in figures:
-        if target == ">= 0" and value < 0:
+        if target and value is None:
+            found.append(f"{name} not measured")
+        elif target == ">= 0" and value < 0:
             found.append(f"{name} {value:.1f}")
         if target == "== 0" and value != 0:
             found.append(f"{name} {value:.0f}")
@@ -154,7 +173,12 @@ def main(works):
 
         print(f"== {block}")
         for name, value, target in figures:
-            text = f"{value:,.1f}" if value != int(value) else f"{value:,.0f}"
+            if value is None:
+                text = "none"
+            elif value != int(value):
+                text = f"{value:,.1f}"
+            else:
+                text = f"{value:,.0f}"
             print(f"  {name:<24} {text:>12}  {target or ''}")
         print(f"  {'Step':<24} {'Time (s)':>12}  Peak memory (GB)")
         for step, elapsed, memory in steps:

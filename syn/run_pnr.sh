@@ -13,7 +13,7 @@ if [ "${1:-}" = "--report" ]; then
 fi
 blocks=("$@")
 if [ ${#blocks[@]} -eq 0 ]; then
-  blocks=(engine sched acq)
+  blocks=(engine sched acq_corr acq_lead)
 fi
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
@@ -63,7 +63,8 @@ done
 # -----------------------------------------------------------------------------
 for block in "${blocks[@]}"; do
   work="$root/build/pnr_$block"
-  results="$work/results/asap7/wb_${block}_block/base"
+  design=$(flow "$block" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+  results="$work/results/asap7/$design/base"
   for file in 6_final.v 6_final.sdc 6_final.spef; do
     [ -s "$results/$file" ] || { echo "run_pnr: $results/$file missing" >&2; exit 1; }
   done
@@ -74,7 +75,7 @@ for block in "${blocks[@]}"; do
 
     echo "== sta $block $corner"
     WB_NETLIST="$results/6_final.v" WB_SDC="$results/6_final.sdc" \
-      WB_SPEF="$results/6_final.spef" WB_TOP="wb_${block}_block" WB_LIBS="$libs" \
+      WB_SPEF="$results/6_final.spef" WB_TOP="$design" WB_LIBS="$libs" \
       WB_OUT="$work/sta_$corner" sta -no_splash -exit "$root/syn/sta.tcl" \
       > "$work/sta_$corner.log" 2>&1 \
       || { tail -n 20 "$work/sta_$corner.log" >&2; echo "run_pnr: sta of $block failed" >&2; exit 1; }

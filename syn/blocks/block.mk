@@ -5,6 +5,14 @@ include $(WB_ROOT)/syn/config.mk
 
 export SDC_FILE            = $(WB_ROOT)/syn/blocks/block.sdc
 
+# Timing repair
+# The floorplan only removes the synthesis buffers, and later repairs work on
+# the worst 5% of violating endpoints, because a boundary path that misses its
+# budget otherwise keeps the repair loops running for hours.
+export REMOVE_ABC_BUFFERS  = 1
+export TNS_END_PERCENT     = 5
+export SKIP_LAST_GASP      = 1
+
 # The global router's incremental repair is skipped, because after a missed
 # clock it can leave the detailed router stopped at DRT-9419.
 export SKIP_INCREMENTAL_REPAIR = 1

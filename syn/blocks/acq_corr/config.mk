@@ -1,10 +1,10 @@
 # =============================================================================
-# config.mk : layout settings of the acquisition unit block
+# config.mk : layout settings of the acquisition correlators
 # =============================================================================
 include $(WB_ROOT)/syn/blocks/block.mk
 
-export DESIGN_NAME         = wb_acq_block
-export DESIGN_NICKNAME     = wb_acq_block
+export DESIGN_NAME         = wb_acq_corr
+export DESIGN_NICKNAME     = wb_acq_corr
 
-export CORE_UTILIZATION    = 40
+export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.60

@@ -1,0 +1,208 @@
+.. ============================================================================
+.. layout.rst : ASAP7 layout of the large build
+.. ============================================================================
+
+==============================
+Whitebeam-GNSS Layout Results
+==============================
+
+1. Design
+=========
+
+The large build is too big for one run of the stock OpenROAD flow on a
+24 GB machine, because the flow takes about 18 GB for 60,000 ASAP7 cells and
+the build has 194,830. Its largest units are therefore laid out as hardened
+blocks, each from its own ``syn/blocks/<block>/config.mk``. Every block
+shares the settings of ``syn/config.mk`` and ``syn/blocks/block.mk`` and the
+constraints of ``syn/blocks/block.sdc``, and it ends with the abstract (LEF
+and Liberty) that ``make generate_abstract`` writes for the parent.
+
+A unit whose ports are SystemVerilog interfaces is hardened through a
+wrapper with flat ports under ``rtl/blocks/`` (file list ``rtl/blocks.f``).
+A wrapper holds the unit, one instance of each of its interfaces and the
+assignments between ports and interface signals, and nothing else. The
+shipped top ``wb_gnss_top`` and its file lists do not use the wrappers.
+``make lint`` checks them with Verilator and slang, with the unused-signal
+and unused-parameter warnings turned off, because a wrapper drives only one
+side of each interface.
+
+The blocks are listed below.
+
+.. table:: Hardened blocks
+
+   ============ =================== =============================================
+   Block        Top module          Content
+   ============ =================== =============================================
+   engine       ``wb_engine_block`` correlator engine, through its wrapper
+   sched        ``wb_sched_block``  channel scheduler and state banks, through
+                                    its wrapper
+   acq_corr     ``wb_acq_corr``     acquisition correlators
+   acq_lead     ``wb_acq_lead``     one acquisition replica stream (two are
+                                    instantiated)
+   ============ =================== =============================================
+
+The acquisition unit synthesizes to 72,221 cells on its own, which is more
+than one run can take, so it is laid out unit by unit as allowed for a block
+past 40,000 cells. Its sub-units have flat ports and need no wrapper. The
+wrapper ``wb_acq_block`` is kept for the assembly of the top.
+
+``make pnr`` lays out every block one after the other on four cores, times
+each routed block at both corners and prints the figures of section 4 to
+``build/pnr_report.txt``. ``make pnr BLOCK=engine`` runs one block, and
+``bash syn/run_pnr.sh --report engine`` reads a finished layout again. The
+target fails when a step fails, when a report or a section of one is missing
+or cannot be parsed, and when a figure misses its target.
+
+2. Flow settings
+================
+
+The settings that differ from the platform defaults are listed below, in
+addition to those of the synthesis flow (synthesis results, section 2).
+
+.. table:: Layout settings
+
+   ============================ =================================================
+   Setting                      Value
+   ============================ =================================================
+   Corners                      WC for setup, BC for hold (``CORNERS = WC BC``)
+   Macro halo                   2 um on each side (``MACRO_PLACE_HALO = 2 2``)
+   Core utilization             40% (45% for acq_corr), macros included
+   Placement density            0.60
+   Floorplan repair             none, the synthesis buffers are removed
+                                (``REMOVE_ABC_BUFFERS = 1``)
+   Repair effort                worst 5% of violating endpoints
+                                (``TNS_END_PERCENT = 5``), no last-gasp pass
+   Incremental repair           skipped in global routing
+                                (``SKIP_INCREMENTAL_REPAIR = 1``)
+   Cores                        4 (``NUM_CORES``)
+   ============================ =================================================
+
+The repair limits keep the run time bounded, because a boundary path that
+misses its budget (section 3) otherwise keeps the repair loops busy for
+hours. The incremental repair of the global router is skipped, because after
+a missed clock it can leave the detailed router stopped at DRT-9419.
+
+A routed block is timed by OpenSTA (``syn/sta.tcl``) on the netlist, the
+SDC and the extracted parasitics that the flow writes, with propagated clocks,
+once with the WC libraries for setup and once with the BC libraries for hold.
+
+3. Boundary budget
+==================
+
+Every path between two blocks is split into three shares of the 1,667 ps
+cycle, as listed below.
+
+.. table:: Boundary budget of a block-to-block path
+
+   ============================== ========
+   Share                          Time
+   ============================== ========
+   Inside the driving block       733 ps
+   Top-level wire                 200 ps
+   Inside the receiving block     734 ps
+   ============================== ========
+
+Each block input therefore has a maximum input delay of 933 ps and each
+output a maximum output delay of 933 ps, the other side's share and the wire
+together. The minimum delay on every port is 50 ps. The ports are not
+registered, because the wrappers must keep the cycle timing of the shipped
+units. The budget does not include the insertion delay of a block's clock
+tree, which the top's clock tree must balance.
+
+A combinational path from an input port to an output port of one block
+cannot be met under this rule, because its neighbours already take the whole
+cycle. The engine has one such path, from ``visit_stop_mask`` to
+``ring_rd_en`` (497 ps inside the engine before placement), which runs from
+the scheduler through the engine into the sample ring's macro enable at the
+top.
+
+4. Results
+==========
+
+Results are given in section 4 of the report printed by ``make pnr``.
+
+5. Acquisition area by sub-unit
+===============================
+
+The acquisition unit was synthesized on its own with the flow's hierarchical
+synthesis (``SYNTH_HIERARCHICAL = 1``, every module kept), which gives the
+cells of each sub-unit below. The sum, 72,221 cells and 24,069 um2, is above
+the flat figure of 68,062 cells (synthesis results, section 3), because no
+logic is shared across a kept boundary.
+
+.. table:: Acquisition cells by sub-unit, hierarchical synthesis
+
+   ======================== ======== =========== ============ ===============
+   Sub-unit                 Cells    Flip-flops  Area (um2)   Macros
+   ======================== ======== =========== ============ ===============
+   ``u_corr``               18,313   1,534       2,323.7
+   ``u_replica`` stream 1   13,258   1,276       1,561.5      2 x 256x32
+   ``u_replica`` stream 0   13,229   1,276       1,556.7      2 x 256x32
+   ``u_power``              7,013    1,190       992.2
+   ``u_regs``               4,738    641         641.7
+   ``u_seq``                3,627    571         518.6
+   ``u_phase``              3,383    493         472.3
+   ``u_peak``               2,660    460         387.6
+   ``u_fill``               2,651    301         348.5
+   ``u_mix``                1,646    269         244.0
+   ``u_replica`` other      891      149         135.9
+   ``u_capture``            639      55          79.4
+   ``u_capture`` snapshots  158      2           13,430.1     4 x 2048x39
+   ``u_replica`` buffers    4        0           1,375.9      (above)
+   ``u_acq`` own logic      11       1           1.1
+   ======================== ======== =========== ============ ===============
+
+The correlators and the two replica streams hold 62% of the cells. A replica
+stream costs about as much as the correlators it feeds.
+
+6. Write-back buffer and accumulator start values
+=================================================
+
+The scheduler's write-back buffer uses 4 rows of 19 register-file macros
+(fakeregfile_32x46, 851 bits a row) and the engine's accumulator start
+values 3 rows of 7 more (288 bits a row). Both are compared below by the
+area they take in the floorplan: the macro's LEF outline with the 2 um halo
+on every side, against the cell area of the same storage in flip-flops
+(DFFHQx4, 0.3645 um2, the flop the flow maps), a write-enable multiplexer
+per bit (AO22x1, 0.1312 um2), a read multiplexer per output bit and a read
+data register, because the macro's read data appears one cycle after the
+address.
+
+.. table:: Placed area of the two stores
+
+   ======================== =========== ================== ===================
+   Store                    Bits        Macros with halo   Flip-flops and
+                                                           multiplexers
+   ======================== =========== ================== ===================
+   Write-back buffer        4 x 851     19 x 209.7 = 3,984 2,295 um2
+                                        um2
+   Accumulator start values 3 x 288     7 x 209.7 = 1,468  584 um2
+                                        um2
+   ======================== =========== ================== ===================
+
+A fakeregfile_32x46 is 6.08 by 16.80 um, or 209.7 um2 with its halo. The
+flip-flop version of the write-back buffer takes 3,404 x (0.3645 + 0.1312)
+um2 for storage, 851 x 0.35 um2 for a four-way read multiplexer (two AO22
+and an OR2) and 851 x 0.3645 um2 for the read register. The accumulator
+start values take 864 x 0.4957 um2, 288 x 0.175 um2 (one AO222 for three
+rows) and 288 x 0.3645 um2.
+
+Flip-flops take less placed area in both stores, by 42% and 60%, and they
+would remove 26 of the 75 macros from the floorplan. Without the halo the
+write-back buffer's macros (1,941 um2) would be the smaller of the two. The
+RAM wrapper ``wb_ram_1r1w`` has no flip-flop build, so the choice is not a
+parameter of the wrapper or of its instantiations in
+``rtl/sched/wb_sched_visit.sv`` and ``rtl/engine/wb_accum.sv``, and the
+stores are left in macros in this release.
+
+7. Not run
+==========
+
+The following has not been run, and section 4 says nothing about it:
+
+- the assembly of the top from the block abstracts
+- the part of the acquisition unit outside its correlators and replica
+  streams, and the units that are not hardened (loop assist, measurement,
+  host, ingest, dump and code RAM), which belong to the top's own run
+- the gate-level test of the synthesized netlist and the X-start reset check
+  in Icarus
