@@ -102,12 +102,32 @@ cycle, as listed below.
    Inside the receiving block     734 ps
    ============================== ========
 
-Each block input therefore has a maximum input delay of 933 ps and each
-output a maximum output delay of 933 ps, the other side's share and the wire
-together. The minimum delay on every port is 50 ps. The ports are not
-registered, because the wrappers must keep the cycle timing of the shipped
-units. The budget does not include the insertion delay of a block's clock
-tree, which the top's clock tree must balance.
+Port delays are given from the clock at the flops of the neighbouring
+block, which the top must balance to the same insertion delay as the block's
+own tree. This insertion delay is set to 300 ps in ``syn/blocks/block.sdc``.
+The delays on every port are listed below.
+
+.. table:: Port delays of a block
+
+   ============ ================================ ================================
+   Port         Maximum delay                    Minimum delay
+   ============ ================================ ================================
+   Input        933 + 300 = 1,233 ps             50 + 300 = 350 ps
+   Output       933 - 300 = 633 ps               50 - 300 = -250 ps
+   ============ ================================ ================================
+
+The ports are not registered, because the wrappers must keep the cycle
+timing of the shipped units. Without the insertion delay in the port delays
+the engine's first clock tree run found hold violations at 2,098 endpoints,
+worst at the data inputs of the accumulator start values, which are fed
+straight from ``visit_start_acc`` (-342 ps). Its hold repair stopped at the
+buffer limit after 10,745 buffers with -187 ps left.
+
+Before placement the engine already needs more than its share on some ports:
+up to 784 ps from an input (``visit_stop_mask`` to the data code window) and
+up to 914 ps to an output (``code_addr``), against 734 and 733 ps. These
+paths need a register at the boundary or a budget agreed with the unit on
+the other side (the scheduler and the code RAM).
 
 A combinational path from an input port to an output port of one block
 cannot be met under this rule, because its neighbours already take the whole

@@ -10,7 +10,8 @@ from pathlib import Path
 CLOCK_PERIOD_PS = 1667
 MEMORY_LIMIT_KB = 24 * 1024 * 1024
 
-# Steps whose log must carry a run-time line, in flow order
+# Steps whose log must carry a run-time line. Every other step log that has
+# one is listed too.
 STEPS = [
     "1_2_yosys",
     "2_1_floorplan",
@@ -120,7 +121,9 @@ def block_figures(work):
         "detailedroute__route__drc_errors",
         "detailedroute__antenna__violating__nets",
     ])
-    steps = [(step, *read_step(logs / f"{step}.log")) for step in STEPS]
+    names = sorted(set(STEPS) | {path.stem for path in logs.glob("*.log")
+                                 if not path.stem.endswith(".tmp")})
+    steps = [(name, *read_step(logs / f"{name}.log")) for name in names]
     for suffix in ("lef", "lib"):
         if not (results / f"{design}.{suffix}").is_file():
             raise ReportError(f"{results / design}.{suffix} missing")

@@ -12,6 +12,12 @@ set block_budget 733
 set port_delay   [expr {$wire_budget + $block_budget}]
 set hold_delay   50
 
+# Port delays are given from the clock at the flops of the neighbouring block,
+# which the top balances to the same insertion delay as this block's own tree.
+# Without it every input held in a register file failed hold by the tree's
+# full insertion delay.
+set clock_insertion 300
+
 # -----------------------------------------------------------------------------
 # Clock
 # -----------------------------------------------------------------------------
@@ -23,7 +29,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set block_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set block_outputs [all_outputs]
 
-set_input_delay  -clock clk -max $port_delay $block_inputs
-set_input_delay  -clock clk -min $hold_delay $block_inputs
-set_output_delay -clock clk -max $port_delay $block_outputs
-set_output_delay -clock clk -min $hold_delay $block_outputs
+set_input_delay  -clock clk -max [expr {$port_delay + $clock_insertion}] $block_inputs
+set_input_delay  -clock clk -min [expr {$hold_delay + $clock_insertion}] $block_inputs
+set_output_delay -clock clk -max [expr {$port_delay - $clock_insertion}] $block_outputs
+set_output_delay -clock clk -min [expr {$hold_delay - $clock_insertion}] $block_outputs
