@@ -72,6 +72,8 @@ addition to those of the synthesis flow (synthesis results, section 2).
                                 (``REMOVE_ABC_BUFFERS = 1``)
    Repair effort                worst 5% of violating endpoints
                                 (``TNS_END_PERCENT = 5``), no last-gasp pass
+   Setup repair after CTS       paths under -600 ps only
+                                (``SETUP_SLACK_MARGIN = -600``)
    Incremental repair           skipped in global routing
                                 (``SKIP_INCREMENTAL_REPAIR = 1``)
    Cores                        4 (``NUM_CORES``)
@@ -79,7 +81,10 @@ addition to those of the synthesis flow (synthesis results, section 2).
 
 The repair limits keep the run time bounded, because a boundary path that
 misses its budget (section 3) otherwise keeps the repair loops busy for
-hours. The incremental repair of the global router is skipped, because after
+hours. The setup margin after the clock tree leaves only hold repair at that
+step, because the engine's feedthrough path misses its budget by about
+550 ps and the repair stayed on it for over ten minutes. Every other path
+therefore gets its setup repair during placement only. The incremental repair of the global router is skipped, because after
 a missed clock it can leave the detailed router stopped at DRT-9419.
 
 A routed block is timed by OpenSTA (``syn/sta.tcl``) on the netlist, the
