@@ -36,15 +36,18 @@ The blocks are listed below.
    engine       ``wb_engine_block`` correlator engine, through its wrapper
    sched        ``wb_sched_block``  channel scheduler and state banks, through
                                     its wrapper
-   acq_corr     ``wb_acq_corr``     acquisition correlators
-   acq_lead     ``wb_acq_lead``     one acquisition replica stream (two are
-                                    instantiated)
+   acq          ``wb_acq_block``    acquisition unit, through its wrapper
+   acq_corr     ``wb_acq_corr``     acquisition correlators alone
+   acq_lead     ``wb_acq_lead``     one acquisition replica stream alone (two
+                                    are instantiated)
    ============ =================== =============================================
 
-The acquisition unit synthesizes to 72,221 cells on its own, which is more
-than one run can take, so it is laid out unit by unit as allowed for a block
-past 40,000 cells. Its sub-units have flat ports and need no wrapper. The
-wrapper ``wb_acq_block`` is kept for the assembly of the top.
+The acquisition unit synthesizes to 72,221 cells on its own (section 5). The
+engine's run took under 1 GB up to the clock tree, so the whole unit is
+expected to fit, and ``make pnr`` lays it out as one block. The configurations
+``acq_corr`` and ``acq_lead`` lay it out unit by unit instead, as allowed for
+a block past 40,000 cells, should its routing not fit. They hold 62% of the
+unit's cells, and the sub-units have flat ports and need no wrapper.
 
 ``make pnr`` lays out every block one after the other on four cores, times
 each routed block at both corners and prints the figures of section 4 to
