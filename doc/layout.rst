@@ -132,7 +132,7 @@ straight from ``visit_start_acc`` (-342 ps). Its hold repair stopped at the
 buffer limit after 10,745 buffers with -187 ps left.
 
 Before placement the engine already needs more than its share on some ports:
-up to 784 ps from an input (``visit_stop_mask`` to the data code window) and
+up to 784 ps from an input (``visit_stop_mask`` to the tracking code window) and
 up to 914 ps to an output (``code_addr``), against 734 and 733 ps. These
 paths need a register at the boundary or a budget agreed with the unit on
 the other side (the scheduler and the code RAM).
@@ -147,7 +147,75 @@ top.
 4. Results
 ==========
 
-Results are given in section 4 of the report printed by ``make pnr``.
+The engine is the only block that has been taken through placement and the
+clock tree so far. Its run of ``make pnr BLOCK=engine`` had not finished
+global routing when this release was made, so no routed figure, DRC count or
+antenna count is given for any block. The figures below are the flow's own
+metrics after the clock tree (``4_1_cts.json``), with parasitics estimated
+from placement, and the step logs of the same run.
+
+.. table:: Engine block after the clock tree
+
+   =============================== ============ ==================
+   Figure                          Engine       Target
+   =============================== ============ ==================
+   Cells                           54,266
+   Macros                          7
+   Cell and macro area (um2)       7,875.6
+   Core area (um2)                 18,466.4
+   Utilization                     42.6%
+   Setup WNS, worst corner         -571.2 ps    0 ps or more
+   Setup TNS, worst corner         -634,752 ps
+   Hold WNS, worst corner          +0.006 ps    0 ps or more
+   Hold TNS, worst corner          0 ps
+   Clock skew, setup               53.8 ps
+   Clock skew, hold                72.4 ps
+   Hold buffers inserted           632
+   =============================== ============ ==================
+
+The split of the setup figure below was read with OpenSTA from the same
+clock tree database outside ``make pnr``, by path class and corner.
+
+.. table:: Engine worst paths after the clock tree
+
+   ====================== ======== ==========================================
+   Class                  Slack    Path
+   ====================== ======== ==========================================
+   Register to register   +351 ps  correlator offset register
+   at WC                           (``b3_pe_ofs``) to a partial sum, 19
+                                   levels
+   Input to output at WC  -571 ps  ``visit_stop_mask`` to ``ring_rd_en``
+   Register to output at  -252 ps  to ``code_addr[12]``
+   WC
+   Input to register at   -262 ps  to the tracking code window
+   WC                              (``u_track_window``)
+   Hold at BC             +7 ps    accumulator start address to its register
+                                   file
+   ====================== ======== ==========================================
+
+Every failing path crosses the block boundary, so the engine's own logic
+meets the clock after the clock tree with 351 ps to spare, and the misses
+are budget misses (section 3). The clock tree's insertion delay is about
+400 ps at WC, above the 300 ps that the port delays assume.
+
+The step times and peak memory of the run are listed below. The clock tree
+step is the last of three runs (sections 2 and 3 give the reasons), and the
+floorplan the second of two. The machine was
+shared, with a load average of 15 to 21 on eight cores during placement and
+routing.
+
+.. table:: Engine run time and memory by step
+
+   ======================== ========== ============
+   Step                     Time (s)   Peak memory
+   ======================== ========== ============
+   Synthesis                261        0.40 GB
+   Floorplan and macros     286        0.52 GB
+   Global placement         650        0.98 GB
+   Resizing                 243        0.65 GB
+   Detailed placement       260        0.82 GB
+   Clock tree               282        0.93 GB
+   ======================== ========== ============
 
 5. Acquisition area by sub-unit
 ===============================
@@ -226,11 +294,14 @@ stores are left in macros in this release.
 7. Not run
 ==========
 
-The following has not been run, and section 4 says nothing about it:
+The following has not been run, and this document gives no figure for it:
 
-- the assembly of the top from the block abstracts
-- the part of the acquisition unit outside its correlators and replica
-  streams, and the units that are not hardened (loop assist, measurement,
-  host, ingest, dump and code RAM), which belong to the top's own run
-- the gate-level test of the synthesized netlist and the X-start reset check
+- global and detailed routing, the DRC and antenna checks, the routed
+  timing at WC and BC and the abstract of the engine
+- the layout of the scheduler and of the acquisition unit, whole or unit by
+  unit
+- the assembly of the top from the block abstracts, which needs a top file
+  that instantiates the wrappers and a run of the units that are not
+  hardened (loop assist, measurement, host, ingest, dump and code RAM)
+- the gate-level test of the synthesized netlist and the reset check from X
   in Icarus
