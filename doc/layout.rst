@@ -9,10 +9,9 @@ Whitebeam-GNSS Layout Results
 1. Design
 =========
 
-The large build is too big for one run of the stock OpenROAD flow on a
-24 GB machine, because the flow takes about 18 GB for 60,000 ASAP7 cells and
-the build has 194,830. Its largest units are therefore laid out as hardened
-blocks, each from its own ``syn/blocks/<block>/config.mk``. Every block
+The large build has 194,830 cells, which one run of the stock OpenROAD flow
+was not expected to take within the memory of a shared 24 GB machine. Its
+largest units are therefore laid out as hardened blocks, each from its own ``syn/blocks/<block>/config.mk``. Every block
 shares the settings of ``syn/config.mk`` and ``syn/blocks/block.mk`` and the
 constraints of ``syn/blocks/block.sdc``, and it ends with the abstract (LEF
 and Liberty) that ``make generate_abstract`` writes for the parent.
@@ -49,9 +48,12 @@ expected to fit, and ``make pnr`` lays it out as one block. The configurations
 a block past 40,000 cells, should its routing not fit. They hold 62% of the
 unit's cells, and the sub-units have flat ports and need no wrapper.
 
-``make pnr`` lays out every block one after the other on four cores, times
-each routed block at both corners and prints the figures of section 4 to
-``build/pnr_report.txt``. ``make pnr BLOCK=engine`` runs one block, and
+``make pnr`` lays out every block one after the other on four cores and
+times each routed block at both corners. For every block it prints to
+``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
+BC, the clock skew, the cells, macros, utilization and core area, the DRC and
+antenna violations after routing, and the time and peak memory of every
+step. The top is not assembled yet, so the report covers the blocks only. ``make pnr BLOCK=engine`` runs one block, and
 ``bash syn/run_pnr.sh --report engine`` reads a finished layout again. The
 target fails when a step fails, when a report or a section of one is missing
 or cannot be parsed, and when a figure misses its target.
@@ -87,8 +89,9 @@ misses its budget (section 3) otherwise keeps the repair loops busy for
 hours. The setup margin after the clock tree leaves only hold repair at that
 step, because the engine's feedthrough path misses its budget by about
 550 ps and the repair stayed on it for over ten minutes. Every other path
-therefore gets its setup repair during placement only. The incremental repair of the global router is skipped, because after
-a missed clock it can leave the detailed router stopped at DRT-9419.
+therefore gets its setup repair during placement only. The incremental
+repair of the global router is skipped, because after a missed clock it can
+leave the detailed router stopped at DRT-9419.
 
 A routed block is timed by OpenSTA (``syn/sta.tcl``) on the netlist, the
 SDC and the extracted parasitics that the flow writes, with propagated clocks,
@@ -193,16 +196,15 @@ clock tree database outside ``make pnr``, by path class and corner.
                                    file
    ====================== ======== ==========================================
 
-Every failing path crosses the block boundary, so the engine's own logic
-meets the clock after the clock tree with 351 ps to spare, and the misses
-are budget misses (section 3). The clock tree's insertion delay is about
+The worst register-to-register path meets the clock with 351 ps to spare,
+and the worst failing paths of every class cross the block boundary, so
+they are budget misses (section 3). The clock tree's insertion delay is about
 400 ps at WC, above the 300 ps that the port delays assume.
 
 The step times and peak memory of the run are listed below. The clock tree
 step is the last of three runs (sections 2 and 3 give the reasons), and the
-floorplan the second of two. The machine was
-shared, with a load average of 15 to 21 on eight cores during placement and
-routing.
+floorplan the second of two. The machine was shared, with a load average of
+15 to 21 on eight cores during placement and routing.
 
 .. table:: Engine run time and memory by step
 
