@@ -1,0 +1,309 @@
+.. ============================================================================
+.. layout.rst : ASAP7 layout of the large build
+.. ============================================================================
+
+==============================
+Whitebeam-GNSS Layout Results
+==============================
+
+1. Design
+=========
+
+The large build has 194,830 cells, which one run of the stock OpenROAD flow
+was not expected to take within the memory of a shared 24 GB machine. Its
+largest units are therefore laid out as hardened blocks, each from its own ``syn/blocks/<block>/config.mk``. Every block
+shares the settings of ``syn/config.mk`` and ``syn/blocks/block.mk`` and the
+constraints of ``syn/blocks/block.sdc``, and it ends with the abstract (LEF
+and Liberty) that ``make generate_abstract`` writes for the parent.
+
+A unit whose ports are SystemVerilog interfaces is hardened through a
+wrapper with flat ports under ``rtl/blocks/`` (file list ``rtl/blocks.f``).
+A wrapper holds the unit, one instance of each of its interfaces and the
+assignments between ports and interface signals, and nothing else. The
+shipped top ``wb_gnss_top`` and its file lists do not use the wrappers.
+``make lint`` checks them with Verilator and slang, with the unused-signal
+and unused-parameter warnings turned off, because a wrapper drives only one
+side of each interface.
+
+The blocks are listed below.
+
+.. table:: Hardened blocks
+
+   ============ =================== =============================================
+   Block        Top module          Content
+   ============ =================== =============================================
+   engine       ``wb_engine_block`` correlator engine, through its wrapper
+   sched        ``wb_sched_block``  channel scheduler and state banks, through
+                                    its wrapper
+   acq          ``wb_acq_block``    acquisition unit, through its wrapper
+   acq_corr     ``wb_acq_corr``     acquisition correlators alone
+   acq_lead     ``wb_acq_lead``     one acquisition replica stream alone (two
+                                    are instantiated)
+   ============ =================== =============================================
+
+The acquisition unit synthesizes to 72,221 cells on its own (section 5). The
+engine's run took under 1 GB up to the clock tree, so the whole unit is
+expected to fit, and ``make pnr`` lays it out as one block. The configurations
+``acq_corr`` and ``acq_lead`` lay it out unit by unit instead, as allowed for
+a block past 40,000 cells, should its routing not fit. They hold 62% of the
+unit's cells, and the sub-units have flat ports and need no wrapper.
+
+``make pnr`` lays out every block one after the other on four cores and
+times each routed block at both corners. For every block it prints to
+``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
+BC, the clock skew, the cells, macros, utilization and core area, the DRC and
+antenna violations after routing, and the time and peak memory of every
+step. The top is not assembled yet, so the report covers the blocks only. ``make pnr BLOCK=engine`` runs one block, and
+``bash syn/run_pnr.sh --report engine`` reads a finished layout again. The
+target fails when a step fails, when a report or a section of one is missing
+or cannot be parsed, and when a figure misses its target.
+
+2. Flow settings
+================
+
+The settings that differ from the platform defaults are listed below, in
+addition to those of the synthesis flow (synthesis results, section 2).
+
+.. table:: Layout settings
+
+   ============================ =================================================
+   Setting                      Value
+   ============================ =================================================
+   Corners                      WC for setup, BC for hold (``CORNERS = WC BC``)
+   Macro halo                   2 um on each side (``MACRO_PLACE_HALO = 2 2``)
+   Core utilization             40% (45% for acq_corr), macros included
+   Placement density            0.60
+   Floorplan repair             none, the synthesis buffers are removed
+                                (``REMOVE_ABC_BUFFERS = 1``)
+   Repair effort                worst 5% of violating endpoints
+                                (``TNS_END_PERCENT = 5``), no last-gasp pass
+   Setup repair after CTS       paths under -600 ps only
+                                (``SETUP_SLACK_MARGIN = -600``)
+   Incremental repair           skipped in global routing
+                                (``SKIP_INCREMENTAL_REPAIR = 1``)
+   Cores                        4 (``NUM_CORES``)
+   ============================ =================================================
+
+The repair limits keep the run time bounded, because a boundary path that
+misses its budget (section 3) otherwise keeps the repair loops busy for
+hours. The setup margin after the clock tree leaves only hold repair at that
+step, because the engine's feedthrough path misses its budget by about
+550 ps and the repair stayed on it for over ten minutes. Every other path
+therefore gets its setup repair during placement only. The incremental
+repair of the global router is skipped, because after a missed clock it can
+leave the detailed router stopped at DRT-9419.
+
+A routed block is timed by OpenSTA (``syn/sta.tcl``) on the netlist, the
+SDC and the extracted parasitics that the flow writes, with propagated clocks,
+once with the WC libraries for setup and once with the BC libraries for hold.
+
+3. Boundary budget
+==================
+
+Every path between two blocks is split into three shares of the 1,667 ps
+cycle, as listed below.
+
+.. table:: Boundary budget of a block-to-block path
+
+   ============================== ========
+   Share                          Time
+   ============================== ========
+   Inside the driving block       733 ps
+   Top-level wire                 200 ps
+   Inside the receiving block     734 ps
+   ============================== ========
+
+Port delays are given from the clock at the flops of the neighbouring
+block, which the top must balance to the same insertion delay as the block's
+own tree. This insertion delay is set to 300 ps in ``syn/blocks/block.sdc``.
+The delays on every port are listed below.
+
+.. table:: Port delays of a block
+
+   ============ ================================ ================================
+   Port         Maximum delay                    Minimum delay
+   ============ ================================ ================================
+   Input        933 + 300 = 1,233 ps             50 + 300 = 350 ps
+   Output       933 - 300 = 633 ps               50 - 300 = -250 ps
+   ============ ================================ ================================
+
+The ports are not registered, because the wrappers must keep the cycle
+timing of the shipped units. Without the insertion delay in the port delays
+the engine's first clock tree run found hold violations at 2,098 endpoints,
+worst at the data inputs of the accumulator start values, which are fed
+straight from ``visit_start_acc`` (-342 ps). Its hold repair stopped at the
+buffer limit after 10,745 buffers with -187 ps left.
+
+Before placement the engine already needs more than its share on some ports:
+up to 784 ps from an input (``visit_stop_mask`` to the tracking code window) and
+up to 914 ps to an output (``code_addr``), against 734 and 733 ps. These
+paths need a register at the boundary or a budget agreed with the unit on
+the other side (the scheduler and the code RAM).
+
+A combinational path from an input port to an output port of one block
+cannot be met under this rule, because its neighbours already take the whole
+cycle. The engine has one such path, from ``visit_stop_mask`` to
+``ring_rd_en`` (497 ps inside the engine before placement), which runs from
+the scheduler through the engine into the sample ring's macro enable at the
+top.
+
+4. Results
+==========
+
+The engine is the only block that has been taken through placement and the
+clock tree so far. Its run of ``make pnr BLOCK=engine`` had not finished
+global routing when this release was made, so no routed figure, DRC count or
+antenna count is given for any block. The figures below are the flow's own
+metrics after the clock tree (``4_1_cts.json``), with parasitics estimated
+from placement, and the step logs of the same run.
+
+.. table:: Engine block after the clock tree
+
+   =============================== ============ ==================
+   Figure                          Engine       Target
+   =============================== ============ ==================
+   Cells                           54,266
+   Macros                          7
+   Cell and macro area (um2)       7,875.6
+   Core area (um2)                 18,466.4
+   Utilization                     42.6%
+   Setup WNS, worst corner         -571.2 ps    0 ps or more
+   Setup TNS, worst corner         -634,752 ps
+   Hold WNS, worst corner          +0.006 ps    0 ps or more
+   Hold TNS, worst corner          0 ps
+   Clock skew, setup               53.8 ps
+   Clock skew, hold                72.4 ps
+   Hold buffers inserted           632
+   =============================== ============ ==================
+
+The split of the setup figure below was read with OpenSTA from the same
+clock tree database outside ``make pnr``, by path class and corner.
+
+.. table:: Engine worst paths after the clock tree
+
+   ====================== ======== ==========================================
+   Class                  Slack    Path
+   ====================== ======== ==========================================
+   Register to register   +351 ps  correlator offset register
+   at WC                           (``b3_pe_ofs``) to a partial sum, 19
+                                   levels
+   Input to output at WC  -571 ps  ``visit_stop_mask`` to ``ring_rd_en``
+   Register to output at  -252 ps  to ``code_addr[12]``
+   WC
+   Input to register at   -262 ps  to the tracking code window
+   WC                              (``u_track_window``)
+   Hold at BC             +7 ps    accumulator start address to its register
+                                   file
+   ====================== ======== ==========================================
+
+The worst register-to-register path meets the clock with 351 ps to spare,
+and the worst failing paths of every class cross the block boundary, so
+they are budget misses (section 3). The clock tree's insertion delay is about
+400 ps at WC, above the 300 ps that the port delays assume.
+
+The step times and peak memory of the run are listed below. The clock tree
+step is the last of three runs (sections 2 and 3 give the reasons), and the
+floorplan the second of two. The machine was shared, with a load average of
+15 to 21 on eight cores during placement and routing.
+
+.. table:: Engine run time and memory by step
+
+   ======================== ========== ============
+   Step                     Time (s)   Peak memory
+   ======================== ========== ============
+   Synthesis                261        0.40 GB
+   Floorplan and macros     286        0.52 GB
+   Global placement         650        0.98 GB
+   Resizing                 243        0.65 GB
+   Detailed placement       260        0.82 GB
+   Clock tree               282        0.93 GB
+   ======================== ========== ============
+
+5. Acquisition area by sub-unit
+===============================
+
+The acquisition unit was synthesized on its own with the flow's hierarchical
+synthesis (``SYNTH_HIERARCHICAL = 1``, every module kept), which gives the
+cells of each sub-unit below. The sum, 72,221 cells and 24,069 um2, is above
+the flat figure of 68,062 cells (synthesis results, section 3), because no
+logic is shared across a kept boundary.
+
+.. table:: Acquisition cells by sub-unit, hierarchical synthesis
+
+   ======================== ======== =========== ============ ===============
+   Sub-unit                 Cells    Flip-flops  Area (um2)   Macros
+   ======================== ======== =========== ============ ===============
+   ``u_corr``               18,313   1,534       2,323.7
+   ``u_replica`` stream 1   13,258   1,276       1,561.5      2 x 256x32
+   ``u_replica`` stream 0   13,229   1,276       1,556.7      2 x 256x32
+   ``u_power``              7,013    1,190       992.2
+   ``u_regs``               4,738    641         641.7
+   ``u_seq``                3,627    571         518.6
+   ``u_phase``              3,383    493         472.3
+   ``u_peak``               2,660    460         387.6
+   ``u_fill``               2,651    301         348.5
+   ``u_mix``                1,646    269         244.0
+   ``u_replica`` other      891      149         135.9
+   ``u_capture``            639      55          79.4
+   ``u_capture`` snapshots  158      2           13,430.1     4 x 2048x39
+   ``u_replica`` buffers    4        0           1,375.9      (above)
+   ``u_acq`` own logic      11       1           1.1
+   ======================== ======== =========== ============ ===============
+
+The correlators and the two replica streams hold 62% of the cells. A replica
+stream costs about as much as the correlators it feeds.
+
+6. Write-back buffer and accumulator start values
+=================================================
+
+The scheduler's write-back buffer uses 4 rows of 19 register-file macros
+(fakeregfile_32x46, 851 bits a row) and the engine's accumulator start
+values 3 rows of 7 more (288 bits a row). Both are compared below by the
+area they take in the floorplan: the macro's LEF outline with the 2 um halo
+on every side, against the cell area of the same storage in flip-flops
+(DFFHQx4, 0.3645 um2, the flop the flow maps), a write-enable multiplexer
+per bit (AO22x1, 0.1312 um2), a read multiplexer per output bit and a read
+data register, because the macro's read data appears one cycle after the
+address.
+
+.. table:: Placed area of the two stores
+
+   ======================== =========== ================== ===================
+   Store                    Bits        Macros with halo   Flip-flops and
+                                                           multiplexers
+   ======================== =========== ================== ===================
+   Write-back buffer        4 x 851     19 x 209.7 = 3,984 2,295 um2
+                                        um2
+   Accumulator start values 3 x 288     7 x 209.7 = 1,468  584 um2
+                                        um2
+   ======================== =========== ================== ===================
+
+A fakeregfile_32x46 is 6.08 by 16.80 um, or 209.7 um2 with its halo. The
+flip-flop version of the write-back buffer takes 3,404 x (0.3645 + 0.1312)
+um2 for storage, 851 x 0.35 um2 for a four-way read multiplexer (two AO22
+and an OR2) and 851 x 0.3645 um2 for the read register. The accumulator
+start values take 864 x 0.4957 um2, 288 x 0.175 um2 (one AO222 for three
+rows) and 288 x 0.3645 um2.
+
+Flip-flops take less placed area in both stores, by 42% and 60%, and they
+would remove 26 of the 75 macros from the floorplan. Without the halo the
+write-back buffer's macros (1,941 um2) would be the smaller of the two. The
+RAM wrapper ``wb_ram_1r1w`` has no flip-flop build, so the choice is not a
+parameter of the wrapper or of its instantiations in
+``rtl/sched/wb_sched_visit.sv`` and ``rtl/engine/wb_accum.sv``, and the
+stores are left in macros in this release.
+
+7. Not run
+==========
+
+The following has not been run, and this document gives no figure for it:
+
+- global and detailed routing, the DRC and antenna checks, the routed
+  timing at WC and BC and the abstract of the engine
+- the layout of the scheduler and of the acquisition unit, whole or unit by
+  unit
+- the assembly of the top from the block abstracts, which needs a top file
+  that instantiates the wrappers and a run of the units that are not
+  hardened (loop assist, measurement, host, ingest, dump and code RAM)
+- the gate-level test of the synthesized netlist and the reset check from X
+  in Icarus
