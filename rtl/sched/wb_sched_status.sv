@@ -162,7 +162,7 @@ module wb_sched_status
     assign hit_done = done_valid && (done_ch == CH_W'(c));
 
     assign stop_now = overrun[c] || (hit_disable && (own_q[c] != OWN_INACTIVE));
-    assign retire = (own_q[c] == OWN_IDLE) && stopping_q[c] && !buffered[c];
+    assign retire = (own_q[c] == OWN_IDLE) && stopping_q[c] && !buffered[c] && !hit_select;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -193,9 +193,10 @@ module wb_sched_status
           default: own_q[c] <= OWN_INACTIVE;
         endcase
 
-        // stop request
-        if (stop_now) stopping_q[c] <= 1'b1;
-        else if (retire) stopping_q[c] <= 1'b0;
+        // A DISABLE in the cycle of the retire is the one already served, so
+        // the retire wins and the channel leaves with no stop request.
+        if (retire) stopping_q[c] <= 1'b0;
+        else if (stop_now) stopping_q[c] <= 1'b1;
 
         // pending commit
         if (stop_now || (hit_land && land_applied)) commit_q[c] <= 1'b0;

@@ -17,7 +17,7 @@ reach_cover: depth 24
 [engines]
 blocks_prove: smtbmc bitwuzla
 bound_prove: abc pdr
-retire_prove: smtbmc yices
+retire_prove: smtbmc bitwuzla
 reach_cover: smtbmc yices
 
 [script]
