@@ -30,7 +30,7 @@ module wb_accum
   wb_ram_1r1w #(
       .DEPTH(INIT_DEPTH),
       .WIDTH(ACC_ROW_W),
-      .MACRO("fakeregfile_32x46")
+      .MACRO("flops")
   ) u_init_acc (
       .clk    (clk),
       .wr_en  (setup.acc_wr),

@@ -470,8 +470,8 @@ module wb_sched_formal
   logic [     TRACK_W-1:0] buf_rd_pos;
 
   assign fwd_idx      = u_visit.issue_fwd_idx_q;
-  assign fwd_pos      = u_visit.u_buffer.mem[fwd_idx][TRACK_W-1:0];
-  assign head_row_pos = u_visit.u_buffer.mem[u_visit.rd_ptr_q][TRACK_W-1:0];
+  assign fwd_pos      = u_visit.u_buffer.g_flops.mem[fwd_idx][TRACK_W-1:0];
+  assign head_row_pos = u_visit.u_buffer.g_flops.mem[u_visit.rd_ptr_q][TRACK_W-1:0];
   assign buf_rd_pos   = u_visit.buf_rdata[TRACK_W-1:0];
 
   always_comb begin
@@ -490,7 +490,7 @@ module wb_sched_formal
         idx = u_visit.rd_ptr_q + PTR_W'(k);
         if ((k < int'(u_visit.count_q)) && (u_visit.buf_tag[idx].ch == CH_W'(c))) begin
           young_valid[c] = 1'b1;
-          young_pos[c]   = u_visit.u_buffer.mem[idx][TRACK_W-1:0];
+          young_pos[c]   = u_visit.u_buffer.g_flops.mem[idx][TRACK_W-1:0];
         end
       end
       if (own[c] == OWN_INFLIGHT) inflight_count = inflight_count + 1'b1;
@@ -820,6 +820,8 @@ module wb_sched_formal
     if (rst_n) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (own[c] == OWN_INACTIVE) assert (!stopping[c] && !commit[c]);
+        // a stop request cancels the commit and blocks a new one
+        if (stopping[c]) assert (!commit[c]);
       end
     end
   end
