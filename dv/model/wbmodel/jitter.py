@@ -6,11 +6,14 @@ import argparse
 import math
 import sys
 import time
+from pathlib import Path
 
 import numpy as np
 
-from . import cases_loop, codes, program, signal, tlm
-from .loop import MODE_AID, MODE_HW
+# cases first, because it loads the loop cases in its own order
+from . import cases  # noqa: F401
+from . import cases_loop, codes, loopvec, program, signal, tlm
+from .loop import MODE_AID, MODE_HW, unsigned
 from .program import ChannelSetup
 from .signal import BAND_L1, Satellite, Scenario
 
@@ -97,8 +100,25 @@ def thermal_jitter_deg(bandwidth, cn0_dbhz, integration):
     return 360.0 / (2.0 * math.pi) * math.sqrt(bandwidth / cn0 * (1.0 + 1.0 / (2.0 * integration * cn0)))
 
 
-def phase_errors(seconds, seed=1, cn0_dbhz=45.0, bandwidth=10.0, prn=8):
-    """True carrier phase error in cycles after every dump, and the dump count."""
+def replay_line(before, after, record, if_word):
+    """One unit test vector of a loop update of the run, in the loopvec format."""
+    rate, loop_row = before
+    new_rate, new_loop = after
+    values = [unsigned(value, 24) for value in record.values]
+    packed = loopvec.pack_record(record.seq, record.blk, record.offset, values)
+    return " ".join(["0", "0", f"{unsigned(if_word, 32):08x}", loopvec.hex_row("RATE", rate),
+                     loopvec.hex_row("LOOP", loop_row),
+                     loopvec.hex_record(packed, loopvec.ARMS["small"]), "1",
+                     loopvec.hex_row("RATE", new_rate), loopvec.hex_row("LOOP", new_loop)])
+
+
+def phase_errors(seconds, seed=1, cn0_dbhz=45.0, bandwidth=10.0, prn=8, replay=None,
+                 updates=None):
+    """True carrier phase error in cycles after every dump.
+
+    With a list as replay, every loop update is appended to it as a unit
+    test vector, and the run stops after `updates` updates when that is given.
+    """
     sat = Satellite(signal.gps_ca(prn), doppler_hz=1200.0, code_phase=100.3, cn0_dbhz=cn0_dbhz,
                     carrier_phase=0.3, data_seed=prn)
     blocks = int(round(seconds * signal.SAMPLE_RATE / 8))
@@ -113,11 +133,19 @@ def phase_errors(seconds, seed=1, cn0_dbhz=45.0, bandwidth=10.0, prn=8):
 
     errors = []
     while runner.dyn["blk_pos"] != blocks:
+        if updates is not None and len(errors) >= updates:
+            break
         record = runner.run_to_dump(blocks)
         runner.records.clear()
         if record is None:
             continue
+        before = (dict(runner.rate), dict(runner.loop))
         tlm.after_dump(runner, record)
+        if replay is not None:
+            if len(runner.loop_log) != 1:
+                raise AssertionError("a tracking dump of the run made no loop update")
+            replay.append(replay_line(before, runner.loop_log[0][1:], record,
+                                      runner.if_words[BAND_L1]))
         runner.loop_log.clear()
         sample = 8 * runner.dyn["blk_pos"]
         truth = sat.carrier_cycles_at(sample, intermediate) + sat.carrier_phase
@@ -140,10 +168,22 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cn0", type=float, default=45.0)
     parser.add_argument("--bandwidth", type=float, default=10.0)
+    parser.add_argument("--replay", type=Path,
+                        help="write every loop update as a unit test vector of the small build")
+    parser.add_argument("--updates", type=int,
+                        help="stop after this many updates and skip the jitter figure")
     args = parser.parse_args(argv)
 
     start = time.time()
-    errors = phase_errors(args.seconds, args.seed, args.cn0, args.bandwidth)
+    replay = [] if args.replay else None
+    errors = phase_errors(args.seconds, args.seed, args.cn0, args.bandwidth, replay=replay,
+                          updates=args.updates)
+    if replay is not None:
+        args.replay.parent.mkdir(parents=True, exist_ok=True)
+        args.replay.write_text("\n".join(replay) + "\n")
+        print(f"loop replay: {len(replay)} updates written to {args.replay}")
+    if args.updates is not None:
+        return 0 if len(errors) == args.updates else 1
     kept = errors[int(args.settle * 1000):]
     measured = jitter_deg(kept)
     expected = thermal_jitter_deg(args.bandwidth, args.cn0, 1e-3)

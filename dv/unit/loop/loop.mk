@@ -4,11 +4,15 @@
 LOOP_BUILD  := $(BUILD_DIR)/unit_loop
 LOOP_SEEDS  := 1 2
 LOOP_BUILDS := large small
+# the first updates of the make loop_jitter run, replayed on the small build
+LOOP_REPLAY := small
+LOOP_REPLAY_UPDATES := 250
 
 # one build and one seed for a first pass over a mutant
 ifdef UNIT_QUICK
 LOOP_SEEDS  := 1
 LOOP_BUILDS := large
+LOOP_REPLAY :=
 endif
 LOOP_SRCS   := rtl/pkg/wb_pkg.sv \
                rtl/if/wb_loop_req_if.sv rtl/if/wb_bank_if.sv rtl/if/wb_rec_rd_if.sv \
@@ -49,4 +53,18 @@ unit_loop: $(foreach b,$(LOOP_BUILDS),$(LOOP_BUILD)/$(b)/Vtb_loop)
 	  if [ $$rc -ne 0 ] || grep -q "^FAIL" $(LOOP_BUILD)/$$build/seed$$seed.log \
 	      || ! grep -q "^PASS loop_vectors" $(LOOP_BUILD)/$$build/seed$$seed.log; then \
 	    status=1; echo "FAIL $$build.$$seed.exit"; fi; \
-	done; done; exit $$status
+	done; done; \
+	for build in $(LOOP_REPLAY); do \
+	  vec=$(LOOP_BUILD)/$$build/replay.vec; log=$(LOOP_BUILD)/$$build/replay.log; \
+	  echo "== tb_loop $$build replay of $(LOOP_REPLAY_UPDATES) loop_jitter updates"; \
+	  if ! PYTHONPATH=dv/model $(PYTHON) -m wbmodel.jitter --updates $(LOOP_REPLAY_UPDATES) \
+	      --replay $$vec >$(LOOP_BUILD)/$$build/replay_gen.log 2>&1; then \
+	    tail -5 $(LOOP_BUILD)/$$build/replay_gen.log; \
+	    echo "FAIL $$build.replay.vectors"; status=1; continue; fi; \
+	  $(LOOP_BUILD)/$$build/Vtb_loop +verilator+rand+reset+2 +verilator+seed+1 +seed=1 +replay \
+	    +vec=$$vec >$$log 2>&1; rc=$$?; \
+	  grep "^   \|^ERROR" $$log | head -10; \
+	  sed -n "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.replay.\2/p" $$log; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS loop_replay" $$log; then \
+	    status=1; echo "FAIL $$build.replay.exit"; fi; \
+	done; exit $$status

@@ -15,8 +15,8 @@ module tb_loop
   localparam int RECORD_W = $bits(dump_hdr_t) + 2 * TRACK_ARMS * ACC_W;
   localparam int HALF_PERIOD = 5;
   localparam int WATCHDOG = 2_000_000;
+  localparam int WATCHDOG_PER_VECTOR = 400;
   localparam int UPDATE_BOUND = 120;
-  localparam int MAX_VECTORS = 4096;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -24,6 +24,7 @@ module tb_loop
   logic   clk = 1'b0;
   logic   rst_n;
   longint cycle = 0;
+  longint watchdog = WATCHDOG;
 
   wb_loop_req_if #(.NUM_CHANNELS(NUM_CHANNELS)) req ();
   wb_bank_if #(.WIDTH(RATE_ROW_W)) rate_port ();
@@ -50,7 +51,7 @@ module tb_loop
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
+    if (cycle > watchdog) begin
       $display("FAIL loop_watchdog");
       $fatal(1, "watchdog: %0d cycles", cycle);
     end
@@ -71,7 +72,7 @@ module tb_loop
     loop_row_t           exp_loop;
   } vector_t;
 
-  vector_t vectors     [MAX_VECTORS];
+  vector_t vectors     [$];
   int      num_vectors;
 
   function automatic int load_vectors(string path);
@@ -83,7 +84,7 @@ module tb_loop
     n = 0;
     while (!$feof(
         fd
-    ) && n < MAX_VECTORS) begin
+    )) begin
       vector_t v;
       int      carr;
       int      code;
@@ -105,7 +106,7 @@ module tb_loop
         v.carr_applied = carr[0];
         v.code_applied = code[0];
         v.expect_write = write[0];
-        vectors[n] = v;
+        vectors.push_back(v);
         n++;
       end else if (got > 0) begin
         $display("ERROR vector line %0d has %0d fields", n + 1, got);
@@ -403,10 +404,13 @@ module tb_loop
     int    seed;
     string path;
     int    e0;
+    bit    replay;
+    bit    replayed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("vec=%s", path)) path = "";
+    replay               = $test$plusargs("replay");
 
     req.req_valid        = 1'b0;
     req.req_ch           = '0;
@@ -427,14 +431,26 @@ module tb_loop
       $finish;
     end
     $display("-- %0d vectors from %s", num_vectors, path);
+    watchdog = WATCHDOG + longint'(WATCHDOG_PER_VECTOR) * num_vectors;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // sparse requests, then bursts that fill the queue, then drops
+    // A replay of a closed-loop run takes each update once, in bursts, and
+    // checks nothing but the rows.
     e0 = errors;
+    if (replay) begin
+      run_vectors(100, 0);
+      $display("   replay of %0d updates: %0d served, %0d row writes compared, %0d mismatches",
+               num_vectors, served, compared, row_mismatches);
+      replayed = served == num_vectors && compared == 2 * num_vectors && row_mismatches == 0;
+      $display("%s loop_replay", (replayed && errors == e0) ? "PASS" : "FAIL");
+      $finish;
+    end
+
+    // sparse requests, then bursts that fill the queue, then drops
     run_vectors(5, 0);
     run_vectors(100, 0);
     run_vectors(100, 15);
