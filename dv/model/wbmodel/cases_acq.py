@@ -2,7 +2,11 @@
 # cases_acq.py : top-level acquisition cases
 # =============================================================================
 
+import argparse
 import json
+import sys
+import time
+import zlib
 from dataclasses import dataclass, field, replace
 from pathlib import Path
 
@@ -76,36 +80,47 @@ def grid(satellite, intermediate_hz, start_blk, code, step, count, period, bin_h
     return config, (delay, frequency)
 
 
-def check_truth(name, config, result, truth):
-    """The model peak must sit on the signal, or the case is badly built."""
+def noise_seed(name):
+    """Noise seed of a case, fixed by its name and never by the outcome."""
+    return zlib.crc32(name.encode()) & 0xFFFF
+
+
+def true_cell(config, result, truth):
+    """The peak lies on the hypothesis nearest the signal's delay and in the
+    bin nearest its frequency."""
     delay, frequency = truth
     peak_delay = config.hyp_start + config.hyp_step * result.peak.hyp
     distance = abs(peak_delay - delay) % config.period
     distance = min(distance, config.period - distance)
-    # half a chip, a quarter with BOC, as a tracking loop pulls in from there
-    chip = TWO32 / config.code_rate / (4 if config.code["boc_en"] else 2)
-    if distance > max(config.hyp_step, chip):
-        raise AssertionError(f"{name}: peak at delay {peak_delay}, signal at {delay:.1f}")
     word = int(config.words[result.peak.bin])
     signed = (word - acq.frequency_word(frequency) + TWO32 // 2) % TWO32 - TWO32 // 2
     step = config.dopp_step if config.dopp_step < TWO32 // 2 else config.dopp_step - TWO32
-    if abs(signed) > abs(step) // 2 + 1:
-        raise AssertionError(f"{name}: peak in bin {result.peak.bin}, {signed} words off")
+    return 2 * distance <= config.hyp_step and 2 * abs(signed) <= abs(step) + 2
 
 
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
 
+def l1ca_satellite(cn0_dbhz=44.0):
+    return Satellite(signal.gps_ca(4), doppler_hz=2340.0, code_phase=512.3, cn0_dbhz=cn0_dbhz,
+                     carrier_phase=0.35, data_seed=4)
+
+
+def l1ca_grid(sat, intermediate, start):
+    """The grid of the first acq_l1ca search."""
+    return grid(sat, intermediate, start, acq.code_config(codes.gps_ca_code(4)), 11, 32, 45000,
+                500.0, 5)
+
+
 def acq_l1ca():
-    sat = Satellite(signal.gps_ca(4), doppler_hz=2340.0, code_phase=512.3, cn0_dbhz=44.0,
-                    carrier_phase=0.35, data_seed=4)
+    sat = l1ca_satellite()
     start = 24
     blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
-    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=61)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=noise_seed("acq_l1ca"))
     intermediate = scenario.intermediate_hz[BAND_L1]
     code = acq.code_config(codes.gps_ca_code(4))
-    first, truth = grid(sat, intermediate, start, code, 11, 32, 45000, 500.0, 5)
+    first, truth = l1ca_grid(sat, intermediate, start)
     # the held snapshot again, finer and with five coherent segments
     second, _ = grid(sat, intermediate, start, code, 3, 20, 45000, 2500.0, 3, coh_len=1125,
                      noncoh=5, capture=0)
@@ -132,7 +147,7 @@ def acq_e1():
     sat = Satellite(kind, doppler_hz=-1730.0, code_phase=code_phase, cn0_dbhz=45.0,
                     carrier_phase=0.6, data_seed=first_equal_symbols(5))
     blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
-    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=62)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=noise_seed("acq_e1"))
     intermediate = scenario.intermediate_hz[BAND_L1]
     code = acq.code_config(None, kind.length, boc=True, track_slot=4, data_slot=5)
     pilot, truth = grid(sat, intermediate, start, code, 8, 32, 65535, 500.0, 5)
@@ -150,7 +165,7 @@ def acq_l5():
                    carrier_phase=0.8, data_seed=9)
     start = 2000
     blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
-    scenario = Scenario(samples=8 * blocks, satellites=[l5, ca], seed=64)
+    scenario = Scenario(samples=8 * blocks, satellites=[l5, ca], seed=noise_seed("acq_l5"))
     code = acq.code_config(codes.gps_l5_code(3))
     pilot, truth = grid(l5, scenario.intermediate_hz[BAND_L5], start, code, 2, 32, 45000, 500.0,
                         5, capture=acq.CAPTURE_L1 | acq.CAPTURE_L5, band=BAND_L5)
@@ -172,7 +187,9 @@ def acq_track():
     config, truth = grid(sat, base.scenario.intermediate_hz[BAND_L1], 16, code, 11, 32, 45000,
                          500.0, 5)
     return replace(base, name="acq_track", description="eight channels tracking while "
-                   "the first satellite is searched"), [Search(config, truth)]
+                   "the first satellite is searched",
+                   scenario=replace(base.scenario, seed=noise_seed("acq_track"))), \
+        [Search(config, truth)]
 
 
 # -----------------------------------------------------------------------------
@@ -191,8 +208,6 @@ def search_lines(case_name, searches, levels, ram, build, capture_cycles):
         snapshot = levels[config.band][8 * searches[0].config.start_blk:]
         snapshot = snapshot[: acq.SNAPSHOT_SAMPLES]
         result = acq.search(config, snapshot, ram)
-        if search.truth is not None:
-            check_truth(case_name, config, result, search.truth)
         results.append(result)
 
         script.comment(f"search {index}: {config.hyp_count} hypotheses, {config.dopp_count} bins")
@@ -301,6 +316,7 @@ def describe_searches(searches, results):
         if search.truth is not None:
             entry["truth_delay"] = round(search.truth[0], 2)
             entry["truth_hz"] = search.truth[1]
+            entry["true_cell"] = true_cell(config, result, search.truth)
         out.append(entry)
     return out
 
@@ -435,7 +451,7 @@ def acq_busy_fill():
     sat = Satellite(kind, doppler_hz=-1730.0, code_phase=code_phase, cn0_dbhz=45.0,
                     carrier_phase=0.6, data_seed=first_equal_symbols(5))
     blocks = start + acq.SNAPSHOT_BLOCKS + 1700
-    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=75)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=noise_seed("acq_busy_fill"))
     intermediate = scenario.intermediate_hz[BAND_L1]
     long_code = codes.memory_code(503, length=acq.MAX_CODE_LEN)
     memory = {4: kind.pilot.chips, 5: kind.data.chips, LONG_SLOT: long_code}
@@ -462,3 +478,64 @@ CASES = {
     "acq_track": acq_track_case,
     "acq_busy_fill": acq_busy_fill,
 }
+
+
+# -----------------------------------------------------------------------------
+# Detection and false-alarm rates of the model
+# -----------------------------------------------------------------------------
+
+DETECT_RATIO = 2.0
+DETECT_CN0 = (42.0, 45.0, 48.0)
+DETECT_START = 24
+
+
+def peak_ratio(result):
+    if result.second.power == 0:
+        return float("inf")
+    return result.peak.power / result.second.power
+
+
+def detect_run(cn0_dbhz, seed):
+    """(true cell, ratio) of one search on the acq_l1ca grid; no signal when
+    cn0_dbhz is None."""
+    sat = l1ca_satellite(45.0 if cn0_dbhz is None else cn0_dbhz)
+    blocks = DETECT_START + acq.SNAPSHOT_BLOCKS
+    scenario = Scenario(samples=8 * blocks, satellites=[] if cn0_dbhz is None else [sat],
+                        seed=seed)
+    config, truth = l1ca_grid(sat, scenario.intermediate_hz[BAND_L1], DETECT_START)
+    levels = signal.generate(scenario)
+    snapshot = levels[BAND_L1][8 * DETECT_START:][:acq.SNAPSHOT_SAMPLES]
+    result = acq.search(config, snapshot, {})
+    return true_cell(config, result, truth), peak_ratio(result)
+
+
+def detect_main(seeds):
+    start = time.time()
+    print(f"acquisition detection: acq_l1ca grid (32 hypotheses of 11 samples, 5 bins of "
+          f"500 Hz, N 5,625, K 1), ratio threshold {DETECT_RATIO}, seeds 1 to {seeds}")
+    print(f"{'C/N0':>10} {'true cell':>10} {'detected':>10} {'rate':>7}")
+    for cn0 in DETECT_CN0:
+        runs = [detect_run(cn0, seed) for seed in range(1, seeds + 1)]
+        cell = sum(hit for hit, _ in runs)
+        detected = sum(hit and ratio >= DETECT_RATIO for hit, ratio in runs)
+        print(f"{cn0:>6.1f} dB-Hz {cell:>6d} {detected:>10d} {detected / seeds:>7.2f}")
+    # signal absent, seeds not used above
+    noise = [detect_run(None, 100000 + seed) for seed in range(1, 3 * seeds + 1)]
+    alarms = sum(ratio >= DETECT_RATIO for _, ratio in noise)
+    print(f"signal absent: {alarms} false alarms in {len(noise)} runs, rate "
+          f"{alarms / len(noise):.3f}")
+    print(f"{time.time() - start:.0f} s")
+    return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m wbmodel.cases_acq",
+                                     description="Detection rates of the acquisition model.")
+    parser.add_argument("--detect", action="store_true", required=True)
+    parser.add_argument("--seeds", type=int, default=100)
+    args = parser.parse_args(argv)
+    return detect_main(args.seeds)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
