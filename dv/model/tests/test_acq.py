@@ -263,7 +263,7 @@ class VectorFileTest(unittest.TestCase):
 
 class TopCaseTest(unittest.TestCase):
 
-    def test_cases_write_and_hit_the_truth(self):
+    def test_cases_write_every_search(self):
         from wbmodel import cases
         with tempfile.TemporaryDirectory() as folder:
             for name in ("acq_l1ca", "acq_e1", "acq_l5"):

@@ -20,8 +20,9 @@ CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 # measurement cases whose channels stop before a dump or never run, so that no
 # record is cut
 NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm")
-# written by make accept outside CI, because it takes minutes and 600 MB
-OUTSIDE_CI_CASES = ("accept_100ms",)
+# written by make accept and make pull_in outside CI, because they take
+# minutes and hundreds of MB
+OUTSIDE_CI_CASES = ("accept_100ms", "loop_pull_in_300ms")
 
 
 def check_folder(test, folder, build):

@@ -52,7 +52,7 @@ def held_search(case, index):
 def accept(name, description, milliseconds, interval_ms, held_searches):
     satellites = cases_loop.sync_satellites()
     blocks = milliseconds * SAMPLE_MS
-    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=70)
+    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=cases_acq.noise_seed(name))
     case = AcceptCase(name, description, tlm.LARGE, cases_loop.formats(), blocks, scenario,
                       cases_loop.sync_setups(satellites, scenario))
     case.same_dump_block = True
@@ -169,6 +169,8 @@ def write_accept_case(case, directory):
     cases_loop.check_same_block(case, records)
     text, arms, results = accept_script(case, model_channels, records, final, levels, ram)
     (directory / "host.txt").write_text(text)
+    locks = cases_loop.lock_bounds(case, model_channels, final)
+    (directory / "lock.txt").write_text(cases_loop.lock_text(case, locks, COPIES, STRIDE))
 
     lines = [f"# {case.name}: {case.description}",
              "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
@@ -182,6 +184,7 @@ def write_accept_case(case, directory):
             "channels": [dict(cases.describe_setup(setup), loop_mode=setup.loop.get("coef_mode", 0))
                          for setup in case.setups],
             "loop_updates": {index: len(state["loop_log"]) for index, state in final.items()},
+            "lock": cases_loop.describe_locks(locks),
             "measurements": [{"block": arm.block, "sample": arm.sample, "gen": arm.gen}
                              for arm in arms],
             "searches": cases_acq.describe_searches(case.searches, results),

@@ -4,8 +4,11 @@
 
 import dataclasses
 import json
+import math
 from dataclasses import dataclass, field
 from pathlib import Path
+
+import numpy as np
 
 from . import cases, codes, loop, program, regs, samples, signal, tlm
 from .cases import SAMPLE_MS, Case
@@ -43,6 +46,8 @@ class LoopCase(Case):
     restarts: list = field(default_factory=list)
     copies: int = 1
     same_dump_block: bool = False
+    lock_check: bool = False
+    pull_in_s: float = 0.0
 
     def write(self, directory):
         return write_loop_case(self, directory)
@@ -113,6 +118,22 @@ def loop_pull_in():
     with_loop(setup, scenario, MODE_HW | MODE_FLL2Q | MODE_AID, fll_bw=8.0)
     return LoopCase("loop_pull_in", "L1 C/A pulling in 50 Hz and a quarter chip", tlm.LARGE,
                     formats(), blocks, scenario, [setup])
+
+
+# the FLL's time constant is 31 ms, so 100 ms leave 4 % of the 50 Hz
+PULL_IN_S = 0.1
+
+
+def loop_pull_in_lock(milliseconds):
+    """loop_pull_in run long enough to check lock at its end."""
+    case = loop_pull_in()
+    case.name = f"loop_pull_in_{milliseconds}ms"
+    case.description = f"L1 C/A pulling in 50 Hz and a quarter chip, lock after {milliseconds} ms"
+    case.blocks = milliseconds * SAMPLE_MS
+    case.scenario = dataclasses.replace(case.scenario, samples=8 * case.blocks)
+    case.lock_check = True
+    case.pull_in_s = PULL_IN_S
+    return case
 
 
 def loop_doppler_rate():
@@ -421,6 +442,8 @@ CASES = {
     "loop_simultaneous": simultaneous_dumps,
     "loop_disable_service": disable_in_service,
     "loop_clamps": loop_clamps,
+    "loop_pull_in_20ms": lambda: loop_pull_in_lock(20),
+    "loop_pull_in_300ms": lambda: loop_pull_in_lock(300),
 }
 cases.CASES.update(CASES)
 
@@ -521,6 +544,228 @@ def check_same_block(case, records):
     for index in range(count):
         if len({blocks[index] for blocks in lists}) != 1:
             raise AssertionError(f"{case.name}: dump {index} falls in different blocks")
+
+
+# -----------------------------------------------------------------------------
+# Lock at the end of a run
+# -----------------------------------------------------------------------------
+
+LOCK_SIGMAS = 6.0
+# Two-bit samples and the carrier table lose about 0.8 dB, and the model's
+# jitter is 8 % above the thermal-noise figure, so every sigma is raised.
+LOCK_MARGIN = 1.25
+WORD_HZ = signal.SAMPLE_RATE / 2.0 ** 32
+
+
+@dataclass
+class LockBound:
+    """Truth at the final block of a hardware-loop channel and its bounds."""
+    channel: int
+    block: int
+    freq_word: float
+    phase: float
+    phase_period: float
+    code: float
+    code_length: int
+    freq_hz: float
+    phase_cycles: float
+    code_chips: float
+    parts: dict = field(default_factory=dict)
+    model: tuple = ()
+
+    def line(self, channel=None):
+        return (f"L {self.channel if channel is None else channel} {self.block} "
+                f"{self.freq_word:.3f} {self.phase:.6f} {self.phase_period:.1f} {self.code:.6f} "
+                f"{self.code_length} {self.freq_hz:.3f} {self.phase_cycles:.6f} "
+                f"{self.code_chips:.6f}")
+
+    def errors(self, rate, dyn):
+        """Frequency (Hz), phase (cycles) and code (chips) errors of final rows."""
+        freq = wrap(rate["carr_freq"] - self.freq_word, 2.0 ** 32) * WORD_HZ
+        phase = wrap(dyn["carr_phase"] / 2.0 ** 32 - self.phase, self.phase_period)
+        code = wrap(dyn["code_chip"] + dyn["code_frac"] / 2.0 ** 32 - self.code, self.code_length)
+        return freq, phase, code
+
+
+def wrap(value, period):
+    return value - period * math.floor(value / period + 0.5)
+
+
+def gain_of(row, name):
+    k, s = loop.coefficients(row)[name]
+    return k / 2.0 ** s
+
+
+def carrier_polynomial(row, integration):
+    """Characteristic polynomial of the linear carrier loop, in rad/s."""
+    per_cycle = 1.0 / 2.0 ** 16 / WORD_HZ
+    third = bool(row["coef_mode"] & MODE_CARR3)
+    # the FLL's frequency error sums to a phase error, so its gains add to
+    # the PLL's next lower path
+    c1 = (gain_of(row, "pll1") + gain_of(row, "fll1")) / per_cycle
+    c2 = (gain_of(row, "pll2") + (gain_of(row, "fll2") if third else 0.0)) / per_cycle / integration
+    if not third:
+        return np.array([1.0, c1, c2])
+    return np.array([1.0, c1, c2, gain_of(row, "pll3") / per_cycle / integration ** 2])
+
+
+def code_polynomial(row, integration, half_spacing):
+    """Characteristic polynomial of the linear DLL, with e_d = tau / (1 - d)."""
+    chip_word = 2.0 ** 32 / signal.SAMPLE_RATE / 2.0 ** 15 * (1.0 - half_spacing)
+    c1 = gain_of(row, "dll1") / chip_word
+    if not row["coef_mode"] & MODE_DLL2:
+        return np.array([1.0, c1])
+    return np.array([1.0, c1, gain_of(row, "dll2") / chip_word / integration])
+
+
+def noise_bandwidth(poly):
+    """One-sided noise bandwidth in Hz of N / D with N = D - s^n."""
+    numerator = poly.copy()
+    numerator[0] = 0.0
+    freq = np.concatenate([np.linspace(0.0, 1.0, 2001)[:-1], np.geomspace(1.0, 1e6, 40000)])
+    s = 2j * np.pi * freq
+    response = np.abs(np.polyval(numerator, s) / np.polyval(poly, s)) ** 2
+    return float(np.trapezoid(response, freq))
+
+
+def envelope(poly, numerator, time):
+    """Sum over the poles of |residue| e^(Re p t), a bound on a linear response."""
+    poles = np.roots(poly)
+    slope = np.polyder(poly)
+    return float(sum(abs(np.polyval(numerator, pole) / np.polyval(slope, pole))
+                     * math.exp(pole.real * time) for pole in poles))
+
+
+def lock_point(setup, intermediate_hz, sample):
+    """Carrier phase in cycles at which the tracked component's prompt Q is zero."""
+    sat = setup.satellite
+    component = sat.signal.pilot
+    offset = 0.25 * component.quadrature + 0.5 * (component.weight < 0)
+    return (float(sat.carrier_cycles_at(sample, intermediate_hz)) + sat.carrier_phase + offset) % 1.0
+
+
+def truth_bound(case, setup, block):
+    """Truth words at a block, with no bound yet."""
+    sat = setup.satellite
+    if sat.doppler_rate_hz_s:
+        raise ValueError(f"{case.name}: the lock check takes a constant Doppler")
+    intermediate = case.scenario.intermediate_hz[sat.signal.band]
+    sample = 8 * block
+    prompt = tlm.arm_delays(case.build, setup.el_spacing, setup.vv_spacing)["p"]
+    length = sat.signal.length
+    period = 1.0 if setup.loop["coef_mode"] & MODE_PLL4Q else 0.5
+    return LockBound(setup.index, block,
+                     (intermediate + sat.doppler_hz) / WORD_HZ,
+                     lock_point(setup, intermediate, sample), period,
+                     float(sat.code_phase_at(sample + prompt)) % length, length, 0.0, 0.0, 0.0)
+
+
+def lock_bound(case, setup, start, block):
+    """Truth and bounds at the final block of a channel whose rows at the start
+    block were `start` (rate, dyn): the envelope of the linear loops' response
+    to the starting errors plus LOCK_SIGMAS thermal-noise deviations."""
+    sat = setup.satellite
+    row = setup.loop
+    integration = setup.track_len * sat.signal.length / sat.signal.chip_rate
+    cn0 = 10.0 ** (sat.cn0_dbhz / 10.0) * sat.signal.pilot.weight ** 2
+    snr = integration * cn0
+    begin = truth_bound(case, setup, setup.start_block)
+    bound = truth_bound(case, setup, block)
+    time = 8 * (block - setup.start_block) / signal.SAMPLE_RATE
+
+    # starting errors, signal minus replica
+    freq0, phase0, code0 = begin.errors(*start)
+    carried = abs(phase0)
+    carrier_time = time
+    if case.pull_in_s:
+        # From the stated pull-in time on, the carrier phase may be anywhere in
+        # the discriminator's range and the FLL has left e^(-w t) of the
+        # frequency error. Before it only that frequency envelope is checked.
+        fll_w0 = gain_of(row, "fll1") * 2.0 ** 16 * WORD_HZ
+        carried = abs(freq0) * case.pull_in_s
+        carrier_time = time - case.pull_in_s
+        freq0 *= math.exp(-fll_w0 * min(time, case.pull_in_s))
+        phase0 = begin.phase_period / 2.0
+    phase0, omega0 = -2.0 * math.pi * phase0, -2.0 * math.pi * freq0
+
+    # carrier: phase error (s^(n-1) e0 + s^(n-2) w0) / D, NCO frequency error
+    # (e0 (D - s^n) - s^(n-1) w0) / D, both in rad and rad/s; the two starting
+    # errors are bounded apart, so that any signs are covered
+    poly = carrier_polynomial(row, integration)
+    order = len(poly) - 1
+    phase_step, freq_step = np.zeros(order), np.zeros(order)
+    phase_step[0], freq_step[1] = phase0, omega0
+    phase_parts = (phase_step, freq_step)
+    freq_parts = (poly[1:] * phase0, np.eye(order)[0] * -omega0)
+    carrier_bn = noise_bandwidth(poly)
+    squaring = 1.0 + 1.0 / (2.0 * snr)
+    sigma_phase = math.sqrt(carrier_bn / cn0 * squaring)
+    sigma_disc = math.sqrt(squaring / (2.0 * snr))
+    sigma_freq = poly[1] * math.hypot(sigma_disc, sigma_phase)
+    if carrier_time >= 0.0:
+        phase_env = sum(envelope(poly, part, carrier_time) for part in phase_parts)
+        freq_env = sum(envelope(poly, part, carrier_time) for part in freq_parts)
+    else:
+        phase_env = math.pi * bound.phase_period
+        freq_env = abs(omega0)
+    bound.phase_cycles = (phase_env + LOCK_SIGMAS * LOCK_MARGIN * sigma_phase) / (2.0 * math.pi)
+    bound.freq_hz = (freq_env + LOCK_SIGMAS * LOCK_MARGIN * sigma_freq) / (2.0 * math.pi)
+
+    # code: the DLL's own starting error, the carrier error that aiding
+    # passes on at the chip-to-cycle ratio, and thermal noise
+    half = setup.el_spacing * sat.signal.chip_rate / signal.SAMPLE_RATE
+    code_poly = code_polynomial(row, integration, half)
+    code_num = np.zeros(len(code_poly) - 1)
+    code_num[0] = code0
+    code_bn = noise_bandwidth(code_poly)
+    spacing = 2.0 * half
+    sigma_code = math.sqrt(code_bn * spacing / (2.0 * cn0)
+                           * (1.0 + 2.0 / ((2.0 - spacing) * snr)))
+    aid = AID_RATIO[sat.signal.band] if row["coef_mode"] & MODE_AID else 0.0
+    start_env = sum(envelope(poly, part, 0.0) for part in phase_parts)
+    carried = aid * max(carried, start_env / (2.0 * math.pi))
+    bound.code_chips = (abs(envelope(code_poly, code_num, time)) + carried
+                        + LOCK_SIGMAS * LOCK_MARGIN * sigma_code)
+    bound.parts = {"phase_deg": math.degrees(sigma_phase), "freq_hz": sigma_freq / (2 * math.pi),
+                    "code_chips": sigma_code, "carrier_bn_hz": carrier_bn, "code_bn_hz": code_bn,
+                    "phase_env_deg": math.degrees(phase_env),
+                    "freq_env_hz": freq_env / (2 * math.pi)}
+    return bound
+
+
+def lock_bounds(case, model_channels, final):
+    """Bounds of every hardware-loop channel of the case, and the model's errors."""
+    bounds = []
+    for setup in case.setups:
+        channel = next(item for item in model_channels if item.index == setup.index)
+        state = final[setup.index]
+        if not setup.loop.get("coef_mode", 0) & MODE_HW or state is None:
+            continue
+        bound = lock_bound(case, setup, (channel.rate, channel.dyn), state["dyn"]["blk_pos"])
+        bound.model = bound.errors(state["rate"], state["dyn"])
+        bounds.append(bound)
+    return bounds
+
+
+def lock_text(case, bounds, copies=1, stride=1):
+    lines = [f"# {case.name}: truth and bounds at the final block, checked against the rows read",
+             "# L ch blk freq_word phase_cycles phase_period code_chips code_length "
+             "freq_bound_hz phase_bound_cycles code_bound_chips"]
+    for copy in range(copies):
+        lines += [bound.line(bound.channel + copy * stride) for bound in bounds]
+    return "\n".join(lines) + "\n"
+
+
+def describe_locks(bounds):
+    return [{"channel": bound.channel, "block": bound.block,
+             "bound": {"freq_hz": round(bound.freq_hz, 3),
+                       "phase_deg": round(360.0 * bound.phase_cycles, 2),
+                       "code_chips": round(bound.code_chips, 5)},
+             "model_error": {"freq_hz": round(bound.model[0], 3),
+                             "phase_deg": round(360.0 * bound.model[1], 2),
+                             "code_chips": round(bound.model[2], 5)},
+             "parts": {name: round(value, 4) for name, value in bound.parts.items()}}
+            for bound in bounds]
 
 
 # -----------------------------------------------------------------------------
@@ -675,6 +920,9 @@ def write_loop_case(case, directory):
                 raise AssertionError(f"{case.name}: channel {index} ends with sat {row['sat']}, "
                                      f"the case is built for {bits}")
     (directory / "host.txt").write_text(loop_script(case, model_channels, records, final, stops))
+    locks = lock_bounds(case, model_channels, final) if case.lock_check else []
+    if locks:
+        (directory / "lock.txt").write_text(lock_text(case, locks))
 
     lines = [f"# {case.name}: {case.description}",
              "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
@@ -690,6 +938,7 @@ def write_loop_case(case, directory):
             "channels": [dict(cases.describe_setup(setup), loop_mode=setup.loop.get("coef_mode", 0))
                          for setup in case.setups],
             "loop_updates": updates,
+            "lock": describe_locks(locks),
             "stops": [{"channel": stop.channel, "block": stop.block,
                        "enabled_again_at": stop.second.dyn["blk_pos"] if stop.second else None}
                       for stop in stops],

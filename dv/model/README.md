@@ -140,6 +140,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
 | `loop_pull_in` | no | L1 C/A with a 50 Hz carrier error and a quarter-chip code error, FLL-assisted Costas PLL, aided DLL, 3.4 ms |
+| `loop_pull_in_20ms`, `loop_pull_in_300ms` | no | `loop_pull_in` run for 20 ms and 300 ms with `lock.txt`, the second written and run by `make pull_in` outside CI |
 | `loop_doppler_rate` | no | L1 C/A with a Doppler rate of 50 Hz/s, third-order carrier loop, second-order DLL, 3.3 ms |
 | `loop_e1_pilot` | no | Galileo E1 pilot on the four-quadrant PLL, power DLL, data stream, 4.3 ms |
 | `loop_l5` | no | GPS L5 pilot on the four-quadrant PLL with the I5 data stream, 3 ms |
@@ -180,6 +181,8 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 
 A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 
+The acceptance cases and the cases with `lock_check` set also write `lock.txt`, with one line per hardware-loop channel (every copy for the acceptance cases): `L`, channel, final block, true carrier frequency word, lock point of the carrier phase in cycles, its period (0.5 for the Costas PLL, 1 for the four-quadrant PLL), true code phase of the leading NCO in chips, code length, and the bounds on the frequency (Hz), phase (cycles) and code (chips) errors. The truth comes from the signal generator and the bounds from the loop gains, C/N0 and dump length, as the test plan states. `case.json` holds the bounds, their parts and the model's own errors.
+
 ## 7. Results
 
 The self-tests check the code generators, ADC formats and sample file, hand-worked channel results (dump values, offsets, carrier cycle counts, accumulator wrap, secondary code, BOC, data stream and shadow commits), plain against vectorized paths, the committed case folders against a fresh generation, and the prompt SNR. On the SNR check the model and the float correlator are run on the same quantized samples over more than 200 dumps, and they must agree within 1.0 dB. The figures from the last run are listed in the table below.
@@ -196,7 +199,7 @@ The loop self-tests check the angle table, the CORDIC against atan2, the divider
 |---|---|---|---|---|---|
 | L1 C/A, 45 dB-Hz, 1 ms | Costas PLL, 10 Hz, second order | 5,700 | 1.106° | 1.027° | 1.077 |
 
-The measured figure is the standard deviation of the true carrier phase error at the block after each dump, folded for the half-cycle ambiguity of the Costas loop. It includes the losses of two-bit quantization and of the three-bit carrier table, which the thermal-noise expression does not.
+The measured figure is the standard deviation of the true carrier phase error at the block after each dump, folded for the half-cycle ambiguity of the Costas loop. It includes the losses of two-bit quantization and of the three-bit carrier table, which the thermal-noise expression does not. With `--replay FILE` every loop update of the run is also written as a unit vector of the small build (section 8), and `--updates N` stops after N updates without the figure. `make loop_jitter` replays the whole run on the loop assist, and `unit_loop` the first 250 updates.
 
 ## 8. Loop unit vectors
 
@@ -235,7 +238,7 @@ The loop assist and the measurement unit are not modelled.
 
 `acq.search` computes every cell power of section 14.2 on NumPy integers. The coherent sums of one bin are formed for all hypotheses at once by an FFT correlation in float64 and rounded, which is exact because every sum is below 2^19 and the rounding error is checked on every call. `correlate_direct` forms the same sums by matrix products, and a self-test also compares single cells with a sample-by-sample loop written from the rules. The peak and second peak follow the ordered rule of section 14.3, the power sum is kept in 64 bits, and `start_refusals` lists the START checks of section 14.4 that a configuration fails.
 
-An acquisition case script writes the configuration, refuses one START, starts the search and plays the samples. It polls `ACQ_STATUS` for DONE, reads every result register against the model, checks `IRQ_STATUS.ACQ` and `irq_acq`, and bounds `ACQ_CYCLES` for a search without capture. Each case checks at generation time that the model peak lies within half a chip (a quarter with BOC) of the signal's code delay and in the bin nearest to its frequency. Over 20 noise seeds this holds for every search of the case in 16 (`acq_l1ca`), 16 (`acq_e1`), 15 (`acq_l5`) and 20 (`acq_track`) of them, so the seeds in use are ones that hold.
+An acquisition case script writes the configuration, refuses one START, starts the search and plays the samples. It polls `ACQ_STATUS` for DONE, reads every result register against the model, checks `IRQ_STATUS.ACQ` and `irq_acq`, and bounds `ACQ_CYCLES` for a search without capture. The model's result is the expected value whether or not its peak lies on the signal. The noise seed of every acquisition and acceptance case is the CRC-32 of the case name modulo 2^16 (`cases_acq.noise_seed`), so no seed is chosen for its outcome, and `case.json` records for each search whether the peak fell on the true cell. `python3 -m wbmodel.cases_acq --detect` (`make acq_detect`) gives the detection and false-alarm rates of the model on the grid of the first `acq_l1ca` search.
 
 ### 10.1 Unit vectors
 
