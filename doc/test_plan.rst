@@ -183,6 +183,9 @@ bit. Each also reads every field of the final loop row.
                                           ``int_code`` and code_out on six
                                           channels, a control channel, a ``sat``
                                           bit written by the host kept
+   loop_pull_in_lock                large ``loop_pull_in`` for 20 ms at             pass
+                                          ``halfclk=4``, frequency and code error
+                                          bounds of section 5.2 at the end
    ================================ ===== ========================================= ======
 
 The status is that of the last run of ``make test_top`` against the
@@ -227,12 +230,16 @@ limits of the suite are known.
    run ``sched_cx_disable_during_apply`` read the rows from before the update
    (request dropped) and ``sched_cx_disable_loop_in_service`` those from after
    it (request served).
-7. The loop cases run 2.3 to 4.3 ms of signal, so a loop makes two to four
-   updates. Pull-in and jitter are shown on the model alone (``make
-   unit_model`` and ``make loop_jitter``). The clamps are reached at the top
-   level only in ``loop_clamps``, whose integrators are seeded near their
-   limits, and only the final loop row of each channel is read, so a ``sat``
-   bit set and then lost between updates would show only in the records.
+7. The loop cases of ``make test`` run 2.3 to 20 ms of signal, so a loop
+   makes two to twenty updates. Lock is shown on the RTL at the end of
+   ``accept_short`` (4 ms) and ``loop_pull_in_lock`` (20 ms), where the
+   transient bounds of section 5.2 are wide, and after 100 ms and 300 ms by
+   ``make accept`` and ``make pull_in`` outside CI. The jitter figure comes
+   from the model, and its updates are replayed on the loop assist unit only.
+   The clamps are reached at the top level only in ``loop_clamps``, whose
+   integrators are seeded near their limits, and only the final loop row of
+   each channel is read, so a ``sat`` bit set and then lost between updates
+   would show only in the records.
 8. The ENABLE of a channel whose missed record is pending is refused at the
    top level only in the scan after an ARM, and the case relies on the scan
    visiting the records in channel order. The small build is left out,
@@ -273,7 +280,7 @@ reference model.
    meas_race                  large disables at sample lines around the index: latched or missed by stop   pass
                                     position
    meas_64                    large 64 channels on both bands, two measurements, every record word         pass
-   acq_l1ca                   large L1 C/A at 44 dB-Hz: code phase, bin and every result register          pass
+   acq_l1ca                   large L1 C/A at 44 dB-Hz: every result register against the model            pass
    acq_l1ca_small             small the same in the small build                                            pass
    acq_e1                     large E1 pilot and data codes from the code RAM with BOC(1,1) at 45 dB-Hz    pass
    acq_l5                     large both bands captured, L5 searched, then C/A on the held L1 snapshot     pass
@@ -322,3 +329,181 @@ checks with cycle marks.
 
 In the last run the code fill of ``acq_busy_fill`` with one pass of 48
 cycles gave ``ACQ_CYCLES`` = 747, against the bound of 10,288.
+
+5. Loop replay, lock and acquisition detection
+==============================================
+
+5.1 Loop replay
+---------------
+
+The jitter figure is measured on the bit-exact model by ``make loop_jitter``:
+one GPS L1 C/A channel at 45 dB-Hz with 1 ms dumps, a second-order Costas
+PLL of 10 Hz and a DLL of 1 Hz with aiding, over 6 s of signal with the first
+0.3 s left out. The same target writes every loop update of that run as a
+unit vector (IF word, rate row, loop row and tracking record before the
+update, and the rows that the model writes) and replays all of them in order
+on the loop assist of the small build (``tb_loop`` with ``+replay``), which
+compares every row write bit for bit. The target fails on a jitter ratio
+outside 1 ± 0.2, on any mismatch, on a missing write and on an update that is
+not served. ``unit_loop`` replays the first 250 updates of the same run in
+``make test``. The results are listed in the table below.
+
+.. table:: Jitter and replay
+
+   ============================== ============================== ========== ======================
+   Figure                         Result                         Target     Measured by
+   ============================== ============================== ========== ======================
+   PLL jitter, model              1.106 degrees against 1.027    within     ``make loop_jitter``
+                                  degrees (ratio 1.077), 5,700   20 %
+                                  dumps
+   Replay of every update         6,000 updates, 12,000 row      no         ``make loop_jitter``
+                                  writes, 0 mismatches           mismatch
+   Replay of the first updates    250 updates, 500 row writes,   no         ``make test``
+                                  0 mismatches                   mismatch   (``unit_loop``)
+   ============================== ============================== ========== ======================
+
+5.2 Lock at the end of a run
+----------------------------
+
+The ``accept`` test reads, after the script has stopped every channel, the
+final block (``blk_pos``), carrier phase, code chip and code fraction of the
+dynamic row and the carrier frequency word of the rate row of every
+hardware-loop channel. It compares them with the truth of the model's signal
+generator at that block, which the case writes with the bounds into
+``lock.txt``, and fails when a channel ends at another block or when an error
+exceeds its bound. The script has already compared the same rows bit for bit
+with the model, so this check shows that the loops that the RTL closes are
+locked to the signal.
+
+The truth is taken as follows.
+
+* Frequency: the intermediate frequency plus the signal's Doppler, in
+  frequency word units.
+* Carrier phase: the signal's carrier phase at the first sample of the final
+  block, plus a quarter cycle for a component on the quadrature carrier
+  (L5 pilot) and half a cycle for a component of negative weight. The
+  replica of the carrier table is centred on the NCO phase, so this is the
+  phase at which the prompt Q is zero. The error is folded into half a cycle
+  for the Costas PLL and into one cycle for the four-quadrant PLL.
+* Code phase: the signal's code phase at the first sample of the final block
+  plus the prompt delay, because the code NCO leads the prompt arm by that
+  delay, modulo the code length.
+
+Every bound is the sum of a transient part and a noise part.
+
+* Transient. The loops are taken as continuous linear loops whose
+  characteristic polynomial comes from the channel's programmed gains. With
+  q the frequency word of 2^-16 cycle per dump and T the dump length, the
+  carrier loop has s^2 + c1 s + c2 or s^3 + c1 s^2 + c2 s + c3, where
+  c1 = (pll1 + fll1) / q, c2 = (pll2 + fll2) / (q T) (fll2 only in the third
+  order) and c3 = pll3 / (q T^2). The FLL terms are included because its
+  frequency error sums to a phase error. The DLL has s + c1 or
+  s^2 + c1 s + c2 from its gains, with a discriminator slope of 1 / (1 - d)
+  for a half spacing of d chips. The starting errors are the channel's own
+  rows against the truth at its start block. The response of each error to
+  them is bounded by the sum over the poles p of the residue magnitude times
+  e^(Re(p) t), with the phase and frequency parts bounded apart so that any
+  signs are covered. Carrier aiding adds the starting carrier phase error
+  times the chip-to-cycle ratio (1/1540 on L1, 1/115 on L5) to the code bound.
+* Noise. Six standard deviations, each raised by 1.25 for the losses of the
+  two-bit samples and of the carrier table (about 0.8 dB) and for the 8 %
+  excess of the jitter figure. With C/N0 that of the tracked component (the
+  L5 pilot has half the power), B the noise bandwidth of the closed loop from
+  its polynomial and r = 1 + 1 / (2 T C/N0), the carrier phase deviation is
+  (B r / (C/N0))^1/2, the frequency deviation is c1 times the root sum square
+  of the phase deviation and the discriminator's (r / (2 T C/N0))^1/2, and
+  the code deviation is (B D / (2 C/N0) (1 + 2 / ((2 - D) T C/N0)))^1/2 for
+  an early-late spacing of D chips.
+* Pull-in. A case with a pull-in time t_p (``loop_pull_in_20ms`` and
+  ``loop_pull_in_300ms``, t_p = 100 ms, about three times the FLL's time
+  constant of 31 ms) bounds the frequency error before t_p by
+  abs(df) e^(-w t) plus noise, with w the FLL gain in rad/s, and leaves the
+  phase unchecked there, because its bound exceeds the discriminator's range.
+  From t_p on, the carrier transient starts at the edge of the
+  discriminator's range (a quarter cycle for the Costas PLL) with the
+  frequency error that the FLL leaves, and the code bound adds the carrier
+  cycles that can slip during the pull-in (abs(df) t_p) times the aiding
+  ratio.
+
+The channels of the acceptance cases start on the true Doppler and code
+phase. Their carrier phase starts 1/16 cycle behind the lock point, because
+the rows of the model place the NCO half a table step back, and the L5 pilot
+starts a further quarter cycle away. After 4 ms the L5 phase bound of
+``accept_short`` is 157 degrees, so that check is weak there, while after
+100 ms it is 32 degrees. The bounds and the largest errors of the last runs
+are listed in the table below. The model's own errors are in each case's
+``case.json``.
+
+.. table:: Lock at the end of a run
+
+   ======================== ================= ======================== =============================== ==========================
+   Run                      Channels          Bounds (Hz, deg, chips)  Largest errors (Hz, deg, chips) Measured by
+   ======================== ================= ======================== =============================== ==========================
+   4 ms, 64 channels        32 C/A            7.18 to 8.08, 35 to      4.10, -19.7, -0.0017            ``make test``
+                                              37, 0.024                                                (``accept_short``)
+                            32 L5 pilot       18.46, 157, 0.051        13.75, -96.0, -0.0012
+   100 ms, 64 channels      32 C/A            5.21 to 5.84, 11.8 to    1.10, 7.0, -0.0059 (model)      ``make accept``
+                                              13.7, 0.024
+                            32 L5 pilot       8.61, 32.1, 0.051        2.11, 21.6, 0.0091 (model)
+   20 ms, pull-in from      1 C/A             34.2, not checked,       21.29, 70.3, 0.215              ``make test``
+   50 Hz                                      0.238                                                    (``loop_pull_in_lock``)
+   300 ms, pull-in from     1 C/A             7.95, 10.7, 0.047        0.87, 3.9, 0.021                ``make pull_in``
+   50 Hz
+   ======================== ================= ======================== =============================== ==========================
+
+The run of ``make accept`` with these checks had not finished when this
+table was written, so its row holds the model's errors, which the RTL must
+reproduce bit for bit. ``make pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
+21 minutes of processor time. ``loop_pull_in_lock`` took 90 s and
+``accept_short`` 120 s, both under ``make test``.
+
+In the updates of the model's run of ``loop_pull_in_300ms``, which the RTL
+must reproduce bit for bit, the carrier frequency error falls from 50 Hz to
+about 2 Hz within 60 ms, and the PLL discriminator output stays within 30
+degrees (six deviations of its noise at 48 dB-Hz) from 183 ms on. The FLL
+gain adds to the proportional path, so the carrier loop is overdamped with a
+slow pole at 13.7 rad/s, and the phase error left after the frequency
+pull-in decays over about 150 ms.
+
+5.3 Acquisition detection
+-------------------------
+
+The noise seed of every acquisition case and of the acceptance cases is the
+CRC-32 of the case name modulo 2^16, so no seed is chosen for the outcome.
+The model's result is the expected value of every search whether or not its
+peak lies on the signal, and no test requires the true cell. The case's
+``case.json`` records for each search whether it did.
+
+``make acq_detect`` (model only, outside CI) runs the first search of
+``acq_l1ca`` (GPS L1 C/A PRN 4, 32 hypotheses 11 samples apart, 5 bins of
+500 Hz, N = 5,625, K = 1) on 100 noise seeds at each C/N0, and on 300 seeds
+with no signal. The rates are defined as follows.
+
+* The true cell is the hypothesis nearest the signal's code delay (within half
+  the hypothesis step) in the bin nearest the signal's frequency.
+* A detection is a search whose peak lies on the true cell and whose peak
+  power is at least twice the second peak power (a ratio threshold of 2).
+* A false alarm is a search with no signal whose peak power is at least twice
+  the second peak power.
+
+The rates of the last run are listed in the table below.
+
+.. table:: Detection and false-alarm rates of the model
+
+   ========== ============== ========== ============== ======================
+   C/N0       Peak on the    Detection  False alarms   Measured by
+              true cell      rate
+   ========== ============== ========== ============== ======================
+   42 dB-Hz   70 of 100      0.47       2 of 300       ``make acq_detect``
+                                        (0.007)
+   45 dB-Hz   81 of 100      0.79
+   48 dB-Hz   94 of 100      0.94
+   ========== ============== ========== ============== ======================
+
+The false-alarm rate comes from the runs with no signal and holds for every
+row. At 48 dB-Hz the six searches that miss the true cell all peak on the
+hypothesis 7.8 samples before the signal's delay rather than on the one 3.2
+samples after it. In a search of the same signal at 60 dB-Hz with a step of
+one sample the power peaks on the sample nearest the delay, and the earlier
+hypothesis of the grid has 0.79 of the power of the true cell, so noise can
+move the peak there. The acquisition tests do not depend on these rates.
