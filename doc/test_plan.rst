@@ -442,18 +442,20 @@ are listed in the table below. The model's own errors are in each case's
    4 ms, 64 channels        32 C/A            7.18 to 8.08, 35 to      4.10, -19.7, -0.0017            ``make test``
                                               37, 0.024                                                (``accept_short``)
                             32 L5 pilot       18.46, 157, 0.051        13.75, -96.0, -0.0012
-   100 ms, 64 channels      32 C/A            5.21 to 5.84, 11.8 to    1.10, 7.0, -0.0059 (model)      ``make accept``
+   100 ms, 64 channels      32 C/A            5.21 to 5.84, 11.8 to    1.10, 7.0, -0.0059              ``make accept``
                                               13.7, 0.024
-                            32 L5 pilot       8.61, 32.1, 0.051        2.11, 21.6, 0.0091 (model)
+                            32 L5 pilot       8.61, 32.1, 0.051        2.11, 21.6, 0.0091
    20 ms, pull-in from      1 C/A             34.2, not checked,       21.29, 70.3, 0.215              ``make test``
    50 Hz                                      0.238                                                    (``loop_pull_in_lock``)
    300 ms, pull-in from     1 C/A             7.95, 10.7, 0.047        0.87, 3.9, 0.021                ``make pull_in``
    50 Hz
    ======================== ================= ======================== =============================== ==========================
 
-The run of ``make accept`` with these checks had not finished when this
-table was written, so its row holds the model's errors, which the RTL must
-reproduce bit for bit. ``make pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
+The run of ``make accept`` with these checks passed with a ``WORST_LAG`` of
+65 blocks, 66 by the testbench and an engine busy fraction of 0.593, and took
+51 minutes of processor time. A run of ``loop_pull_in_20ms`` with its
+frequency truth moved by 20 Hz failed on the check, as it must. ``make
+pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
 21 minutes of processor time. ``loop_pull_in_lock`` took 90 s and
 ``accept_short`` 120 s, both under ``make test``.
 
