@@ -30,7 +30,7 @@ PER_CHANNEL_BANKS = [
 
 MACRO_RE = re.compile(r"^fake(ram7|regfile)_(\d+)x(\d+)$")
 INSTANCE_RE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(")
-MACRO_TAIL_RE = re.compile(r"\.g_row\[\d+\]\.g_col\[\d+\]\.g_\w+\.u_macro$")
+MACRO_TAIL_RE = re.compile(r"(\.g_macros)?\.g_row\[\d+\]\.g_col\[\d+\]\.g_\w+\.u_macro$")
 
 
 class ReportError(Exception):

@@ -28,6 +28,27 @@ module wb_ram_1r1w #(
 );
 
 `ifdef WB_RAM_MACROS
+  // ---------------------------------------------------------------------------
+  // Macro shapes
+  // ---------------------------------------------------------------------------
+  function automatic int macro_depth(string name);
+    case (name)
+      "fakeregfile_128x64": return 128;
+      "fakeregfile_64x64": return 64;
+      "fakeregfile_32x46": return 32;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int macro_width(string name);
+    case (name)
+      "fakeregfile_128x64": return 64;
+      "fakeregfile_64x64": return 64;
+      "fakeregfile_32x46": return 46;
+      default: return 0;
+    endcase
+  endfunction
+
   localparam bit FLOPS = (MACRO == "flops");
 `else
   localparam bit FLOPS = 1'b1;
@@ -51,27 +72,6 @@ module wb_ram_1r1w #(
   end else begin : g_macros
 `ifdef WB_RAM_MACROS
 
-    // ---------------------------------------------------------------------------
-    // Macro shapes
-    // ---------------------------------------------------------------------------
-    function automatic int macro_depth(string name);
-      case (name)
-        "fakeregfile_128x64": return 128;
-        "fakeregfile_64x64": return 64;
-        "fakeregfile_32x46": return 32;
-        default: return 0;
-      endcase
-    endfunction
-
-    function automatic int macro_width(string name);
-      case (name)
-        "fakeregfile_128x64": return 64;
-        "fakeregfile_64x64": return 64;
-        "fakeregfile_32x46": return 46;
-        default: return 0;
-      endcase
-    endfunction
-
     localparam int MACRO_DEPTH = macro_depth(MACRO);
     localparam int MACRO_WIDTH = macro_width(MACRO);
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -92,9 +92,9 @@ module wb_ram_1r1w #(
     logic [       PAD_W-1:0]            wr_data_pad;
     logic [        ROWS-1:0][PAD_W-1:0] rd_data_rows;
 
-    // ---------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Address split
-    // ---------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     if (ROWS > 1) begin : g_rows
       assign macro_wr_addr = wr_addr[MACRO_ADDR_W-1:0];
       assign macro_rd_addr = rd_addr[MACRO_ADDR_W-1:0];
@@ -109,9 +109,9 @@ module wb_ram_1r1w #(
 
     assign wr_data_pad = PAD_W'(wr_data);
 
-    // ---------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Macro array
-    // ---------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic tile_wr_en;
       logic tile_rd_en;
@@ -160,9 +160,9 @@ module wb_ram_1r1w #(
       end
     end
 
-    // ---------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // Read data select
-    // ---------------------------------------------------------------------------
+    // -------------------------------------------------------------------------
     // The select only steers data of the previous read, so it needs no reset.
     always_ff @(posedge clk) begin
       if (rd_en) rd_row_sel_q <= rd_row_sel;
