@@ -6,8 +6,9 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 list=dv/tests/top_tests.txt
-out=build/tb_run
-cases=build/model/cases
+build_dir=${TB_BUILD_DIR:-build}
+out=$build_dir/tb_run
+cases=$build_dir/model/cases
 jobs=${TB_JOBS:-$(nproc)}
 limit=${TB_TIMEOUT:-240}
 filter=${TB_ONLY:-}
@@ -107,7 +108,7 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   seed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))
-  local binary=build/tb_$b/obj/Vtb_top
+  local binary=$build_dir/tb_$b/obj/Vtb_top
   local start=$SECONDS
   if [[ ! -x "$binary" ]]; then
     echo "FAIL no testbench build for $b" > "$dir/result"
@@ -134,7 +135,7 @@ run_one() {
   fi
 }
 export -f run_one bounds_for
-export out cases limit bound_table
+export build_dir out cases limit bound_table
 
 for name in "${names[@]}"; do
   printf '%s\0%s\0%s\0%s\0%s\0' "$name" "${build[$name]}" "${case[$name]}" \
