@@ -47,6 +47,7 @@ test:
 -include dv/model/model.mk
 -include $(wildcard dv/tb/*.mk)
 -include $(wildcard dv/formal/*/*.mk)
+-include dv/cov/cov.mk
 
 # -----------------------------------------------------------------------------
 # Outside CI

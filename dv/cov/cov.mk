@@ -1,0 +1,39 @@
+# =============================================================================
+# cov.mk : line, branch, toggle and covergroup coverage of every test
+# =============================================================================
+COV_DIR     := $(BUILD_DIR)/cov
+COV_ROOT    := $(abspath $(COV_DIR))
+COV_TARGETS := unit_ingest unit_sched unit_engine unit_host unit_dump unit_loop unit_meas \
+               unit_acq test_top
+COV_JOBS    ?= 3
+COV_TIMEOUT ?= 1200
+COV_FLAGS   := --coverage-line --coverage-toggle --coverage-user +define+WB_COVERAGE \
+               $(abspath dv/cov/wb_cov_file.sv) $(abspath dv/cov/wb_cov_file.cpp)
+
+.PHONY: coverage coverage_runs $(addprefix cov_,$(COV_TARGETS))
+
+# The unit rules and run_top.sh are reused as they are. Their Verilator is a
+# wrapper that adds the coverage options and the file hook, and their build
+# folder is moved under build/cov, so coverage objects never mix with the
+# objects of make test.
+$(COV_DIR)/verilator: dv/cov/cov.mk
+	@mkdir -p $(@D)
+	@printf '#!/bin/sh\nexec %s %s "$$@"\n' "$(VERILATOR)" "$(COV_FLAGS)" > $@
+	@chmod +x $@
+
+$(addprefix cov_,$(COV_TARGETS)): cov_%: $(COV_DIR)/verilator
+	@rm -rf $(COV_DIR)/data/$* && mkdir -p $(COV_DIR)/data/$*
+	@echo "== coverage run of $*"
+	@WB_COV_DIR=$(COV_ROOT)/data/$* TB_BUILD_DIR=$(COV_DIR) TB_JOBS=$(COV_JOBS) \
+	  TB_TIMEOUT=$(COV_TIMEOUT) $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR) \
+	  UNIT_ENGINE=$(COV_DIR)/unit_engine VERILATOR=$(COV_ROOT)/verilator \
+	  TB_SOURCES="$(TB_SOURCES) dv/tb/wb_tb_cover.sv" $* \
+	  > $(COV_DIR)/data/$*/test.log 2>&1; echo $$? > $(COV_DIR)/data/$*/status
+
+coverage_runs: $(addprefix cov_,$(COV_TARGETS))
+
+# A failing test still counts its coverage, and the report lists its target.
+coverage:
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage_runs
+	@$(PYTHON) dv/cov/cov_report.py --data $(COV_DIR)/data \
+	  --out $(COV_DIR) $(COV_TARGETS)
