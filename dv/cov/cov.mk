@@ -3,8 +3,9 @@
 # =============================================================================
 COV_DIR     := $(BUILD_DIR)/cov
 COV_ROOT    := $(abspath $(COV_DIR))
-COV_TARGETS := unit_ingest unit_sched unit_engine unit_host unit_dump unit_loop unit_meas \
-               unit_acq test_top
+# longest first
+COV_TARGETS := test_top unit_ingest unit_sched unit_engine unit_host unit_dump unit_loop unit_meas \
+               unit_acq
 COV_JOBS    ?= 3
 COV_TIMEOUT ?= 1200
 COV_FLAGS   := --coverage-line --coverage-toggle --coverage-user +define+WB_COVERAGE \
