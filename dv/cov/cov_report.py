@@ -4,8 +4,10 @@
 # =============================================================================
 """Merge the coverage files of make coverage and report them per RTL unit.
 
-Line figures count Verilator's line points (t=line). Branch figures count
-its branch points (t=branch, both arms of every if) together with the line
+Line figures count source lines. Verilator gives each of its line and branch
+points the source lines of the statements that it covers (key S), and a line
+is covered when a point that lists it was hit. Branch figures count its
+branch points (t=branch, both arms of every if) together with the line
 points of the arms of a case and of an else-if chain (o=case, o=elsif).
 Points that differ only in their hierarchy, such as one module in two builds,
 are folded into one point that is covered when either is.
@@ -53,6 +55,7 @@ def check_runs(data, targets):
 
 def parse(merged):
     points = defaultdict(int)
+    spans = {}
     groups = defaultdict(int)
     lines = merged.read_text().splitlines()
     if not lines or lines[0] != HEADER:
@@ -78,9 +81,23 @@ def parse(merged):
             fail(f"{merged}:{number} names {keys['f']}, which is in no unit")
         if kind == "line" and keys.get("o") in ("case", "elsif"):
             kind = "branch"
-        points[(unit, f"rtl/{unit}/{where.group(2)}", int(keys["l"]), keys["n"], kind,
-                keys.get("o", ""))] += count
-    return points, groups
+        point = (unit, f"rtl/{unit}/{where.group(2)}", int(keys["l"]), keys["n"], kind,
+                 keys.get("o", ""))
+        points[point] += count
+        if kind != "toggle":
+            spans.setdefault(point, keys.get("S", ""))
+    return points, spans, groups
+
+
+def source_lines(points, spans):
+    lines = defaultdict(bool)
+    for point, span in spans.items():
+        unit, path = point[:2]
+        for part in filter(None, span.split(",")):
+            first, _, last = part.partition("-")
+            for number in range(int(first), int(last or first) + 1):
+                lines[(unit, path, number)] |= points[point] > 0
+    return lines
 
 
 def main():
@@ -94,13 +111,18 @@ def main():
     merged = args.out / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
                    check=True)
-    points, groups = parse(merged)
+    points, spans, groups = parse(merged)
+    lines = source_lines(points, spans)
 
     # Per unit
     totals = defaultdict(lambda: [0, 0])
     for (unit, _, _, _, kind, _), count in points.items():
-        totals[(unit, kind)][1] += 1
-        totals[(unit, kind)][0] += count > 0
+        if kind != "line":
+            totals[(unit, kind)][1] += 1
+            totals[(unit, kind)][0] += count > 0
+    for (unit, _, _), covered in lines.items():
+        totals[(unit, "line")][1] += 1
+        totals[(unit, "line")][0] += covered
     print(f"\n{'unit':8} {'lines':>16} {'branches':>16} {'toggles':>18}")
     empty = []
     for unit in UNITS:
@@ -117,9 +139,12 @@ def main():
 
     # Uncovered lines and branches, and covergroup bins
     with (args.out / "uncovered.txt").open("w") as out:
+        for (unit, path, number), covered in sorted(lines.items()):
+            if not covered:
+                out.write(f"{unit:7} {path}:{number} line\n")
         for (unit, path, line, column, kind, comment), count in sorted(points.items()):
-            if count == 0 and kind != "toggle":
-                out.write(f"{unit:7} {path}:{line}:{column} {kind} {comment}\n")
+            if count == 0 and kind == "branch":
+                out.write(f"{unit:7} {path}:{line}:{column} branch {comment}\n")
     with (args.out / "bins.txt").open("w") as out:
         for name, count in sorted(groups.items()):
             out.write(f"{count:10} {name}\n")
