@@ -322,3 +322,62 @@ checks with cycle marks.
 
 In the last run the code fill of ``acq_busy_fill`` with one pass of 48
 cycles gave ``ACQ_CYCLES`` = 747, against the bound of 10,288.
+
+5. Coverage
+===========
+
+``make coverage`` builds every unit testbench and the top-level testbench of
+both builds again with Verilator's line, toggle and user coverage, runs every
+unit test and every top-level test on them, merges the data of all runs with
+``verilator_coverage`` and reports it per RTL unit
+(``dv/cov/cov_report.py``). The unit rules and ``dv/tb/run_top.sh`` are used
+unchanged. Their Verilator is a wrapper that adds the coverage options, and
+their build folder is ``build/cov``, so the objects of ``make test`` are never
+touched. Every run writes its own data file, which is created empty when the
+run starts, so a run that dies leaves an empty file. The report fails on a
+target without data files, an empty or unreadable data file, a line of the
+merged file that it cannot parse, and an RTL unit without data. Coverage is
+not part of CI, and the coverage options are never given to the builds of
+``make test``.
+
+5.1 Figures
+-----------
+
+The figures are counted as follows.
+
+* A line is a source line of a statement. Each line and branch point of
+  Verilator lists the source lines of its statements, and a line is covered
+  when a point that lists it was hit. Declarations and continuous
+  assignments have no line point.
+* A branch is an arm of an ``if`` (Verilator's branch points, the taken and
+  the not-taken arm of each ``if``) or an arm of a ``case`` or of an
+  ``else if`` chain (the line points that Verilator marks ``case`` and
+  ``elsif``), and the two arms of a conditional operator (branch points
+  ``cond_then`` and ``cond_else``). Verilator 5.052 has no other branch
+  measure.
+* A toggle is one direction of one bit of a signal (up to 256 bits wide, the
+  Verilator default), counted for information only.
+* A point that differs only in its instance path, for example one module in
+  the large and the small build, counts once, and is covered when either
+  instance hit it.
+
+The bound checkers (``rtl/chk``), the testbenches and their RAM macro models
+(``dv/``) and the Verilator library are left out. The interfaces
+(``rtl/if``) hold no statements, so they show toggles only. The packages
+(``rtl/pkg``) are counted as one unit. The target is 90 % of the lines and 90 %
+of the branches of every unit.
+
+5.2 Exclusions
+--------------
+
+A line that no simulation can reach is excluded with its reason in the table
+below, which the report reads. The branch points that start on an excluded
+line are excluded with it. The report prints the figures before and after
+the exclusions, and fails on a row that matches no point.
+
+.. table:: Coverage exclusions
+
+   ======================================== ==========================================
+   Lines                                    Reason
+   ======================================== ==========================================
+   ======================================== ==========================================

@@ -11,6 +11,11 @@ branch points (t=branch, both arms of every if) together with the line
 points of the arms of a case and of an else-if chain (o=case, o=elsif).
 Points that differ only in their hierarchy, such as one module in two builds,
 are folded into one point that is covered when either is.
+
+The exclusions are the rows of the table "Coverage exclusions" of
+doc/test_plan.rst, each a file, a line range and a reason. An excluded line
+and the branch points that start on it leave both counts. A row without a
+reason, or one that matches no point, fails the report.
 """
 
 import argparse
@@ -100,10 +105,44 @@ def source_lines(points, spans):
     return lines
 
 
+def exclusions(plan):
+    rows = []
+    text = plan.read_text().splitlines()
+    try:
+        start = next(i for i, l in enumerate(text) if "table:: Coverage exclusions" in l)
+    except StopIteration:
+        fail(f"{plan} has no table of coverage exclusions")
+    rules = 0
+    for line in text[start + 1:]:
+        if re.match(r"^\s+=+ ", line):
+            rules += 1
+            if rules == 3:
+                break
+            continue
+        if rules != 2 or not line.strip():
+            continue
+        match = re.match(r"^\s+(rtl/\S+\.sv):(\d+)(?:-(\d+))?\s+(\S.*)$", line)
+        if match:
+            rows.append([match.group(1), int(match.group(2)),
+                         int(match.group(3) or match.group(2)), 0])
+        elif not re.match(r"^\s{20,}\S", line):
+            fail(f"exclusion row not parsed: {line.strip()}")
+    return rows
+
+
+def excluded(rows, path, number):
+    for row in rows:
+        if row[0] == path and row[1] <= number <= row[2]:
+            row[3] += 1
+            return True
+    return False
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--plan", type=Path, default=Path("doc/test_plan.rst"))
     parser.add_argument("targets", nargs="+")
     args = parser.parse_args()
 
@@ -113,29 +152,52 @@ def main():
                    check=True)
     points, spans, groups = parse(merged)
     lines = source_lines(points, spans)
+    rows = exclusions(args.plan)
 
-    # Per unit
-    totals = defaultdict(lambda: [0, 0])
-    for (unit, _, _, _, kind, _), count in points.items():
-        if kind != "line":
-            totals[(unit, kind)][1] += 1
-            totals[(unit, kind)][0] += count > 0
-    for (unit, _, _), covered in lines.items():
+    # Per unit, before and after the exclusions
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    kept_points, kept_lines = {}, {}
+    for point, count in points.items():
+        unit, path, number, _, kind, _ = point
+        if kind == "line":
+            continue
+        out = kind == "branch" and excluded(rows, path, number)
+        totals[(unit, kind)][1] += 1
+        totals[(unit, kind)][0] += count > 0
+        if not out:
+            kept_points[point] = count
+            totals[(unit, kind)][3] += 1
+            totals[(unit, kind)][2] += count > 0
+    for line, covered in lines.items():
+        unit, path, number = line
         totals[(unit, "line")][1] += 1
         totals[(unit, "line")][0] += covered
-    print(f"\n{'unit':8} {'lines':>16} {'branches':>16} {'toggles':>18}")
+        if not excluded(rows, path, number):
+            kept_lines[line] = covered
+            totals[(unit, "line")][3] += 1
+            totals[(unit, "line")][2] += covered
+    stale = [f"{r[0]}:{r[1]}-{r[2]}" for r in rows if r[3] == 0]
+    if stale:
+        fail(f"exclusions that match no point: {', '.join(stale)}")
+
+    def cell(unit, kind, net):
+        hit, total = totals[(unit, kind)][2:] if net else totals[(unit, kind)][:2]
+        return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-"
+
     empty = []
+    print(f"\n{'unit':8} {'lines':>16} {'branches':>16} {'toggles':>18}   "
+          f"{'lines, net':>16} {'branches, net':>16}")
     for unit in UNITS:
-        cells = []
-        for kind in ("line", "branch", "toggle"):
-            hit, total = totals[(unit, kind)]
-            cells.append(f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "-")
         if not any(totals[(unit, k)][1] for k in ("line", "branch", "toggle")):
             empty.append(unit)
-        below = [k for k in ("line", "branch") if totals[(unit, k)][1]
-                 and 100.0 * totals[(unit, k)][0] / totals[(unit, k)][1] < TARGET]
+        below = [k for k in ("line", "branch") if totals[(unit, k)][3]
+                 and 100.0 * totals[(unit, k)][2] / totals[(unit, k)][3] < TARGET]
         mark = f"  below {TARGET:.0f} %: {', '.join(below)}" if below else ""
-        print(f"{unit:8} {cells[0]:>16} {cells[1]:>16} {cells[2]:>18}{mark}")
+        print(f"{unit:8} {cell(unit, 'line', 0):>16} {cell(unit, 'branch', 0):>16} "
+              f"{cell(unit, 'toggle', 0):>18}   {cell(unit, 'line', 1):>16} "
+              f"{cell(unit, 'branch', 1):>16}{mark}")
+    print("net: after the exclusions of doc/test_plan.rst")
+    points, lines = kept_points, kept_lines
 
     # Uncovered lines and branches, and covergroup bins
     with (args.out / "uncovered.txt").open("w") as out:
