@@ -8,8 +8,15 @@ COV_TARGETS := test_top unit_ingest unit_sched unit_engine unit_host unit_dump u
                unit_acq
 COV_JOBS    ?= 3
 COV_TIMEOUT ?= 1200
-COV_FLAGS   := --coverage-line --coverage-toggle --coverage-user +define+WB_COVERAGE \
+COV_FLAGS   := --coverage-line --coverage-user +define+WB_COVERAGE \
                $(abspath dv/cov/wb_cov_file.sv) $(abspath dv/cov/wb_cov_file.cpp)
+
+# The top-level testbench is built without toggle coverage, because its
+# toggle points make a model that took over 20 minutes to compile on three
+# cores. Its toggles are counted by the unit tests only. Its compile jobs are
+# held to COV_JOBS.
+COV_UNIT_FLAGS := --coverage-toggle $(COV_FLAGS)
+COV_TOP_FLAGS  := $(COV_FLAGS) -j $(COV_JOBS)
 
 .PHONY: coverage coverage_runs $(addprefix cov_,$(COV_TARGETS))
 
@@ -17,17 +24,23 @@ COV_FLAGS   := --coverage-line --coverage-toggle --coverage-user +define+WB_COVE
 # wrapper that adds the coverage options and the file hook, and their build
 # folder is moved under build/cov, so coverage objects never mix with the
 # objects of make test.
-$(COV_DIR)/verilator: dv/cov/cov.mk
+$(COV_DIR)/verilator_unit: dv/cov/cov.mk
 	@mkdir -p $(@D)
-	@printf '#!/bin/sh\nexec %s %s "$$@"\n' "$(VERILATOR)" "$(COV_FLAGS)" > $@
+	@printf '#!/bin/sh\nexec %s "$$@" %s\n' "$(VERILATOR)" "$(COV_UNIT_FLAGS)" > $@
 	@chmod +x $@
 
-$(addprefix cov_,$(COV_TARGETS)): cov_%: $(COV_DIR)/verilator
+$(COV_DIR)/verilator_top: dv/cov/cov.mk
+	@mkdir -p $(@D)
+	@printf '#!/bin/sh\nexec %s "$$@" %s\n' "$(VERILATOR)" "$(COV_TOP_FLAGS)" > $@
+	@chmod +x $@
+
+$(addprefix cov_,$(COV_TARGETS)): cov_%: $(COV_DIR)/verilator_unit $(COV_DIR)/verilator_top
 	@rm -rf $(COV_DIR)/data/$* && mkdir -p $(COV_DIR)/data/$*
 	@echo "== coverage run of $*"
 	@WB_COV_DIR=$(COV_ROOT)/data/$* TB_BUILD_DIR=$(COV_DIR) TB_JOBS=$(COV_JOBS) \
 	  TB_TIMEOUT=$(COV_TIMEOUT) $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR) \
-	  UNIT_ENGINE=$(COV_DIR)/unit_engine VERILATOR=$(COV_ROOT)/verilator \
+	  UNIT_ENGINE=$(COV_DIR)/unit_engine \
+	  VERILATOR=$(COV_ROOT)/verilator_$(if $(filter test_top,$*),top,unit) \
 	  TB_SOURCES="$(TB_SOURCES) dv/tb/wb_tb_cover.sv" $* \
 	  > $(COV_DIR)/data/$*/test.log 2>&1; echo $$? > $(COV_DIR)/data/$*/status
 

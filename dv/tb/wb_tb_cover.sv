@@ -29,6 +29,7 @@ module wb_tb_cover
     // visit start
     input logic                         start_valid,
     input logic                         start_ready,
+    input logic      [        CH_W-1:0] start_ch,
     input logic      [ VISIT_CNT_W-1:0] start_nblk,
     input band_e                        start_band,
     // prompt epoch of the issued block
@@ -137,6 +138,17 @@ module wb_tb_cover
     blocks_x_band: cross blocks, band;
   endgroup
 
+  // A channel whose band differs from the band of its previous visit
+  band_e [2**CH_W-1:0] last_band_q;
+  logic  [2**CH_W-1:0] visited_q;
+  logic                band_change;
+
+  assign band_change = visited_q[start_ch] && (last_band_q[start_ch] != start_band);
+
+  covergroup cg_band_change;
+    change: coverpoint band_change {bins same = {1'b0}; bins changed = {1'b1};}
+  endgroup
+
   covergroup cg_epoch;
     sample: coverpoint epoch_ofs;
   endgroup
@@ -199,19 +211,20 @@ module wb_tb_cover
     above_x_window: cross above_peak, in_window;
   endgroup
 
-  cg_acq_start  acq_start_cov = new;
-  cg_acq_event  acq_event_cov = new;
-  cg_acq_peak   acq_peak_cov = new;
-  cg_error      error_cov = new;
-  cg_irq        irq_cov = new;
-  cg_fmt_l1     fmt_l1_cov = new;
-  cg_fmt_l5     fmt_l5_cov = new;
-  cg_visit      visit_cov = new;
-  cg_epoch      epoch_cov = new;
-  cg_track_dump track_cov = new;
-  cg_data_dump  data_cov = new;
-  cg_meas       meas_cov = new;
-  cg_loop       loop_cov = new;
+  cg_acq_start   acq_start_cov = new;
+  cg_acq_event   acq_event_cov = new;
+  cg_acq_peak    acq_peak_cov = new;
+  cg_error       error_cov = new;
+  cg_irq         irq_cov = new;
+  cg_fmt_l1      fmt_l1_cov = new;
+  cg_fmt_l5      fmt_l5_cov = new;
+  cg_visit       visit_cov = new;
+  cg_band_change band_change_cov = new;
+  cg_epoch       epoch_cov = new;
+  cg_track_dump  track_cov = new;
+  cg_data_dump   data_cov = new;
+  cg_meas        meas_cov = new;
+  cg_loop        loop_cov = new;
 
   // ---------------------------------------------------------------------------
   // Sampling
@@ -233,6 +246,12 @@ module wb_tb_cover
       irq_q[3] <= irq_error;
     end
 
+    if (!rst_n) visited_q <= '0;
+    else if (start_valid && start_ready) begin
+      visited_q[start_ch]   <= 1'b1;
+      last_band_q[start_ch] <= start_band;
+    end
+
     // address phase
     if (hsel && hready && htrans[1]) begin
       region_q <= region_of(haddr[17:0]);
@@ -248,7 +267,10 @@ module wb_tb_cover
         fmt_l1_cov.sample();
         if (NUM_BANDS > 1) fmt_l5_cov.sample();
       end
-      if (start_valid && start_ready) visit_cov.sample();
+      if (start_valid && start_ready) begin
+        visit_cov.sample();
+        band_change_cov.sample();
+      end
       if (epoch_valid) epoch_cov.sample();
       if (dump_valid && track_valid) track_cov.sample();
       if (dump_valid && data_valid) data_cov.sample();
@@ -281,6 +303,7 @@ bind wb_gnss_top wb_tb_cover #(
     .fmt              (csr.fmt),
     .start_valid      (visit.start_valid),
     .start_ready      (visit.start_ready),
+    .start_ch         (visit.start_ch),
     .start_nblk       (visit.start_nblk),
     .start_band       (visit.start_rate.band),
     .epoch_valid      (u_engine.marker_bus.pe_valid),
