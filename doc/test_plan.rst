@@ -380,4 +380,10 @@ the exclusions, and fails on a row that matches no point.
    ======================================== ==========================================
    Lines                                    Reason
    ======================================== ==========================================
+   rtl/common/wb_ram_1r1w.sv:33-47          constant function of the macro shape,
+                                            evaluated at elaboration only
+   rtl/common/wb_ram_sp.sv:32-64            constant functions of the macro shape,
+                                            evaluated at elaboration only
+   rtl/sched/wb_chan_regs.sv:79-129         constant functions of the words that the
+                                            checks need, evaluated at elaboration only
    ======================================== ==========================================

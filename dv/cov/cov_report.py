@@ -25,8 +25,9 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-UNITS = ["ingest", "common", "sched", "engine", "host", "dump", "loop", "meas", "acq", "top",
-         "pkg", "if"]
+# wb_gnss_top holds only instances and the packages only declarations, so
+# neither has a line or branch point.
+UNITS = ["ingest", "common", "sched", "engine", "host", "dump", "loop", "meas", "acq", "if"]
 TARGET = 90.0
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
