@@ -217,7 +217,7 @@ module wb_tb_cover
   cg_error       error_cov = new;
   cg_irq         irq_cov = new;
   cg_fmt_l1      fmt_l1_cov = new;
-  cg_fmt_l5      fmt_l5_cov = new;
+  cg_fmt_l5      fmt_l5_cov;
   cg_visit       visit_cov = new;
   cg_band_change band_change_cov = new;
   cg_epoch       epoch_cov = new;
@@ -229,6 +229,10 @@ module wb_tb_cover
   // ---------------------------------------------------------------------------
   // Sampling
   // ---------------------------------------------------------------------------
+  // The L5 group exists in a two-band build only. Built and never sampled in
+  // the small build, its bins were written with random counts.
+  initial if (NUM_BANDS > 1) fmt_l5_cov = new;
+
   assign irq_now[0] = irq_result && !irq_q[0];
   assign irq_now[1] = irq_meas && !irq_q[1];
   assign irq_now[2] = irq_acq && !irq_q[2];
@@ -265,7 +269,7 @@ module wb_tb_cover
       if (irq_now[0] || irq_now[1] || irq_now[2] || irq_now[3]) irq_cov.sample();
       if (run) begin
         fmt_l1_cov.sample();
-        if (NUM_BANDS > 1) fmt_l5_cov.sample();
+        if (fmt_l5_cov != null) fmt_l5_cov.sample();
       end
       if (start_valid && start_ready) begin
         visit_cov.sample();
