@@ -327,18 +327,21 @@ cycles gave ``ACQ_CYCLES`` = 747, against the bound of 10,288.
 ===========
 
 ``make coverage`` builds every unit testbench and the top-level testbench of
-both builds again with Verilator's line, toggle and user coverage, runs every
-unit test and every top-level test on them, merges the data of all runs with
-``verilator_coverage`` and reports it per RTL unit
-(``dv/cov/cov_report.py``). The unit rules and ``dv/tb/run_top.sh`` are used
-unchanged. Their Verilator is a wrapper that adds the coverage options, and
-their build folder is ``build/cov``, so the objects of ``make test`` are never
-touched. Every run writes its own data file, which is created empty when the
-run starts, so a run that dies leaves an empty file. The report fails on a
-target without data files, an empty or unreadable data file, a line of the
-merged file that it cannot parse, and an RTL unit without data. Coverage is
-not part of CI, and the coverage options are never given to the builds of
-``make test``.
+both builds again with coverage, runs every unit test and every top-level
+test on them, merges the data of all runs with ``verilator_coverage`` and
+reports it per RTL unit (``dv/cov/cov_report.py``). The unit rules and
+``dv/tb/run_top.sh`` are used unchanged. Their Verilator is a wrapper that
+adds the coverage options, and their build folder is ``build/cov``, so the
+objects of ``make test`` are never touched. The unit testbenches get line,
+toggle and user coverage. The top-level testbench gets line and user coverage
+only, because its toggle points made a model that took over 20 minutes to
+compile on three cores. Every run writes its own data file, which is created
+empty when the run starts, so a run that dies leaves an empty file. The
+report fails on a target without data files, an empty or unreadable data
+file, a line of the merged file that it cannot parse, and an RTL unit without
+data. Coverage is not part of CI, and the coverage options are never given to
+the builds of ``make test``. ``COV_JOBS`` (default 3) sets how many targets,
+top-level runs and compile jobs run at once.
 
 5.1 Figures
 -----------
@@ -350,22 +353,25 @@ The figures are counted as follows.
   when a point that lists it was hit. Declarations and continuous
   assignments have no line point.
 * A branch is an arm of an ``if`` (Verilator's branch points, the taken and
-  the not-taken arm of each ``if``) or an arm of a ``case`` or of an
+  the not-taken arm of each ``if``), an arm of a ``case`` or of an
   ``else if`` chain (the line points that Verilator marks ``case`` and
-  ``elsif``), and the two arms of a conditional operator (branch points
+  ``elsif``), or an arm of a conditional operator (branch points
   ``cond_then`` and ``cond_else``). Verilator 5.052 has no other branch
   measure.
-* A toggle is one direction of one bit of a signal (up to 256 bits wide, the
-  Verilator default), counted for information only.
+* A toggle is one direction of one bit of a signal up to 256 bits wide (the
+  Verilator default), counted in the unit tests only and for information.
 * A point that differs only in its instance path, for example one module in
   the large and the small build, counts once, and is covered when either
   instance hit it.
 
 The bound checkers (``rtl/chk``), the testbenches and their RAM macro models
-(``dv/``) and the Verilator library are left out. The interfaces
-(``rtl/if``) hold no statements, so they show toggles only. The packages
-(``rtl/pkg``) are counted as one unit. The target is 90 % of the lines and 90 %
-of the branches of every unit.
+(``dv/``) and the Verilator library are left out. ``wb_gnss_top`` holds only
+instances and connections, and the packages hold declarations and one
+constant function, so neither has a line or branch point. The interfaces
+(``rtl/if``) hold no statements and show toggles only. The RAM wrappers,
+synchronizers and reset handshake of ``rtl/common`` are reported as the unit
+common. The target is 90 % of the lines and 90 % of the branches of every
+unit.
 
 5.2 Exclusions
 --------------
@@ -387,3 +393,168 @@ the exclusions, and fails on a row that matches no point.
    rtl/sched/wb_chan_regs.sv:79-129         constant functions of the words that the
                                             checks need, evaluated at elaboration only
    ======================================== ==========================================
+
+5.3 Results
+-----------
+
+The figures below were measured with ``make coverage`` over the unit tests of
+``make test`` (both builds, every seed) and the 72 top-level tests of
+``dv/tests/top_tests.txt``. The net columns leave out the lines of 5.2.
+Every unit meets the target after the exclusions. The toggle figures come
+from the unit tests only.
+
+.. table:: Coverage per unit
+
+   ======== ===================== ===================== ===================== ===================== =====================
+   Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
+   ======== ===================== ===================== ===================== ===================== =====================
+   ingest   96/96 (100.0 %)       38/38 (100.0 %)       96/96 (100.0 %)       38/38 (100.0 %)       1669/1678 (99.5 %)
+   common   40/83 (48.2 %)        30/65 (46.2 %)        40/41 (97.6 %)        30/31 (96.8 %)        4216/4220 (99.9 %)
+   sched    460/515 (89.3 %)      258/266 (97.0 %)      460/470 (97.9 %)      258/266 (97.0 %)      24623/26460 (93.1 %)
+   engine   907/908 (99.9 %)      315/316 (99.7 %)      907/908 (99.9 %)      315/316 (99.7 %)      18797/19142 (98.2 %)
+   host     155/161 (96.3 %)      78/80 (97.5 %)        155/161 (96.3 %)      78/80 (97.5 %)        1780/1800 (98.9 %)
+   dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
+   loop     497/498 (99.8 %)      290/292 (99.3 %)      497/498 (99.8 %)      290/292 (99.3 %)      11355/11602 (97.9 %)
+   meas     235/235 (100.0 %)     112/112 (100.0 %)     235/235 (100.0 %)     112/112 (100.0 %)     4601/5160 (89.2 %)
+   acq      864/864 (100.0 %)     388/388 (100.0 %)     864/864 (100.0 %)     388/388 (100.0 %)     19890/22086 (90.1 %)
+   if       -                     -                     -                     -                     10249/10606 (96.6 %)
+   ======== ===================== ===================== ===================== ===================== =====================
+
+5.4 Lines and branches not covered
+----------------------------------
+
+Every line and branch that the runs of 5.3 left uncovered, after the
+exclusions, is listed below with its reason.
+
+.. table:: Uncovered lines and branches
+
+   ====================================== ============================================
+   Lines                                  Reason
+   ====================================== ============================================
+   rtl/common/wb_rst_sync.sv:62,          ``default`` arm of a case on a state
+   rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
+   rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
+   rtl/sched/wb_chan_regs.sv:574,         reached
+   rtl/sched/wb_sched_status.sv:193,
+   rtl/sched/wb_sched_visit.sv:407,
+   rtl/sched/wb_state_banks.sv:283
+   rtl/host/wb_host_regs.sv:128           ``default`` arm of the 2-bit region decode,
+                                          whose four values are all named, so it
+                                          cannot be reached
+   rtl/loop/wb_loop_assist.sv:156,        FETCH is entered only in the cycle after a
+   else arm                               pop, and ``pop_valid`` is that pop delayed
+                                          by one cycle, so the arm cannot be reached
+   rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
+                                          of levels, built only at 32 channels (the
+                                          large-32 build), which no test simulates
+   rtl/sched/wb_chan_regs.sv:454-455,     a host read of the write-only ``CMD`` and
+   rtl/sched/wb_chan_regs.sv:465-466      ``COMMIT`` registers of a channel page;
+                                          reachable, but no test reads them, and
+                                          section 8 of the interface specification
+                                          does not state the result of such a read
+   rtl/engine/wb_carrier_nco.sv:151       carrier phase of a measurement when a wrap
+                                          is still held in the halves and the sum
+                                          does not carry; not reached, and whether it
+                                          can be reached has not been decided
+   ====================================== ============================================
+
+5.5 Functional coverage
+-----------------------
+
+The covergroups are in ``dv/tb/wb_tb_cover.sv``, which is compiled only in
+the coverage build (define ``WB_COVERAGE``) and bound into ``wb_gnss_top``.
+Verilator builds plain coverpoints and crosses, so every bin is read from the
+merged coverage data and not from ``get_coverage()``. The bins of the host
+side are sampled on the ports of ``wb_gnss_top``. Every other group samples
+a unit boundary inside it through the bind, because no port shows the event.
+The table below lists the groups and where they sample.
+
+.. table:: Covergroups
+
+   ==================== ==================================== ====================================
+   Group                Bins                                 Sampled from
+   ==================== ==================================== ====================================
+   ``cg_error``         address region (global, channel,     ``HSEL``, ``HTRANS``, ``HADDR`` and
+                        code RAM, measurement, acquisition,  ``HWRITE`` of the address phase,
+                        none) by read and write              ``HRESP`` in the first ERROR cycle
+                                                             (ports)
+   ``cg_irq``           a rising edge of each of the four    ``irq_result``, ``irq_meas``,
+                        interrupt outputs                    ``irq_acq``, ``irq_error`` (ports)
+   ``cg_fmt_l1``,       the three ADC formats of each band   ``csr.fmt`` while ``RUN`` is set
+   ``cg_fmt_l5``
+   ``cg_visit``         visit length in blocks (1, 2-3, 4-7, ``visit.start_*`` at a visit start
+                        8-15, 16-31, 32-63, 64) by band
+   ``cg_band_change``   a visit whose band differs from the  ``visit.start_*`` at a visit start
+                        previous visit of the channel
+   ``cg_epoch``         sample 0 to 7 of the prompt epoch in the engine's code NCO markers
+                        its block                            (``pe_valid``, ``pe_ofs``)
+   ``cg_track_dump``,   dump position 0 to 7 in the block,   ``dump.track_hdr``,
+   ``cg_data_dump``     tracking and data                    ``dump.data_hdr``
+   ``cg_meas``          measurement sample offset 0 to 7 of  ``meas.sample`` at a record
+                        a record
+   ``cg_loop``          carrier order, DLL order, PLL, FLL   ``loop_row`` write-backs of the loop
+                        and DLL discriminator, carrier       assist
+                        aiding, each saturation bit set
+   ``cg_acq_start``     coherent length (1, 2-19, 20 and     the acquisition registers at START
+                        more blocks), noncoherent count (1,
+                        2 and more), captured bands (L1, L5,
+                        both), code source (LFSR, memory)
+   ``cg_acq_event``     abort, acquisition error             the acquisition registers
+   ``cg_acq_peak``      a candidate above the peak or the    the peak stage (``c1_*``,
+                        second peak, inside and outside the  ``in_window``)
+                        exclusion window
+   ==================== ==================================== ====================================
+
+5.6 Functional coverage results
+-------------------------------
+
+The runs of 5.3 hit 119 of the 128 bins. The table below gives the bins hit
+per group.
+
+.. table:: Covergroup bins hit
+
+   ================== ======== ================================================
+   Group              Hit      Bins not hit
+   ================== ======== ================================================
+   ``cg_error``       20 of 26 region codes 6 and 7 (with their crosses), which
+                               are not regions; Verilator makes an automatic
+                               bin for every value of the 3-bit type
+   ``cg_irq``         4 of 4
+   ``cg_fmt_l1``      3 of 3
+   ``cg_fmt_l5``      3 of 3
+   ``cg_visit``       23 of 23
+   ``cg_band_change`` 2 of 2
+   ``cg_epoch``       8 of 8
+   ``cg_track_dump``  8 of 8
+   ``cg_data_dump``   8 of 8
+   ``cg_meas``        8 of 8
+   ``cg_loop``        15 of 15
+   ``cg_acq_start``   7 of 10  L5 captured alone, and a coherent length of 1
+                               and of 2 to 19 blocks: no top-level test starts
+                               such a search
+   ``cg_acq_event``   2 of 2
+   ``cg_acq_peak``    8 of 8
+   ================== ======== ================================================
+
+5.7 Cover points without a covergroup
+-------------------------------------
+
+The following cover points of the plan have no bins yet. Several of them are
+the subject of a directed top-level test (``corner_epoch_first``,
+``corner_epoch_last``, ``corner_stretch``, ``shadow_commit``, ``loop_shadow``,
+``meas_visit``), but no covergroup records them.
+
+* The epoch position crossed with the arm. Only the prompt epoch is sampled.
+* The secondary-code boundary as a dump kind.
+* Forwarding of the state of a revisited channel.
+* A frequency-word update landing on the dump block, one block before it and
+  one after it.
+* The shadow commit mask groups.
+* A dump period stretched or shortened by one sample by Doppler.
+* A measurement index crossed inside a visit, at a visit boundary and during
+  a state swap. Only the sample offset of a record is sampled.
+* Software-loop mode, and the saturation bits as sticky bits read by the host.
+* The AHB ERROR responses by cause. They are sampled by region and direction
+  only.
+* The interrupt causes behind ``irq_error``. Only the rising edge of each of
+  the four outputs is sampled.
