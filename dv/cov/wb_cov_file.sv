@@ -10,7 +10,7 @@ module wb_cov_file;
   initial wb_cov_file_open();
 endmodule
 
-// Testbench tops of the unit and top-level tests; a bind to a module that a
+// Testbench tops of the unit and top-level tests. A bind to a module that a
 // build does not have is ignored.
 bind tb_acq wb_cov_file u_cov_file ();
 bind tb_code_ram wb_cov_file u_cov_file ();
