@@ -12,6 +12,8 @@ draw only adds rows, numbered after the last one.
 A unit takes part once its folders hold RTL and its test target is defined
 in dv/unit/<unit>/<unit>.mk. With --units only the named units draw, so a
 unit that joins later gets its own share without new rows for the others.
+With --since only lines added or changed since that git revision are drawn,
+so a change to the RTL can get rows of its own.
 Lines that an earlier row already took, by position or by text, are not drawn
 again.
 """
@@ -88,6 +90,22 @@ def candidates(unit):
     return rows
 
 
+def changed_lines(revision):
+    """Lines of the working tree added or changed since a git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = {}
+    path = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            start, _, count = re.search(r"\+(\d+)(,(\d+))?", text).groups()
+            count = 1 if count is None else int(count)
+            lines.setdefault(path, set()).update(range(int(start), int(start) + count))
+    return lines
+
+
 def shuf(items, count, seed):
     """Pick count items with shuf and a fixed random source."""
     if count <= 0 or not items:
@@ -115,6 +133,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--units", default="", help="comma-separated units to draw for")
+    parser.add_argument("--since", default="", help="draw only lines changed since this revision")
     args = parser.parse_args()
 
     chosen = [u for u in filter(None, args.units.split(","))] or list(UNITS)
@@ -134,6 +153,13 @@ def main():
 
     pools = {u: [c for c in candidates(u) if (c[0], str(c[1])) not in taken
                  and (c[0], c[2].strip()) not in taken_text] for u in chosen}
+    if args.since:
+        changed = changed_lines(args.since)
+        pools = {u: [c for c in pool if c[1] in changed.get(c[0], ())]
+                 for u, pool in pools.items()}
+        pools = {u: pool for u, pool in pools.items() if pool}
+        if not pools:
+            sys.exit(f"no candidate line changed since {args.since}")
     share = shares({u: len(p) for u, p in pools.items()}, args.count)
 
     rows = []
