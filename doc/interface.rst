@@ -692,6 +692,14 @@ The row layouts are the packed structures of the package. Field offsets are
 listed in ``sw/wb_gnss_regs.h`` and in ``doc/rows.rst``, both generated from
 the package by ``sw/gen_regs.py``.
 
+The channel page shows each row in the same layout in every build. A build
+without the data arm (the small build) does not store the data delay line
+(``dline_data``) or the data code buffer (``buf_data``) of the dynamic row.
+These fields read as zero, and a write to their bits completes with OKAY and
+leaves them zero. The dynamic page is ``DYN_ROW_W`` + 48 ``NUM_ARMS`` bits
+wide in every build (851 in the large build, 707 in the small build), and the
+other fields of the row behave as in the large build.
+
 10. Where requests meet
 =======================
 

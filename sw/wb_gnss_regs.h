@@ -332,4 +332,10 @@
 #define WB_SEC_SEC_LEN_LSB              128u
 #define WB_SEC_SEC_LEN_WIDTH            8u
 
+/* Dynamic page bits, the row and the working accumulators, by build */
+/* Without the data arm, DLINE_DATA and BUF_DATA read as zero and ignore writes. */
+#define WB_DYN_PAGE_BITS_LARGE          851u
+#define WB_DYN_PAGE_BITS_LARGE32        851u
+#define WB_DYN_PAGE_BITS_SMALL          707u
+
 #endif

@@ -50,7 +50,7 @@ bind wb_sched wb_sched_chk #(
     .land_ch(land_ch),
     .land_dump(land_dump),
     .land_applied(land_applied),
-    .land_row(eng_dyn.wdata),
+    .land_row(u_visit.land_row),
     .land_row_we(eng_dyn.req && eng_dyn.we),
     .wb_count(u_visit.count_q),
     .owed(u_visit.owed_q),

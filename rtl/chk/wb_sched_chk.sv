@@ -288,8 +288,18 @@ module wb_sched_chk
   // ---------------------------------------------------------------------------
   // The copy follows every visit end and every apply. A start must carry it,
   // whether the row came from the bank or from the write-back buffer.
-  logic [NUM_CHANNELS-1:0]                known_q;
-  logic [NUM_CHANNELS-1:0][DYN_ACC_W-1:0] latest_q;
+  logic     [NUM_CHANNELS-1:0]                known_q;
+  logic     [NUM_CHANNELS-1:0][DYN_ACC_W-1:0] latest_q;
+  dyn_row_t                                   end_kept;
+
+  // a build without the data arm does not keep the data fields
+  always_comb begin
+    end_kept = end_dyn;
+    if (NUM_ARMS < MAX_ARMS) begin
+      end_kept.dline_data = '0;
+      end_kept.buf_data   = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -302,7 +312,7 @@ module wb_sched_chk
         known_q[start_ch[IDX_W-1:0]]  <= 1'b1;
         latest_q[start_ch[IDX_W-1:0]] <= {start_acc, start_dyn};
       end
-      if (end_valid) latest_q[end_ch[IDX_W-1:0]] <= {end_acc, end_dyn};
+      if (end_valid) latest_q[end_ch[IDX_W-1:0]] <= {end_acc, end_kept};
       if (land_valid && land_applied && land_row_we) latest_q[land_ch[IDX_W-1:0]] <= land_row;
     end
   end

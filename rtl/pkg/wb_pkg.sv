@@ -323,6 +323,63 @@ package wb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Stored dynamic row
+  // ---------------------------------------------------------------------------
+  // A build without the data arm drops the data delay line and the data code
+  // buffer from the bank row and returns them as zero. The other fields keep
+  // their order, so the stored row is dyn_row_t with two slices cut out.
+  localparam int DYN_DATA_W = DLINE_LEN + 2 * CODE_WORD_W;
+
+  function automatic int dyn_field_lsb(bit code_buffer);
+    dyn_row_t                 mark;
+    logic     [DYN_ROW_W-1:0] bits;
+    mark = '0;
+    if (code_buffer) mark.buf_data = '1;
+    else mark.dline_data = '1;
+    bits = mark;
+    for (int i = 0; i < DYN_ROW_W; i++) if (bits[i]) return i;
+    return 0;
+  endfunction
+
+  localparam int DLINE_DATA_LSB = dyn_field_lsb(1'b0);
+  localparam int BUF_DATA_LSB = dyn_field_lsb(1'b1);
+  localparam int BUF_DATA_MSB = BUF_DATA_LSB + 2 * CODE_WORD_W - 1;
+  localparam int DLINE_DATA_MSB = DLINE_DATA_LSB + DLINE_LEN - 1;
+  localparam int DYN_MID_W = BUF_DATA_LSB - DLINE_DATA_MSB - 1;
+  localparam int DYN_TOP_W = DYN_ROW_W - BUF_DATA_MSB - 1;
+
+  function automatic bit has_data_arm(int num_arms);
+    return num_arms == MAX_ARMS;
+  endfunction
+
+  function automatic int dyn_store_w(int num_arms);
+    return has_data_arm(num_arms) ? DYN_ROW_W : DYN_ROW_W - DYN_DATA_W;
+  endfunction
+
+  // stored bits in the low end, the rest zero
+  function automatic logic [DYN_ROW_W-1:0] dyn_pack(dyn_row_t row, int num_arms);
+    logic [DYN_ROW_W-1:0] bits;
+    bits = row;
+    if (has_data_arm(num_arms)) return bits;
+    return DYN_ROW_W'({
+      bits[DYN_ROW_W-1:BUF_DATA_MSB+1],
+      bits[BUF_DATA_LSB-1:DLINE_DATA_MSB+1],
+      bits[DLINE_DATA_LSB-1:0]
+    });
+  endfunction
+
+  function automatic dyn_row_t dyn_unpack(logic [DYN_ROW_W-1:0] stored, int num_arms);
+    if (has_data_arm(num_arms)) return dyn_row_t'(stored);
+    return dyn_row_t'({
+      stored[DLINE_DATA_LSB+DYN_MID_W+:DYN_TOP_W],
+      {(2 * CODE_WORD_W) {1'b0}},
+      stored[DLINE_DATA_LSB+:DYN_MID_W],
+      {DLINE_LEN{1'b0}},
+      stored[DLINE_DATA_LSB-1:0]
+    });
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // State banks
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {

@@ -26,7 +26,7 @@ module wb_sched
           wb_meas_if.sched     meas
 );
 
-  localparam int DYN_ACC_W = DYN_ROW_W + acc_row_w(NUM_ARMS);
+  localparam int STORE_ROW_W = dyn_store_w(NUM_ARMS) + acc_row_w(NUM_ARMS);
   localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
 
   // ---------------------------------------------------------------------------
@@ -34,7 +34,7 @@ module wb_sched
   // ---------------------------------------------------------------------------
   wb_bank_if #(.WIDTH(CFG_ROW_W)) eng_cfg ();
   wb_bank_if #(.WIDTH(RATE_ROW_W)) eng_rate ();
-  wb_bank_if #(.WIDTH(DYN_ACC_W)) eng_dyn ();
+  wb_bank_if #(.WIDTH(STORE_ROW_W)) eng_dyn ();
   wb_bank_if #(.WIDTH(SHADOW_ROW_W)) eng_shadow ();
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) eng_loop ();
   wb_bank_if #(.WIDTH(SEC_ROW_W)) eng_sec ();

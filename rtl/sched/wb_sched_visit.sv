@@ -59,7 +59,8 @@ module wb_sched_visit
 
   localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int ACC_W_ROW = acc_row_w(NUM_ARMS);
-  localparam int DYN_ACC_W = DYN_ROW_W + ACC_W_ROW;
+  localparam int STORE_W = dyn_store_w(NUM_ARMS);
+  localparam int ROW_W = STORE_W + ACC_W_ROW;
   localparam int PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
   localparam int CNT_W = $clog2(WB_DEPTH + 1);
 
@@ -98,20 +99,20 @@ module wb_sched_visit
   // ---------------------------------------------------------------------------
   // Write-back buffer state
   // ---------------------------------------------------------------------------
-  entry_tag_t                 buf_tag     [WB_DEPTH];
-  logic       [DYN_ACC_W-1:0] buf_rdata;
-  logic       [    PTR_W-1:0] buf_raddr;
-  logic       [    PTR_W-1:0] wr_ptr_q;
-  logic       [    PTR_W-1:0] rd_ptr_q;
-  logic       [    CNT_W-1:0] count_q;
-  logic       [ WB_DEPTH-1:0] slot_valid;
-  logic                       head_ok_q;
-  logic                       fwd_read;
-  logic                       push;
-  logic                       pop;
+  entry_tag_t                buf_tag     [WB_DEPTH];
+  logic       [   ROW_W-1:0] buf_rdata;
+  logic       [   PTR_W-1:0] buf_raddr;
+  logic       [   PTR_W-1:0] wr_ptr_q;
+  logic       [   PTR_W-1:0] rd_ptr_q;
+  logic       [   CNT_W-1:0] count_q;
+  logic       [WB_DEPTH-1:0] slot_valid;
+  logic                      head_ok_q;
+  logic                      fwd_read;
+  logic                      push;
+  logic                      pop;
 
   // visits issued and not yet landed
-  logic       [    CNT_W-1:0] owed_q;
+  logic       [   CNT_W-1:0] owed_q;
 
   // ---------------------------------------------------------------------------
   // Candidate
@@ -119,12 +120,12 @@ module wb_sched_visit
   // The root's channel state is registered before the checks. Position and band
   // cannot change while a channel stays IDLE, so a candidate that was IDLE
   // here and is still IDLE at the decision has its position in cand_pos_q.
-  logic                       cand_q;
-  logic       [     CH_W-1:0] cand_ch_q;
-  logic       [ POS_BITS-1:0] cand_pos_q;
-  logic                       cand_band_q;
-  logic       [    IDX_W-1:0] root_idx;
-  logic       [    IDX_W-1:0] cand_idx;
+  logic                      cand_q;
+  logic       [    CH_W-1:0] cand_ch_q;
+  logic       [POS_BITS-1:0] cand_pos_q;
+  logic                      cand_band_q;
+  logic       [   IDX_W-1:0] root_idx;
+  logic       [   IDX_W-1:0] cand_idx;
 
   assign root_idx = cand_ch[IDX_W-1:0];
 
@@ -259,7 +260,7 @@ module wb_sched_visit
   logic      [VISIT_CNT_W-1:0] ctx_nblk_q;
   cfg_row_t                    ctx_cfg_q;
   rate_row_t                   ctx_rate_q;
-  logic      [  DYN_ACC_W-1:0] ctx_dyn_q;
+  logic      [      ROW_W-1:0] ctx_dyn_q;
   sec_row_t                    ctx_sec_q;
 
   always_ff @(posedge clk) begin
@@ -289,8 +290,8 @@ module wb_sched_visit
   assign visit.start_nblk  = ctx_nblk_q;
   assign visit.start_cfg   = ctx_cfg_q;
   assign visit.start_rate  = ctx_rate_q;
-  assign visit.start_dyn   = dyn_row_t'(ctx_dyn_q[DYN_ROW_W-1:0]);
-  assign visit.start_acc   = ctx_dyn_q[DYN_ACC_W-1:DYN_ROW_W];
+  assign visit.start_dyn   = dyn_unpack(DYN_ROW_W'(ctx_dyn_q[STORE_W-1:0]), NUM_ARMS);
+  assign visit.start_acc   = ctx_dyn_q[ROW_W-1:STORE_W];
   assign visit.start_sec   = ctx_sec_q;
   assign visit.stop_mask   = stopping;
 
@@ -334,13 +335,13 @@ module wb_sched_visit
 
   wb_ram_1r1w #(
       .DEPTH(WB_DEPTH),
-      .WIDTH(DYN_ACC_W),
+      .WIDTH(ROW_W),
       .MACRO("fakeregfile_32x46")
   ) u_buffer (
       .clk    (clk),
       .wr_en  (push),
       .wr_addr(wr_ptr_q),
-      .wr_data({visit.end_acc, visit.end_dyn}),
+      .wr_data({visit.end_acc, STORE_W'(dyn_pack(visit.end_dyn, NUM_ARMS))}),
       .rd_en  (1'b1),
       .rd_addr(buf_raddr),
       .rd_data(buf_rdata)
@@ -359,7 +360,7 @@ module wb_sched_visit
   // ---------------------------------------------------------------------------
   land_state_e                     land_q;
   entry_tag_t                      head_tag;
-  logic        [    DYN_ACC_W-1:0] head_row;
+  logic        [        ROW_W-1:0] head_row;
   dyn_row_t                        head_dyn;
   logic                            land_go;
   logic                            apply_check;
@@ -380,7 +381,7 @@ module wb_sched_visit
 
   assign head_tag    = buf_tag[rd_ptr_q];
   assign head_row    = buf_rdata;
-  assign head_dyn    = dyn_row_t'(head_row[DYN_ROW_W-1:0]);
+  assign head_dyn    = dyn_unpack(DYN_ROW_W'(head_row[STORE_W-1:0]), NUM_ARMS);
   assign head_idx    = head_tag.ch[IDX_W-1:0];
 
   // state reads go first, then write-backs, never in the host slot
@@ -463,7 +464,7 @@ module wb_sched_visit
   assign dyn_port.req = issue_q || pop;
   assign dyn_port.we = !issue_q;
   assign dyn_port.ch = issue_q ? issue_ch_q : head_tag.ch;
-  assign dyn_port.wdata = {head_row[DYN_ACC_W-1:DYN_ROW_W], dyn_out};
+  assign dyn_port.wdata = {head_row[ROW_W-1:STORE_W], STORE_W'(dyn_pack(dyn_out, NUM_ARMS))};
 
   assign rate_port.req     = issue_q || apply_read
                              || (pop && land_applied && (|mask_q[GRP_BAND:GRP_CARR_FREQ]));
@@ -487,7 +488,10 @@ module wb_sched_visit
   // Block issue and the stop flag of a visit end are observed by the bound
   // checker. Engine ports are never refused, so their grants are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
+  logic                           unused;
+  logic [DYN_ROW_W+ACC_W_ROW-1:0] land_row;
+
+  assign land_row = {head_row[ROW_W-1:STORE_W], dyn_out};
 
   assign unused = ^{visit.blk_valid, visit.blk_ch, visit.blk_idx, visit.end_stopped,
                     cfg_port.gnt, cfg_port.rvalid, rate_port.gnt, rate_port.rvalid,

@@ -26,7 +26,10 @@ module wb_state_banks
     wb_bank_word_if.bank host
 );
 
-  localparam int DYN_ACC_W = DYN_ROW_W + acc_row_w(NUM_ARMS);
+  localparam int ACC_ROW_W = acc_row_w(NUM_ARMS);
+  localparam int STORE_W = dyn_store_w(NUM_ARMS);
+  localparam int STORE_ROW_W = STORE_W + ACC_ROW_W;
+  localparam int DYN_ACC_W = DYN_ROW_W + ACC_ROW_W;
   localparam int MAX_W = DYN_ACC_W;
   localparam int PAD_W = 32 * ((MAX_W + 31) / 32);
   localparam int WORD_W = 32;
@@ -53,7 +56,9 @@ module wb_state_banks
 
   logic        [   CFG_ROW_W-1:0] cfg_rdata;
   logic        [  RATE_ROW_W-1:0] rate_rdata;
-  logic        [   DYN_ACC_W-1:0] dyn_rdata;
+  logic        [ STORE_ROW_W-1:0] dyn_rdata;
+  logic        [   DYN_ACC_W-1:0] dyn_host_rdata;
+  logic        [ STORE_ROW_W-1:0] dyn_host_wdata;
   logic        [SHADOW_ROW_W-1:0] shadow_rdata;
   logic        [  LOOP_ROW_W-1:0] loop_rdata;
   logic        [   SEC_ROW_W-1:0] sec_rdata;
@@ -120,7 +125,7 @@ module wb_state_banks
   );
 
   wb_state_bank #(
-      .WIDTH(DYN_ACC_W),
+      .WIDTH(STORE_ROW_W),
       .DEPTH(DEPTH),
       .MACRO("fakeram7_64x256")
   ) u_dyn (
@@ -140,7 +145,7 @@ module wb_state_banks
       .host_req   (host_want && (host.bank_sel == BANK_DYN)),
       .host_we    (host_write),
       .host_ch    (host.ch),
-      .host_wdata (host_row_q[DYN_ACC_W-1:0]),
+      .host_wdata (dyn_host_wdata),
       .host_gnt   (host_gnt[BANK_DYN]),
       .rdata      (dyn_rdata)
   );
@@ -248,6 +253,17 @@ module wb_state_banks
   // ---------------------------------------------------------------------------
   // Host word access
   // ---------------------------------------------------------------------------
+  // The host sees the dynamic row in its full layout in every build.
+  always_comb begin
+    dyn_host_rdata = {
+      dyn_rdata[STORE_ROW_W-1:STORE_W], dyn_unpack(DYN_ROW_W'(dyn_rdata[STORE_W-1:0]), NUM_ARMS)
+    };
+    dyn_host_wdata = {
+      host_row_q[DYN_ACC_W-1:DYN_ROW_W],
+      STORE_W'(dyn_pack(dyn_row_t'(host_row_q[DYN_ROW_W-1:0]), NUM_ARMS))
+    };
+  end
+
   // A word write reads the whole row and writes it back with one word
   // replaced, because the macros have no write mask.
   always_comb begin
@@ -255,7 +271,7 @@ module wb_state_banks
     unique case (host.bank_sel)
       BANK_CFG:    row_sel = PAD_W'(cfg_rdata);
       BANK_RATE:   row_sel = PAD_W'(rate_rdata);
-      BANK_DYN:    row_sel = PAD_W'(dyn_rdata);
+      BANK_DYN:    row_sel = PAD_W'(dyn_host_rdata);
       BANK_SHADOW: row_sel = PAD_W'(shadow_rdata);
       BANK_LOOP:   row_sel = PAD_W'(loop_rdata);
       BANK_SEC:    row_sel = PAD_W'(sec_rdata);

@@ -18,6 +18,7 @@ module wb_sched_formal
     localparam int IDX_W        = $clog2(NUM_CHANNELS),
     localparam int ACC_ROW_W    = NUM_ARMS * 2 * ACC_W,
     localparam int DYN_ACC_W    = DYN_ROW_W + ACC_ROW_W,
+    localparam int STORE_ROW_W  = dyn_store_w(NUM_ARMS) + ACC_ROW_W,
     // positions stay within a window of the head, so low bits identify them
     localparam int TRACK_W      = POS_BITS + 2
 ) (
@@ -76,7 +77,7 @@ module wb_sched_formal
 
   wb_bank_if #(.WIDTH(CFG_ROW_W)) cfg_port ();
   wb_bank_if #(.WIDTH(RATE_ROW_W)) rate_port ();
-  wb_bank_if #(.WIDTH(DYN_ACC_W)) dyn_port ();
+  wb_bank_if #(.WIDTH(STORE_ROW_W)) dyn_port ();
   wb_bank_if #(.WIDTH(SHADOW_ROW_W)) shadow_port ();
   wb_bank_if #(.WIDTH(LOOP_ROW_W)) loop_port ();
   wb_bank_if #(.WIDTH(SEC_ROW_W)) sec_port ();
@@ -296,7 +297,7 @@ module wb_sched_formal
     if (dyn_port.req && !dyn_port.we) bank_rd_pos <= bank_pos[dyn_port.ch[IDX_W-1:0]];
   end
 
-  assign dyn_port.rdata     = {any_row[DYN_ACC_W-1:TRACK_W], bank_rd_pos};
+  assign dyn_port.rdata     = {any_row[STORE_ROW_W-1:TRACK_W], bank_rd_pos};
   assign cfg_port.rdata     = any_cfg;
   assign rate_port.rdata    = any_rate;
   assign shadow_port.rdata  = any_shadow;

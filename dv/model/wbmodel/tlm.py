@@ -232,6 +232,8 @@ class PlainChannel:
             bits = [(dyn["dline_" + name] >> j) & 1 for j in range(32)] + lead
             line[name] = bits
             dyn["dline_" + name] = sum(bit << j for j, bit in enumerate(bits[8:]))
+        if not self.build.has_data:
+            dyn["dline_data"] = 0
 
         delays = arm_delays(self.build, cfg["el_spacing"], cfg["vv_spacing"])
         prompt = delays["p"]
@@ -458,6 +460,9 @@ class FastChannel:
             bits = np.concatenate((history, lead[:count].astype(np.int64)))
             line[name] = bits
             dyn["dline_" + name] = sum(int(bit) << j for j, bit in enumerate(bits[-32:]))
+        # a build without the data arm keeps no data delay line in its row
+        if not self.build.has_data:
+            dyn["dline_data"] = 0
 
         delays = arm_delays(self.build, cfg["el_spacing"], cfg["vv_spacing"])
         index = np.arange(count)

@@ -408,6 +408,18 @@ module tb_sched;
     return loop_row_t'(bits[LOOP_ROW_W-1:0]);
   endfunction
 
+  // A build without the data arm keeps no data delay line or data code
+  // buffer, and reads them as zero.
+  function automatic logic [DYN_ACC_W-1:0] kept_dyn(logic [DYN_ACC_W-1:0] row);
+    dyn_row_t dyn;
+    dyn = dyn_row_t'(row[DYN_ROW_W-1:0]);
+    if (!HAS_DATA) begin
+      dyn.dline_data = '0;
+      dyn.buf_data   = '0;
+    end
+    return {row[DYN_ACC_W-1:DYN_ROW_W], dyn};
+  endfunction
+
   function automatic logic [DYN_ACC_W-1:0] random_dyn(logic [BLK_IDX_W-1:0] start);
     logic     [DYN_WORDS*32-1:0] bits;
     dyn_row_t                    dyn;
@@ -431,6 +443,7 @@ module tb_sched;
     write_row(c, BANK_CFG, (DYN_ACC_W + 32)'(m_cfg[c]), CFG_WORDS);
     write_row(c, BANK_RATE, (DYN_ACC_W + 32)'(m_rate[c]), RATE_WORDS);
     write_row(c, BANK_DYN, (DYN_ACC_W + 32)'(m_dyn[c]), DYN_WORDS);
+    m_dyn[c] = kept_dyn(m_dyn[c]);
     write_row(c, BANK_SHADOW, (DYN_ACC_W + 32)'(m_shadow[c]), SHADOW_WORDS);
     write_row(c, BANK_LOOP, (DYN_ACC_W + 32)'(m_loop[c]), LOOP_WORDS);
     write_row(c, BANK_SEC, (DYN_ACC_W + 32)'(m_sec[c]), SEC_WORDS);
@@ -730,7 +743,7 @@ module tb_sched;
         int c;
         c = int'(visit.end_ch);
         expect_true(m_own[c] == M_INFLIGHT, $sformatf("end of ch %0d not in flight", c));
-        m_dyn[c] = {visit.end_acc, visit.end_dyn};
+        m_dyn[c] = kept_dyn({visit.end_acc, visit.end_dyn});
         m_pos[c] = visit.end_dyn.blk_pos;
         m_own[c] = (visit.end_track_dump && !m_stop[c]) ? M_APPLY : M_IDLE;
         m_buffered[c]++;
