@@ -115,9 +115,7 @@ module wb_acq_regs
   logic                  band_ok;
   logic                  capture_ok;
   logic                  snapshot_ok;
-  logic [   AHEAD_W-1:0] ahead_lo;
-  logic                  ahead_borrow;
-  logic [   AHEAD_W-1:0] ahead_hi;
+  logic [ BLK_IDX_W-1:0] ahead;
   logic                  ahead_ok;
   logic [SLOT_USE_W-1:0] slot_end;
   logic [    SLOT_W-1:0] slot_first;
@@ -141,13 +139,18 @@ module wb_acq_regs
   assign band_ok = (NUM_BANDS > 1) || (!capture_bands[BAND_L5] && (search_band == BAND_L1));
 
   // START_BLK - head in two halves, a cycle ahead of the check
-  always_ff @(posedge clk) begin
-    {ahead_borrow, ahead_lo} <= {1'b0, start_blk[AHEAD_W-1:0]} - {1'b0, head[AHEAD_W-1:0]};
-    ahead_hi                 <= start_blk[BLK_IDX_W-1:AHEAD_W] - head[BLK_IDX_W-1:AHEAD_W];
-  end
+  wb_blk_diff #(
+      .REGISTERED(1'b1)
+  ) u_ahead (
+      .clk (clk),
+      .load(1'b1),
+      .blk (start_blk),
+      .head(head),
+      .diff(ahead)
+  );
 
-  assign ahead_ok = (ahead_hi == AHEAD_W'(ahead_borrow)) && (ahead_lo != '0)
-                    && (ahead_lo <= START_AHEAD_MAX);
+  assign ahead_ok = (ahead[BLK_IDX_W-1:AHEAD_W] == '0) && (ahead[AHEAD_W-1:0] != '0)
+                    && (ahead[AHEAD_W-1:0] <= START_AHEAD_MAX);
   assign capture_ok = (capture_bands == '0) || ahead_ok;
 
   // The search band must be captured now or hold a complete snapshot.

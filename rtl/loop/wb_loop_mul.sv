@@ -79,8 +79,7 @@ module wb_loop_mul #(
   // ---------------------------------------------------------------------------
   // Product
   // ---------------------------------------------------------------------------
-  // two carry-save steps, then an adder in three pieces whose upper pieces
-  // are formed for both carries
+  // two carry-save steps, then an adder in three pieces
   logic [PROD_W-1:0] term_0;
   logic [PROD_W-1:0] term_1;
   logic [PROD_W-1:0] term_2;
@@ -99,28 +98,24 @@ module wb_loop_mul #(
   assign save_2  = save_1 ^ carry_1 ^ term_3;
   assign carry_2 = ((save_1 & carry_1) | (save_1 & term_3) | (carry_1 & term_3)) << 1;
 
-  logic [           PIECE_W:0] piece_0;
-  logic [           PIECE_W:0] piece_1;
-  logic [           PIECE_W:0] piece_1_carry;
-  logic [PROD_W-2*PIECE_W-1:0] piece_2;
-  logic [PROD_W-2*PIECE_W-1:0] piece_2_carry;
-  logic                        carry_mid;
+  logic [PROD_W-1:0] product_sum;
 
-  assign piece_0 = {1'b0, save_2[PIECE_W-1:0]} + {1'b0, carry_2[PIECE_W-1:0]};
-  assign piece_1 = {1'b0, save_2[2*PIECE_W-1:PIECE_W]} + {1'b0, carry_2[2*PIECE_W-1:PIECE_W]};
-  assign piece_1_carry = {1'b0, save_2[2*PIECE_W-1:PIECE_W]} + {1'b0, carry_2[2*PIECE_W-1:PIECE_W]}
-                         + (PIECE_W + 1)'(1);
-  assign piece_2 = save_2[PROD_W-1:2*PIECE_W] + carry_2[PROD_W-1:2*PIECE_W];
-  assign piece_2_carry = save_2[PROD_W-1:2*PIECE_W] + carry_2[PROD_W-1:2*PIECE_W]
-                         + (PROD_W - 2 * PIECE_W)'(1);
-  assign carry_mid = piece_0[PIECE_W] ? piece_1_carry[PIECE_W] : piece_1[PIECE_W];
+  // the carry out falls outside the product
+  /* verilator lint_off PINCONNECTEMPTY */
+  wb_add_split #(
+      .WIDTH  (PROD_W),
+      .PIECE_W(PIECE_W)
+  ) u_product_add (
+      .a        (save_2),
+      .b        (carry_2),
+      .carry_in (1'b0),
+      .sum      (product_sum),
+      .carry_out()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
-    product <= {
-      carry_mid ? piece_2_carry : piece_2,
-      piece_0[PIECE_W] ? piece_1_carry[PIECE_W-1:0] : piece_1[PIECE_W-1:0],
-      piece_0[PIECE_W-1:0]
-    };
+    product <= product_sum;
   end
 
   // ---------------------------------------------------------------------------

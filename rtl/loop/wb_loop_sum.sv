@@ -18,23 +18,9 @@ module wb_loop_sum #(
     output logic signed [SUM_W-1:0] sum
 );
 
-  // ---------------------------------------------------------------------------
-  // Half adder
-  // ---------------------------------------------------------------------------
   // Each half is added in two pieces, the upper one formed for both carries,
   // because a ripple adder of a whole half does not fit the slow corner.
   localparam int PIECE_W = LOW_W / 2;
-
-  function automatic logic [LOW_W:0] add_split(logic [LOW_W-1:0] a, logic [LOW_W-1:0] b,
-                                               logic carry);
-    logic [      PIECE_W:0] low;
-    logic [LOW_W-PIECE_W:0] high;
-    logic [LOW_W-PIECE_W:0] high_carry;
-    low = {1'b0, a[PIECE_W-1:0]} + {1'b0, b[PIECE_W-1:0]} + (PIECE_W + 1)'(carry);
-    high = {1'b0, a[LOW_W-1:PIECE_W]} + {1'b0, b[LOW_W-1:PIECE_W]};
-    high_carry = {1'b0, a[LOW_W-1:PIECE_W]} + {1'b0, b[LOW_W-1:PIECE_W]} + (LOW_W - PIECE_W + 1)'(1);
-    return {low[PIECE_W] ? high_carry : high, low[PIECE_W-1:0]};
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Low half
@@ -48,7 +34,17 @@ module wb_loop_sum #(
   logic              high_load_q;
 
   assign low_base = load ? '0 : low_q;
-  assign low_sum  = add_split(low_base, operand[LOW_W-1:0], carry_in);
+
+  wb_add_split #(
+      .WIDTH  (LOW_W),
+      .PIECE_W(PIECE_W)
+  ) u_low_add (
+      .a        (low_base),
+      .b        (operand[LOW_W-1:0]),
+      .carry_in (carry_in),
+      .sum      (low_sum[LOW_W-1:0]),
+      .carry_out(low_sum[LOW_W])
+  );
 
   always_ff @(posedge clk) begin
     high_valid_q <= valid;
@@ -67,11 +63,27 @@ module wb_loop_sum #(
   logic [HIGH_W-1:0] high_q;
   logic [HIGH_W-1:0] high_base;
 
+  logic [HIGH_W-1:0] high_sum;
+
   assign high_base = high_load_q ? '0 : high_q;
+
+  // the carry out of the top half is dropped, so the sum wraps
+  /* verilator lint_off PINCONNECTEMPTY */
+  wb_add_split #(
+      .WIDTH  (HIGH_W),
+      .PIECE_W(PIECE_W)
+  ) u_high_add (
+      .a        (high_base),
+      .b        (high_operand_q),
+      .carry_in (low_carry_q),
+      .sum      (high_sum),
+      .carry_out()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk) begin
     low_late_q <= low_q;
-    if (high_valid_q) high_q <= HIGH_W'(add_split(high_base, high_operand_q, low_carry_q));
+    if (high_valid_q) high_q <= high_sum;
   end
 
   assign sum = {high_q, low_late_q};

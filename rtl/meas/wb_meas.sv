@@ -138,48 +138,34 @@ module wb_meas
   // ===========================================================================
   // ARM check
   // ===========================================================================
-  // The difference to each head is split at bit 16. The low half and its
-  // borrow are registered with the high half for either borrow, so no 32-bit
-  // carry chain runs from the ingest head in one cycle.
-  logic [NUM_BANDS-1:0][  HALF_W:0] arm_low;
-  logic [NUM_BANDS-1:0][HALF_W-1:0] arm_high;
-  logic [NUM_BANDS-1:0][HALF_W-1:0] arm_high_less;
-  logic [NUM_BANDS-1:0][  HALF_W:0] arm_low_q;
-  logic [NUM_BANDS-1:0][HALVES-1:0] arm_high_zero_q;
-  logic [NUM_BANDS-1:0][HALVES-1:0] arm_high_sign_q;
+  // The difference to each head is split at bit 16 and registered in halves,
+  // so no 32-bit borrow chain runs from the ingest head in one cycle.
+  logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] arm_diff;
+  logic                                arm_load;
+  logic [NUM_BANDS-1:0]                arm_near;
+  logic [NUM_BANDS-1:0]                arm_behind;
+  logic [NUM_BANDS-1:0]                arm_high_zero;
+
+  assign arm_load = (bus_state_q == BUS_IDLE) && regs.req && req_arm;
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_arm_diff
-    assign arm_low[b] = {1'b0, blk_q[HALF_W-1:0]} - {1'b0, csr.head[b][HALF_W-1:0]};
-    assign arm_high[b] = blk_q[BLK_IDX_W-1:HALF_W] - csr.head[b][BLK_IDX_W-1:HALF_W];
-    assign arm_high_less[b] = blk_q[BLK_IDX_W-1:HALF_W] + ~csr.head[b][BLK_IDX_W-1:HALF_W];
-  end
+    wb_blk_diff #(
+        .REGISTERED(1'b1)
+    ) u_arm_diff (
+        .clk (clk),
+        .load(arm_load),
+        .blk (blk_q),
+        .head(csr.head[b]),
+        .diff(arm_diff[b])
+    );
 
-  always_ff @(posedge clk) begin
-    if ((bus_state_q == BUS_IDLE) && regs.req && req_arm) begin
-      for (int b = 0; b < NUM_BANDS; b++) begin
-        arm_low_q[b]          <= arm_low[b];
-        arm_high_zero_q[b][0] <= (arm_high[b] == '0);
-        arm_high_zero_q[b][1] <= (arm_high_less[b] == '0);
-        arm_high_sign_q[b][0] <= arm_high[b][HALF_W-1];
-        arm_high_sign_q[b][1] <= arm_high_less[b][HALF_W-1];
-      end
-    end
-  end
-
-  logic [NUM_BANDS-1:0] arm_near;
-  logic [NUM_BANDS-1:0] arm_behind;
-  logic [NUM_BANDS-1:0] arm_high_zero;
-
-  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_arm_check
-    logic borrow;
-    assign borrow = arm_low_q[b][HALF_W];
-    assign arm_high_zero[b] = arm_high_zero_q[b][borrow];
-    assign arm_near[b] = arm_high_zero[b] && (arm_low_q[b][HALF_W-1:0] < HALF_W'(MEAS_MARGIN));
-    assign arm_behind[b] = arm_high_sign_q[b][borrow];
+    assign arm_high_zero[b] = (arm_diff[b][BLK_IDX_W-1:HALF_W] == '0);
+    assign arm_near[b] = arm_high_zero[b] && (arm_diff[b][HALF_W-1:0] < HALF_W'(MEAS_MARGIN));
+    assign arm_behind[b] = arm_diff[b][BLK_IDX_W-1];
   end
 
   assign arm_ok = !locked && !scan_busy && (arm_near == '0) && (arm_behind == '0);
-  assign arm_far = !arm_high_zero[0] || (arm_low_q[0][HALF_W-1:0] >= HALF_W'(FAR_BLOCKS));
+  assign arm_far = !arm_high_zero[0] || (arm_diff[0][HALF_W-1:0] >= HALF_W'(FAR_BLOCKS));
 
   assign arm_accept = (bus_state_q == BUS_ARM) && arm_ok;
 

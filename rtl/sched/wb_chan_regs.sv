@@ -293,21 +293,6 @@ module wb_chan_regs
 
   assign target_needed_now = (32'(step_q) < SHADOW_WORDS) && TARGET_NEEDED[32'(step_q)];
 
-  // Block index difference with the high half chosen by the low half's borrow,
-  // to keep a full-width carry chain out of one cycle.
-  localparam int HALF_W = BLK_IDX_W / 2;
-
-  function automatic logic [BLK_IDX_W-1:0] blk_diff(logic [BLK_IDX_W-1:0] a,
-                                                    logic [BLK_IDX_W-1:0] b);
-    logic [HALF_W:0] low;
-    logic [BLK_IDX_W-HALF_W-1:0] high;
-    logic [BLK_IDX_W-HALF_W-1:0] high_borrow;
-    low         = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
-    high        = a[BLK_IDX_W-1:HALF_W] - b[BLK_IDX_W-1:HALF_W];
-    high_borrow = a[BLK_IDX_W-1:HALF_W] + ~b[BLK_IDX_W-1:HALF_W];
-    return {low[HALF_W] ? high_borrow : high, low[HALF_W-1:0]};
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Head copy
   // ---------------------------------------------------------------------------
@@ -338,7 +323,15 @@ module wb_chan_regs
 
   // the band is chosen after the subtract
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_start_ahead
-    assign start_ahead[b] = blk_diff(start_cap_q, head_q[b]);
+    wb_blk_diff #(
+        .REGISTERED(1'b0)
+    ) u_start_ahead (
+        .clk (clk),
+        .load(1'b0),
+        .blk (start_cap_q),
+        .head(head_q[b]),
+        .diff(start_ahead[b])
+    );
   end
 
   assign en_cfg = cfg_row_t'(cfg_cap_q[CFG_ROW_W-1:0]);
@@ -395,11 +388,23 @@ module wb_chan_regs
 
   // The target test is registered for both bands. The read sequence leaves at
   // least one cycle between the last captured word and the check.
+  logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] target_ahead;
+
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_target_ahead
+    wb_blk_diff #(
+        .REGISTERED(1'b0)
+    ) u_target_ahead (
+        .clk (clk),
+        .load(1'b0),
+        .blk (target),
+        .head(head_q[b]),
+        .diff(target_ahead[b])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BANDS; b++) begin
-      logic [BLK_IDX_W-1:0] ahead;
-      ahead = blk_diff(target, head_q[b]);
-      target_ok_q[b] <= (target != head_q[b]) && !ahead[BLK_IDX_W-1];
+      target_ok_q[b] <= (target != head_q[b]) && !target_ahead[b][BLK_IDX_W-1];
     end
   end
 

@@ -12,7 +12,7 @@ LOOP_BUILDS := large
 endif
 LOOP_SRCS   := rtl/pkg/wb_pkg.sv \
                rtl/if/wb_loop_req_if.sv rtl/if/wb_bank_if.sv rtl/if/wb_rec_rd_if.sv \
-               rtl/common/wb_ram_1r1w.sv \
+               rtl/common/wb_ram_1r1w.sv rtl/common/wb_add_split.sv \
                rtl/loop/wb_loop_pkg.sv rtl/loop/wb_loop_queue.sv rtl/loop/wb_loop_cordic.sv rtl/loop/wb_loop_mul.sv \
                rtl/loop/wb_loop_sum.sv rtl/loop/wb_loop_filter.sv rtl/loop/wb_loop_core.sv rtl/loop/wb_loop_assist.sv \
                rtl/chk/wb_loop_chk.sv rtl/chk/wb_loop_bind.sv \

@@ -16,7 +16,8 @@ endif
 SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_meas_if.sv rtl/if/wb_reg_if.sv \
                rtl/if/wb_bank_if.sv rtl/if/wb_bank_word_if.sv rtl/if/wb_loop_req_if.sv \
-               rtl/common/wb_ram_sp.sv rtl/common/wb_ram_1r1w.sv dv/unit/ingest/wb_macro_models.sv \
+               rtl/common/wb_ram_sp.sv rtl/common/wb_ram_1r1w.sv rtl/common/wb_blk_diff.sv \
+               dv/unit/ingest/wb_macro_models.sv \
                rtl/sched/wb_sched_status.sv rtl/sched/wb_sched_select.sv \
                rtl/sched/wb_state_bank.sv rtl/sched/wb_state_banks.sv \
                rtl/sched/wb_sched_visit.sv rtl/sched/wb_chan_regs.sv rtl/sched/wb_sched.sv \
