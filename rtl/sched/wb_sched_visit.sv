@@ -336,7 +336,7 @@ module wb_sched_visit
   wb_ram_1r1w #(
       .DEPTH(WB_DEPTH),
       .WIDTH(ROW_W),
-      .MACRO("fakeregfile_32x46")
+      .MACRO("flops")
   ) u_buffer (
       .clk    (clk),
       .wr_en  (push),
