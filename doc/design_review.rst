@@ -118,11 +118,10 @@ README.
    CR-3  The power sum of an acquisition wrapped  moderate  The sum is held in 64 bits, which no     ``unit_acq`` (case ``max_sum``).
          in 56 bits for grids beyond 2^18 cells             grid of the register ranges can wrap
          at full power.                                     (section 14.2).
-   CR-4  A pass of a short coherent length with   minor     None yet. Two replica streams of eight   ``unit_acq`` (case
-         a long hypothesis step takes longer than           samples a cycle cannot produce the       ``bounds_step_ahead``), a listed known
-         K N + 16 cycles.                                   8 K N + 15 step samples of such a pass   failure.
-                                                            in time. Every full-snapshot search
-                                                            meets the bound.
+   CR-4  A pass of a short coherent length with   minor     The bound is max(K N, ceil(15 step / 8)) ``unit_acq`` (cases
+         a long hypothesis step takes longer than           + 16 cycles, stated with its reason in   ``bounds_step_ahead`` and
+         K N + 16 cycles.                                   section 14.1. Every full-snapshot pass   ``step_sweep``).
+                                                            takes 5,625 cycles.
    CR-5  An armed channel that stops and is       serious   ENABLE is refused while the channel's    ``unit_meas``, ``meas_race`` and
          enabled again before its missed record             missed record is pending (section 5.2).  ``meas_enable_pending``.
          is written loses the record, and
@@ -138,12 +137,32 @@ README.
          channels against a margin of just over             parity and the scan visits both halves   ``meas_scan_margin`` and
          80 cycles before the first record can              per cycle, 38 cycles at 64 channels.     ``meas_scan_early``.
          arrive.
-   CR-9  A memory-code fill of an acquisition     moderate  None yet. A share rule that met the      ``unit_acq`` (case
-         has the lowest code RAM priority and no            bound (820 cycles at full engine load)   ``memory_code_full_load``), a listed
-         bound, so under full engine load it                conflicts with the engine's refusal      known failure, and ``acq_busy_fill``
-         misses the 10,240 cycles of                        rule at the code RAM and was not         at the top level (747 cycles).
-         section 14.5.                                      merged.
+   CR-9  A memory-code fill of an acquisition     serious   A fill read that has waited 16 cycles    ``unit_acq`` (cases
+         has the lowest code RAM priority and no            takes the next cycle without a host      ``memory_code_full_load`` and
+         bound, so under full engine load it                access, and the engine waits. The        ``memory_longest_full_load``),
+         never finishes.                                    engine's code window budget in section   ``unit_engine`` (``engine_code_stress``)
+                                                            14.1 absorbs the host and fill slots.    and ``acq_busy_fill``.
    CR-10 Filter clamps and sticky bits of the     minor     A top-level case seeds the integrators   ``loop_clamps``.
          loop assist were reached only in the               near their limits.
          unit vectors.
+   CR-11 ENABLE and COMMIT are checked against a  minor     The head age and the blocks it takes     ``head_age`` and the channel register
+         head up to two cycles old, which the               from both checks are stated in sections  proof ``formal_chan_regs_margin_prove``.
+         specification did not state.                       5.2 and 5.5.
+   CR-12 The small build stored the data delay    minor     Each build stores only the fields of its ``unit_sched`` (small run) and
+         line and data code buffer in its                   arms (section 9).                        ``smoke_small``.
+         dynamic bank without a data arm.
+   CR-13 A second DISABLE in the cycle a stopping serious   The retire wins over a DISABLE of the    ``formal_sched_retire_prove``.
+         channel retires left STOPPING set on the           same cycle.
+         inactive channel, and a later ENABLE
+         retired it again at once.
+   CR-14 The FIFO data words cross from           moderate  None yet. The synchronizers are listed   Listed in the README's known issues.
+         ``adc_clk`` to ``clk`` without a timed             in the integration guide, which gives
+         path, and the constraints time the ADC             the constraint a chip should add.
+         domain at 45 MHz although the
+         specification allows half the core
+         clock.
+   CR-15 The scheduler's stop mask reaches the    moderate  None yet. A register at the boundary or  ``make pnr`` (engine block), listed in
+         sample ring's read enable through the              a budget agreed between the blocks is    the README's known issues.
+         engine in one cycle, which no boundary             needed.
+         budget of the hardened blocks meets.
    ===== ======================================== ========= ======================================== ========================================

@@ -99,9 +99,8 @@ wrapper of depth D and width W builds ceil(D / macro depth) rows of
 ceil(W / macro width) macros. The counts below were found that way from the
 ``DEPTH``, ``WIDTH`` and ``MACRO`` of every wrapper instance in ``rtl/``,
 with the constants of ``rtl/cfg/wb_cfg_large.sv`` and
-``rtl/cfg/wb_cfg_small.sv``. They were not taken from a synthesis run, but
-for the large build they add up to the 75 macros that ``make synth``
-reports. Indices in an instance name are h for the half of a result stream
+``rtl/cfg/wb_cfg_small.sv``, and ``make synth`` reports the same totals.
+Indices in an instance name are h for the half of a result stream
 or record RAM, b for the band, s for the acquisition stream and k for its
 bank.
 
@@ -112,12 +111,10 @@ bank.
    ========================= ====================================================== ================== ===== =====
    config bank               ``u_sched.u_banks.u_cfg.u_ram``                        fakeram7_64x256    1     1
    rate bank                 ``u_sched.u_banks.u_rate.u_ram``                       fakeram7_64x25     3     3
-   dynamic bank              ``u_sched.u_banks.u_dyn.u_ram``                        fakeram7_64x256    4     note
+   dynamic bank              ``u_sched.u_banks.u_dyn.u_ram``                        fakeram7_64x256    4     3
    shadow bank               ``u_sched.u_banks.u_shadow.u_ram``                     fakeram7_64x256    2     2
    loop bank                 ``u_sched.u_banks.u_loop.u_ram``                       fakeram7_64x256    2     2
    secondary bank            ``u_sched.u_banks.u_sec.u_ram``                        fakeram7_64x256    1     1
-   write-back buffer         ``u_sched.u_visit.u_buffer``                           fakeregfile_32x46  19    note
-   accumulator start values  ``u_engine.u_accum.u_init_acc``                        fakeregfile_32x46  7     4
    code RAM                  ``u_code_ram.u_ram``                                   fakeram7_2048x39   3     1
    tracking results          ``u_dump.u_track.g_half[h].u_ram``                     fakeregfile_64x64  10    8
    data results              ``u_dump.g_data.u_data.g_half[h].u_ram``               fakeregfile_64x64  4     --
@@ -127,16 +124,16 @@ bank.
    measurement records       ``u_meas.g_half[h].u_rec_ram``                         fakeregfile_32x46  8     8
    snapshots                 ``u_acq.u_capture.g_band[b].u_snap``                   fakeram7_2048x39   4     2
    acquisition code buffers  ``u_acq.u_replica.g_stream[s].u_lead.g_bank[k].u_buf`` fakeram7_256x32    4     4
-   total                     --                                                     --                 75    note
+   total                     --                                                     --                 49    37
    ========================= ====================================================== ================== ===== =====
 
 The large-32 build has the macros of the large build, except that its loop
-request queue is one fakeregfile_32x46. The dynamic bank and the write-back
-buffer hold the dynamic row followed by the working accumulators (sections
-8.3 and 9). In the small build they take ceil(W / 256) and ceil(W / 46)
-macros, where W is the small build's dynamic row width plus its 144
-accumulator bits, and the entries marked note, with the small build's total,
-follow from that width.
+request queue is one fakeregfile_32x46. The dynamic bank holds the stored
+dynamic row followed by the working accumulators (section 9), 851 bits in
+the large build and 611 bits in the small build. The scheduler's write-back
+buffer and the engine's accumulator start values are flip-flop arrays behind
+the same wrapper (``MACRO("flops")``), because they take less placed area
+that way than as register files with their halos.
 
 Every macro is read in one cycle. A chip that replaces the fakeram shapes with
 its own SRAMs does so inside the two wrappers, which hold the only macro

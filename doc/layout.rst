@@ -286,12 +286,13 @@ start values take 864 x 0.4957 um2, 288 x 0.175 um2 (one AO222 for three
 rows) and 288 x 0.3645 um2.
 
 Flip-flops take less placed area in both stores, by 42% and 60%, and they
-would remove 26 of the 75 macros from the floorplan. Without the halo the
-write-back buffer's macros (1,941 um2) would be the smaller of the two. The
-RAM wrapper ``wb_ram_1r1w`` has no flip-flop build, so the choice is not a
-parameter of the wrapper or of its instantiations in
-``rtl/sched/wb_sched_visit.sv`` and ``rtl/engine/wb_accum.sv``, and the
-stores are left in macros in this release.
+remove 26 of the 75 macros from the floorplan. Without the halo the
+write-back buffer's macros (1,941 um2) would be the smaller of the two. Both
+stores are therefore built from flip-flops: the RAM wrapper ``wb_ram_1r1w``
+takes ``MACRO("flops")`` for a flip-flop array with the macro's one-cycle
+read, and ``rtl/sched/wb_sched_visit.sv`` and ``rtl/engine/wb_accum.sv`` use
+it. The engine block's layout figures in section 4 were taken with the
+macros, before this change.
 
 7. Not run
 ==========
