@@ -5,8 +5,8 @@
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
-list=dv/tests/top_tests.txt
-out=build/tb_run
+list=${TB_LIST:-dv/tests/top_tests.txt}
+out=${TB_OUT:-build/tb_run}
 cases=build/model/cases
 jobs=${TB_JOBS:-$(nproc)}
 limit=${TB_TIMEOUT:-240}
@@ -107,7 +107,7 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   seed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 100000 + 1 ))
-  local binary=build/tb_$b/obj/Vtb_top
+  local binary=${TB_BINARY:-build/tb_$b/obj/Vtb_top}
   local start=$SECONDS
   if [[ ! -x "$binary" ]]; then
     echo "FAIL no testbench build for $b" > "$dir/result"
@@ -134,7 +134,7 @@ run_one() {
   fi
 }
 export -f run_one bounds_for
-export out cases limit bound_table
+export out cases limit bound_table TB_BINARY
 
 for name in "${names[@]}"; do
   printf '%s\0%s\0%s\0%s\0%s\0' "$name" "${build[$name]}" "${case[$name]}" \

@@ -35,6 +35,12 @@ class wb_test_accept extends wb_test_case;
   // lag is taken against the lines the testbench has driven, so it includes
   // the capture latency and is never below the design's own figure.
   task automatic watch();
+`ifdef WB_GATE_LEVEL
+    // A netlist has no engine hierarchy, so a lag target fails rather than pass unchecked.
+    int max_lag;
+    if ($value$plusargs("max_lag=%d", max_lag))
+      tb_error("the testbench lag needs the engine hierarchy, absent in a netlist");
+`else
     while (watching) begin
       @(posedge $root.tb_top.clk);
       if (env.adc.state == wb_tb_adc::PLAYING) play_cycles++;
@@ -50,5 +56,6 @@ class wb_test_accept extends wb_test_case;
         end
       end
     end
+`endif
   endtask
 endclass

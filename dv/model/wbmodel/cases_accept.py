@@ -77,8 +77,14 @@ def accept_100ms():
                   100, 10, held_searches=True)
 
 
+def accept_gate():
+    return accept("accept_gate", "64 loop channels, a search and one measurement in 2 ms",
+                  2, 1, held_searches=False)
+
+
 CASES = {
     "accept_short": accept_short,
+    "accept_gate": accept_gate,
     "accept_100ms": accept_100ms,
 }
 
