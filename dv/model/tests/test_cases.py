@@ -20,8 +20,8 @@ CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 # measurement cases whose channels stop before a dump or never run, so that no
 # record is cut
 NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm")
-# written by make accept outside CI, because it takes minutes and 600 MB
-OUTSIDE_CI_CASES = ("accept_100ms",)
+# written outside CI, by make accept (minutes and 600 MB) and by make gls
+OUTSIDE_CI_CASES = ("accept_100ms", "accept_gate")
 
 
 def check_folder(test, folder, build):
