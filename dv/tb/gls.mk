@@ -7,14 +7,17 @@ GLS_NETLIST   ?= $(BUILD_DIR)/syn_large/results/asap7/wb_gnss_large/base/1_2_yos
 GLS_DIR       := $(BUILD_DIR)/gls
 GLS_CELL_DIR  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS     := $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_LIB_DIR   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_LIBS      := $(foreach family,AO INVBUF OA SEQ SIMPLE, \
+                   $(wildcard $(GLS_LIB_DIR)/asap7sc7p5t_$(family)_RVT_TT_nldm_*.lib*))
 GLS_MACROS    := dv/unit/ingest/wb_macro_models.sv
 GLS_PACKAGES  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv
 GLS_JOBS      ?= 2
 GLS_TIMEOUT   ?= 7200
-GLS_FLAGS     := --binary --timing -j $(GLS_JOBS) --assert --x-assign unique --x-initial unique \
-                 --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-                 --top-module tb_top +incdir+dv/tb +incdir+dv/tests +define+WB_GATE_LEVEL \
-                 -CFLAGS -O1
+GLS_FLAGS     := --binary --timing -j $(GLS_JOBS) --output-groups 0 --assert \
+                 --x-assign unique --x-initial unique --timescale 1ps/1ps \
+                 -Wno-fatal -Wno-lint -Wno-style --top-module tb_top \
+                 +incdir+dv/tb +incdir+dv/tests +define+WB_GATE_LEVEL -CFLAGS -O1
 
 gls: gls_reset gls_top
 
@@ -23,10 +26,11 @@ gls: gls_reset gls_top
 # -----------------------------------------------------------------------------
 # A missing netlist or cell model stops the target, so nothing passes unrun.
 gls_inputs:
-	@for file in $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS); do \
+	@for file in $(GLS_NETLIST) $(GLS_CELLS) $(GLS_LIBS) $(GLS_MACROS); do \
 	  [ -s "$$file" ] || { echo "FAIL gls: $$file missing"; exit 1; }; \
 	done
 	@[ "$(words $(GLS_CELLS))" -ge 6 ] || { echo "FAIL gls: ASAP7 RVT cell models missing"; exit 1; }
+	@[ "$(words $(GLS_LIBS))" -eq 5 ] || { echo "FAIL gls: ASAP7 RVT libraries missing"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Netlist from X in Icarus
@@ -47,23 +51,34 @@ gls_reset: gls_inputs
 # -----------------------------------------------------------------------------
 # Netlist in the top-level testbench
 # -----------------------------------------------------------------------------
-# The bound checkers are left out, because they bind into the RTL hierarchy.
-# Only the packages of the RTL are read, for the testbench.
+# Verilator reads the netlist after Yosys has replaced every cell by the
+# function of its Liberty cell and flattened it. The C++ of the cell models
+# compiles far too slowly at this size. The macros stay as instances of their
+# models, and the bound checkers are left out, because they bind into the RTL
+# hierarchy. Only the packages of the RTL are read, for the testbench.
 gls_build: gls_inputs $(GLS_DIR)/obj/Vtb_top
 
-# The netlist path is kept in a file, so another netlist rebuilds the model.
 FORCE:
 
+# The netlist path is kept in a file, so another netlist rebuilds the model.
 $(GLS_DIR)/netlist.txt: FORCE
 	@mkdir -p $(GLS_DIR)
 	@echo "$(abspath $(GLS_NETLIST))" | cmp -s - $@ || echo "$(abspath $(GLS_NETLIST))" > $@
 
-$(GLS_DIR)/obj/Vtb_top: $(GLS_DIR)/netlist.txt $(GLS_NETLIST) $(GLS_MACROS) $(GLS_PACKAGES) \
+$(GLS_DIR)/netlist_flat.v: $(GLS_DIR)/netlist.txt $(GLS_NETLIST)
+	@echo "== gls flatten, Yosys, $(GLS_NETLIST)"
+	@/usr/bin/time -v -o $(GLS_DIR)/flatten_time.txt \
+	  $(YOSYS) -q -l $(GLS_DIR)/flatten.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
+	  read_verilog -sv -lib syn/wb_macros_bb.sv; read_verilog $(GLS_NETLIST); \
+	  hierarchy -check -top wb_gnss_top; flatten; opt_clean; stat; write_verilog -noattr $@" \
+	  > /dev/null 2>&1 || { tail -20 $(GLS_DIR)/flatten.log; rm -f $@; echo "FAIL gls flatten"; exit 1; }
+
+$(GLS_DIR)/obj/Vtb_top: $(GLS_DIR)/netlist_flat.v $(GLS_MACROS) $(GLS_PACKAGES) \
                         $(filter-out dv/tb/tb_gls_reset.sv,$(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh))
-	@echo "== gls testbench, Verilator, $(GLS_NETLIST)"
+	@echo "== gls testbench, Verilator"
 	@/usr/bin/time -v -o $(GLS_DIR)/build_time.txt \
-	  $(VERILATOR) $(GLS_FLAGS) -Mdir $(GLS_DIR)/obj $(GLS_PACKAGES) $(GLS_NETLIST) \
-	  $(GLS_MACROS) $(GLS_CELLS) $(TB_SOURCES) > $(GLS_DIR)/build.log 2>&1 \
+	  $(VERILATOR) $(GLS_FLAGS) -Mdir $(GLS_DIR)/obj $(GLS_PACKAGES) $(GLS_DIR)/netlist_flat.v \
+	  $(GLS_MACROS) $(TB_SOURCES) > $(GLS_DIR)/build.log 2>&1 \
 	  || { tail -20 $(GLS_DIR)/build.log; rm -f $@; echo "FAIL gls_build"; exit 1; }
 
 gls_top: gls_build
