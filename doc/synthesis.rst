@@ -172,10 +172,146 @@ therefore be judged by a run of the whole design.
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any path misses the clock.
 
-6. Not run
+6. Gate-level runs
+==================
+
+``make gls`` runs the netlist of the large build that ``make synth`` writes
+(``build/syn_large/results/asap7/wb_gnss_large/base/1_2_yosys.v``). The make
+variable ``GLS_NETLIST`` selects another netlist of the same top level, for
+example one written after routing. In Icarus the standard cells are
+simulated with the ASAP7 RVT cell models of the platform and its ``empty.v``,
+and in Verilator by the functions of the RVT Liberty cells (section 6.2). The
+macros are simulated with the project's own models, which the ingest unit
+test also uses (``dv/unit/ingest/wb_macro_models.sv``). The target fails on a missing
+netlist or cell model, a build error, a time-out, a record that differs from
+the model, and an output that is X where a known value is required. Each
+simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
+can be run alone as ``make gls_reset``, ``make gls_build`` and
+``make gls_top``.
+
+6.1 Macro models
+----------------
+
+The netlist of the large build instantiates 75 macros of the seven shapes in
+the table below, and the models cover all twelve shapes that the RAM wrappers
+can select. A model returns its read data on the clock edge after the read,
+which is the latency that the RAM wrappers expect from their behavioural
+model. The data of a cycle without a read is X, as in the platform's own
+models, so a design that relied on held read data would fail. The top-level
+RTL tests run the wrappers' behavioural model, which holds its read data, so
+the gate-level run is the first top-level run against macro behaviour.
+
+.. table:: Macros in the netlist of the large build
+
+   ==================== =========
+   Macro                Instances
+   ==================== =========
+   fakeram7_64x256      10
+   fakeram7_64x25       3
+   fakeram7_256x32      4
+   fakeram7_2048x39     7
+   fakeregfile_32x46    34
+   fakeregfile_64x64    15
+   fakeregfile_128x64   2
+   ==================== =========
+
+6.2 Top-level tests on the netlist
+----------------------------------
+
+Verilator builds the top-level testbench around the netlist with
+``--binary --timing --x-initial unique --x-assign unique``, and every run
+starts with ``+verilator+rand+reset+2``, so each flip-flop and macro word
+starts at a random value. The ASAP7 cell models build in Verilator as they
+are, their UDP tables included, but the C++ they give for this netlist is
+too large. Verilating it took 20.5 minutes and 4.4 GB and left 237 MB of C++
+in 307 files, and one file of 1.5 MB took 38 s to compile, so the compile
+would take well over an hour on two jobs. Verilator therefore reads the
+netlist after Yosys has read the RVT Liberty files
+(``read_liberty -ignore_miss_func``), replaced every cell by its Liberty
+function, flattened it and written it out. The flattened netlist holds
+22,945 flip-flops, as the synthesis report does, and the 75 macro instances.
+The ten library cells that have no function (the clock gates among them) are
+not used by the netlist, and one that were would stop the flatten step. A
+difference between a cell's Liberty function and its Verilog model would not
+show in this run. The Icarus run of section 6.3 uses the cell models
+themselves. The bound
+checkers are left out because they bind into the RTL
+hierarchy. The testbench reads the RTL hierarchy in one place only, the lag
+report of the acceptance test, and the define ``WB_GATE_LEVEL``, which only
+this build sets, removes that read. A lag target asked of that test in a
+gate-level build then fails. The tests are listed in
+``dv/tests/gls_tests.txt`` and run by ``dv/tb/run_top.sh``, which checks the
+records bit for bit against the same expected files of the reference model
+as the RTL runs.
+
+The case ``accept_gate`` is the acceptance case cut to 2 ms of signal. Eight
+channels with the loop assist, copied to all 64 channels, track while one
+acquisition search runs and one measurement is taken, so the loop assist,
+the measurement unit and the acquisition unit are all active.
+
+The figures below were measured by ``make gls_build`` and ``make gls_top``
+on a shared machine with a load average of about 25, with two jobs. Of the build, 344 s went to
+Verilator itself and 1,360 s to the C++ compile.
+
+.. table:: Gate-level run in Verilator
+
+   ============================== ============ ============ ======
+   Step                           Wall time    Peak memory  Result
+   ============================== ============ ============ ======
+   Flatten (Yosys)                126 s        2.5 GB
+   Testbench build (Verilator)    29.0 min     4.3 GB
+   ``l1_ca``                      648 s        12 MB        pass
+   ``accept_gate``                689 s        12 MB        pass
+   ============================== ============ ============ ======
+
+Both tests ran to the end of their cases (1,216,343 and 1,295,448 core
+cycles, about 1,900 cycles a second) and passed every check of the
+testbench. These are the dump records (2 in ``l1_ca``, 192 in
+``accept_gate``) against the model's expected files and the register reads of
+the host script, which in ``accept_gate`` include the measurement records and
+the search result. Its ``WORST_LAG`` read 65 blocks against the target of
+256. The two tests ran
+side by side, and the memory is the largest resident size seen by ``ps``.
+The same tests took 214 s and 207 s on the RTL at the same load.
+
+6.3 Reset from X
+----------------
+
+Icarus Verilog runs the netlist with the same cell and macro models from
+X (``dv/tb/tb_gls_reset.sv``). Every flip-flop and macro word starts at X.
+Both resets are asserted from the start, ``adc_rst_n`` for 16 ``adc_clk``
+cycles and ``rst_n`` for 256 ``clk`` cycles, with the bus idle and the sample
+inputs at zero. At the end of the reset the outputs must have the values of
+section 3.2 of the interface specification, and for 256 cycles after it
+every output must be 0 or 1.
+
+The control outputs of section 2 of the interface specification are
+``HREADYOUT``, ``HRESP``, ``irq_result``, ``irq_meas``, ``irq_acq`` and
+``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
+checked as well, because section 3.2 requires it to be zero while ``rst_n``
+is low and it comes from a register with a reset. The figures below were
+measured by ``make gls_reset``.
+
+.. table:: Reset from X in Icarus
+
+   ============================== ============ ============ ======
+   Step                           Wall time    Peak memory  Result
+   ============================== ============ ============ ======
+   Compile (``iverilog``)         34 s         2.0 GB
+   Run (``vvp``)                  50 s         0.7 GB       pass
+   ============================== ============ ============ ======
+
+A run of a copy of the testbench that never asserts either reset ends with
+every output X and fails, so the check can fail. A copy that releases
+``rst_n`` after a single ``clk`` edge also leaves every output known, so the
+256 cycles are a margin and not the minimum.
+
+7. Not run
 ==========
 
 The following has not been run, and the figures above say nothing about it:
 
 - placement, clock tree, routing and hold timing (``make pnr``)
 - the BC corner
+- gate-level runs of the small build, of a routed netlist and of any other
+  top-level test
