@@ -700,7 +700,7 @@ the exclusions, and fails on a row that matches no point.
    ======================================== ==========================================
    Lines                                    Reason
    ======================================== ==========================================
-   rtl/common/wb_ram_1r1w.sv:33-47          constant function of the macro shape,
+   rtl/common/wb_ram_1r1w.sv:34-50          constant functions of the macro shape,
                                             evaluated at elaboration only
    rtl/common/wb_ram_sp.sv:32-64            constant functions of the macro shape,
                                             evaluated at elaboration only
