@@ -187,7 +187,10 @@ netlist or cell model, a build error, a time-out, a record that differs from
 the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
-``make gls_top``.
+``make gls_top``. The figures of this section were measured on the netlist
+with the register-file macros of the write-back buffer and the accumulator
+start values, before those stores became flip-flops, and were not repeated
+since.
 
 6.1 Macro models
 ----------------
@@ -311,7 +314,8 @@ every output X and fails, so the check can fail. A copy that releases
 
 The following has not been run, and the figures above say nothing about it:
 
-- placement, clock tree, routing and hold timing (``make pnr``)
-- the BC corner
+- routing, DRC and antenna checks and routed timing at WC and BC of any
+  block, and the layout of the scheduler, the acquisition unit and the top
+  (``make pnr``, whose engine run reached the clock tree, ``doc/layout.rst``)
 - gate-level runs of the small build, of a routed netlist and of any other
   top-level test

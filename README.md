@@ -49,7 +49,8 @@ These work in this release and are covered by the tests:
   selection tree, visits of up to 64 blocks, forwarding of a revisited
   channel's state, overrun halts, disable requests and a worst-lag register.
 - State banks split by writer (config, rate, dynamic, shadow, loop and
-  secondary), each a 64-deep SRAM macro in every build.
+  secondary), each a 64-deep SRAM macro in every build, with rows sized by
+  the build's arms.
 - The signal path: 32-bit carrier NCO with the 3-bit phase table, mixing in
   the 3-bit sign and magnitude code, 32-bit code NCO with per-sample epochs,
   programmable LFSR codes with short cycles, memory codes from the shared
@@ -62,15 +63,16 @@ These work in this release and are covered by the tests:
 - A loop assist that closes the carrier and code loops of every
   hardware-loop channel at its tracking dumps: PLL (Costas or four-quadrant),
   FLL (two- or four-quadrant) and DLL (normalized envelope or power)
-  discriminators on one iterative CORDIC with a restoring divider beside it, second- and third-order carrier loops, first- and second-order
-  DLLs, saturating integrators with sticky bits, carrier aiding and a loop
+  discriminators on one iterative CORDIC with a restoring divider beside
+  it, second- and third-order carrier loops, first- and second-order DLLs, saturating integrators with sticky bits, carrier aiding and a loop
   output per channel tagged with its dump's sequence number. Requests queue in
   arrival order, and a software-loop mode bypasses the unit.
 - A measurement unit that latches the prompt code phase, epoch count and
   carrier phase of every active channel at one programmed sample, with
   missed records for channels that stop or start too late.
 - An acquisition unit with a 1 ms snapshot RAM per band, a local code
-  buffer filled from an LFSR or the code RAM, 16 code-phase correlators
+  buffer filled from an LFSR or the code RAM (with a bounded wait at the
+  code RAM under any engine load), 16 code-phase correlators
   replaying the snapshot at eight samples per cycle over a Doppler grid,
   coherent and noncoherent sums, and the peak, second peak and power sum.
 - An AHB-Lite slave with the register map of `doc/interface.rst`, ERROR
@@ -80,123 +82,134 @@ These work in this release and are covered by the tests:
 ## Use
 
 ```
-make lint          # Verilator -Wall and slang on the large, large-32 and small builds
+make lint          # Verilator -Wall and slang on the large, large-32 and small builds and the block wrappers
 make elab          # Yosys elaboration: latches, loops, undriven and multiply driven nets
-make test          # every unit and top-level test, ending with 'N passed, M failed'
-make formal        # SymbiYosys proofs (also run by make test)
+make test          # every unit and top-level test and every proof, ending with 'N passed, M failed'
+make formal        # SymbiYosys proofs, one line each (also run by make test)
+make mutants       # the mutant table of deliberate test bugs
 make model         # Murphi models of the channel-state protocol (outside CI, apt package rumur)
 make synth         # ASAP7 synthesis and timing of the builds (outside CI)
-make mutants       # the mutant table of deliberate test bugs
-make loop_jitter   # PLL jitter of the bit-exact loop model at 45 dB-Hz (outside CI)
+make pnr           # layout of the hardened blocks of the large build (outside CI), BLOCK=engine for one
+make gls           # synthesized large netlist in the top-level testbench and a reset from X in Icarus (outside CI, after make synth)
+make coverage      # line, branch, toggle and covergroup coverage of every test (outside CI)
+make loop_jitter   # PLL jitter of the bit-exact loop model at 45 dB-Hz, replayed on the RTL loop assist (outside CI)
+make acq_detect    # detection and false-alarm rates of the model's L1 C/A search (outside CI)
 make unit_acq_full # a full L1 C/A acquisition search on the unit (outside CI)
-make accept        # the 100 ms real-time acceptance run (outside CI)
+make accept        # the 100 ms real-time acceptance run with lock checks (outside CI)
+make pull_in       # a 300 ms pull-in from a 50 Hz offset with lock checks (outside CI)
 ```
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
 the mutants of the units listed in `dv/mutants/ci_units.txt`. The file lists
-of the builds are `rtl/large.f`, `rtl/large32.f` and `rtl/small.f`, and the
-bound checkers are in `rtl/chk.f`. A test that fails and is listed in
-`dv/known_issues.txt` is reported as known and does not fail the run.
+of the builds are `rtl/large.f`, `rtl/large32.f` and `rtl/small.f`, the bound
+checkers are in `rtl/chk.f`, and the layout wrappers in `rtl/blocks.f`. A
+test that fails and is listed in `dv/known_issues.txt` is reported as known
+and does not fail the run. The large build is laid out block by block
+(engine, scheduler and acquisition unit, each from its own configuration in
+`syn/blocks/`), as `doc/layout.rst` describes.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | package, interfaces, units, checkers and file lists |
+| `rtl/` | package, interfaces, units, checkers, layout wrappers and file lists |
 | `dv/model/` | Python reference model and sample writer |
 | `dv/tb/`, `dv/tests/` | top-level testbench, tests and committed cases |
 | `dv/unit/` | unit testbenches |
 | `dv/formal/`, `dv/murphi/` | proofs and protocol models |
+| `dv/cov/` | coverage build and report |
 | `dv/mutants/` | mutant table, draw script and runner |
-| `doc/` | interface specification, row layouts, design review, protocol models, test plan, synthesis |
-| `syn/` | flow configuration, constraints and scripts |
+| `doc/` | interface specification, row layouts, integration guide, design review, protocol models, test plan, synthesis, layout |
+| `syn/` | flow configurations, constraints and scripts |
 | `sw/` | register header and its generator |
 
 ## Measured results
 
-The figures below were measured on this release. A figure taken from the
-model rather than the RTL says so.
+A figure taken from the model rather than the RTL says so, and a figure that
+was measured before the last changes to the RTL says which.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests | 633 passed, 0 failed, 4 known failures | all pass | `make test` |
-| Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
-| Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
-| Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
-| Engine busy fraction in the same run | 0.592 | reported | `make test` (`accept_short`) |
-| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit | worst lag under 2,048 samples | `make accept` (outside CI, 45 minutes on one core) |
-| Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
-| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms, bit-exact loop model | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) | within 20 % | `make loop_jitter` (outside CI, about 6 minutes, not repeated on this release because the model did not change) |
-| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes of 5,625 cycles | 5,625 cycles a pass | `make unit_acq_full` (outside CI, run before the last two register stages of the unit, which change no cycle count) |
+| Top-level and unit tests, proofs | @@TESTS@@ | all pass | `make test` |
+| Worst lag, 64 channels on both bands at 44.5 MHz | @@MULTI64@@ | under 2,048 samples | `make test` (`multi64`) |
+| Worst lag, 64 hardware-loop channels with their tracking dumps on one block | @@SYNC64@@ | under 256 blocks | `make test` (`loop_sync64`) |
+| Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | @@ACCSHORT@@ | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
+| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot). Run before the row sizing, the shared helpers and the flip-flop stores were merged | worst lag under 2,048 samples, lock bounds of the test plan | `make accept` (outside CI, 51 minutes of processor time) |
+| Pull-in from a 50 Hz carrier offset on L1 C/A | frequency error below 2 Hz after 60 ms; after 300 ms 0.87 Hz, 3.9 degrees, 0.021 chips; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in` (outside CI), `make test` (`loop_pull_in_lock`) |
+| Loop update, request to last row write | @@LOOPCYC@@ | at most 120 | `make test` (`unit_loop`) |
+| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter` (outside CI) |
+| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect` (outside CI) |
+| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes of 5,625 cycles; not repeated after the delay line of the replica streams was rebuilt | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |
+| Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
+| Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
 | Memory-code fill with the host and 8 memory-code channels on the code RAM | 747 cycles | at most 10,240 | `make test` (`acq_busy_fill`) |
 | Record word read wait states | 3 by design, at most 2 seen | a constant | `make test` (`unit_dump`, `wait_states`) |
 | Measurement record word read wait states | 8 by design, at most 5 seen | a constant | `make test` (`unit_meas`, `meas_scan_margin`) |
-| Measurement scan after an ARM, 64 channels | at most 38 cycles by design, asserted in every run | under the 80 cycles before a record can arrive | `make test` (`unit_meas`, asserted) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
-| Bubble cycles between back-to-back visits | 1 | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +434 ps large, +400 ps large-32, +450 ps small, no endpoint under 250 ps | 250 ps or more | `make synth` |
-| Flip-flops per added channel | 31.3 (22,945 at 64 channels, 21,943 at 32) | at most 32 | `make synth` |
-| Cells, large build | 194,830 (226,878 in the previous release), 75 macros | | `make synth` |
-| Epoch split sums | proven, unbounded | proof | `make formal`, in `make test` |
-| Block contiguity and visit bound, 4 channels | proven, unbounded | proof | `make formal`, in `make test` |
-| Mutants killed, 54 rows of deliberate test bugs | 52 killed, 2 waived as equivalent | every row | `make mutants-ci` (in `.ci/run`) |
-| CI on 2 cores | 53.9 minutes | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | @@SLACK@@ | 250 ps or more | `make synth` |
+| Flip-flops per added channel | @@FPC@@ | at most 32 | `make synth` |
+| Cells and macros | @@CELLS@@ | | `make synth` |
+| Layout of the engine block after the clock tree (placed wires, with the register-file macros of the accumulator start values) | setup WNS -571 ps on paths through the block boundary, +351 ps register to register; hold WNS +0.006 ps at BC; skew 54 ps; 54,266 cells; not routed | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
+| Gate-level runs of the synthesized large netlist (with the register-file macros of the previous release) | `l1_ca` and `accept_gate` bit for bit against the model; reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, about 45 minutes) |
+| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached | proof | `make formal`, in `make test` |
+| Line and branch coverage per unit, after three written exclusions (measured before the last RTL merges) | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 119 of 128 bins | 90 % lines and branches | `make coverage` (outside CI) |
+| Mutants, @@MUTROWS@@ rows of deliberate test bugs | @@MUTRES@@ | every row | `make mutants-ci` (in `.ci/run`) |
+| CI on 2 cores | @@CI@@ | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
 These are the open items of this release, a line and a reason each.
 
-1. Timing is met before placement only. `make pnr` has not been run, so wire
-   delay, the clock tree and hold timing are not shown, and the BC corner has
-   not been timed.
-2. The large build has 194,830 cells and 75 macros. The acquisition unit
-   (68,062 cells, 8,136 flip-flops) is still the largest unit, because the
-   registers added for the clock took back what the single delay line per
-   replica stream saved. The scheduler's write-back buffer uses four rows of
-   each of its 19 register-file macros and the engine's accumulator start
-   values take seven more, which cuts flip-flops but not silicon area. A
-   layout within 24 GB is not shown.
-3. An acquisition pass of a short coherent length with a long hypothesis
-   step takes max(K N, ceil(15 step / 8)) cycles, above the K N + 16 of the
-   specification (`unit_acq` case `bounds_step_ahead`, listed in
-   `dv/known_issues.txt`). Two replica streams of eight samples a cycle
-   cannot produce the samples of such a pass in time. Every full-snapshot
-   search meets the bound.
-4. The memory-code fill of an acquisition has the lowest code RAM priority,
-   so it does not advance while the engine requests the code RAM in every
-   cycle and misses the 10,240 cycles of section 14.5 (`unit_acq` case
-   `memory_code_full_load`, listed). A share rule that met the bound (820
-   cycles) conflicts with the engine's refusal rule at the code RAM and was
-   not taken in.
-5. The loop tests run 2 to 4 ms each, so a loop makes only a few updates
-   per case at the top level. `loop_clamps` reaches the filter clamps by
-   seeding the integrators near their limits, and the jitter figure comes
-   from the bit-exact model.
-6. The top-level acquisition cases at 44 to 45 dB-Hz use noise seeds for
-   which the model's peak falls on the true code phase and bin (15 to 20 of
-   20 seeds do).
-7. Coverage is not collected. The scheduler proofs leave out the channel
-   registers and the state banks, which a harness model replaces, and only
-   the scheduler proofs print a line per proof in the test summary.
-8. The small build stores the data-component fields of the dynamic row
-   (data delay line and data code buffer) in SRAM although it has no data
-   arm.
-9. Each band FIFO holds its eight words in flip-flops inside
-   `wb_async_fifo` rather than behind a RAM wrapper.
-10. The mutants M09 and M69 survive and are waived, because neither can
+1. No block of the layout is routed yet. The engine block reached the clock
+   tree (`make pnr BLOCK=engine`), the scheduler and the acquisition unit
+   have not been laid out, the top is not assembled, and DRC, antenna and
+   routed timing at WC and BC are not shown. The routed netlist has not
+   been run in `make gls`.
+2. The scheduler's stop mask reaches the sample ring's read enable through
+   the engine in one cycle (`visit_stop_mask` to `ring_rd_en`), so no
+   boundary budget of the hardened blocks meets it: -571 ps in the engine
+   block after the clock tree. It meets the clock in the flat build.
+3. The FIFO data words cross from `adc_clk` to `clk` without a timed path,
+   because the clock group removes every path between the clocks, and the
+   constraints time the ADC domain at 45 MHz although the specification
+   allows half the core clock. The integration guide gives the constraint a
+   chip should add, and the block's flow has not been run with it.
+4. The acquisition unit (56,900 cells) is still larger than the tracking
+   engine (44,780), although the rebuilt delay line took 11,162 cells out.
+5. The code window budget of the engine against the host and fill slots at
+   the code RAM leaves one cycle in 13 for the window's own read, and rests on
+   the AHB slave taking a code RAM access at most once in five cycles. The
+   worst alignment is shown by reasoning, and the stress run uses a fixed
+   refusal pattern.
+6. Coverage was measured before the row sizing, the shared helpers and the
+   flip-flop stores were merged. Eighteen cover points of the test plan have
+   no covergroup yet, the top-level build has no toggle coverage, and two
+   reachable gaps have no test (a host read of the write-only CMD and COMMIT
+   words, and one line of the carrier NCO).
+7. The scheduler proofs keep a harness model of the channel registers and
+   the banks. The channel registers are proven alone. The harness's size
+   limits (8-bit block indices, windows of 16 and 32 blocks) are not checked
+   in simulation, and a commit stored after the head has passed its target
+   is not proven.
+8. `head_age` tests the ENABLE and COMMIT margins one block inside and
+   outside the values where the outcome depends on the head's age, not at
+   those values.
+9. In `accept_short` the L5 phase bound is 157 degrees and the 20 ms pull-in
+   checks no phase, so the short runs say little about carrier phase lock.
+10. The acquisition unit's split adds register their carry into the next
+    cycle and are not carry-select adders, so they do not use the shared
+    adder `wb_add_split`.
+11. Each band FIFO holds its eight words in flip-flops inside
+    `wb_async_fifo` rather than behind a RAM wrapper.
+12. The mutants M09 and M69 survive and are waived, because neither can
     change a result (`dv/mutants/waivers.txt`). CI does not run them again.
-11. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
+13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
-12. The re-enable refusal of a channel with a pending missed record
+14. The re-enable refusal of a channel with a pending missed record
     (`meas_enable_pending`) can be hit from the bus only for a channel that
     the scan has not yet reached, and the small build's scan ends too soon
     for it, so the small build is not covered at the top level.
-13. The scheduler acknowledges row writes and COMMIT one cycle later than in
-    the previous release and checks ENABLE and COMMIT against a head up to
-    two cycles old. The wait-state table of section 11 holds, but the
-    specification does not state the older head.
-14. CI takes 53.9 minutes on two cores against its limit of 60, with the
-    proofs now in `make test`. The next unit or long case needs a cut
-    elsewhere, for example fewer seeds of `unit_sched` or of the mutants'
-    full runs.
+15. Not repeated on the final RTL: `make accept`, `make unit_acq_full`,
+    `make gls`, `make coverage` and the layout, as the table above says.
