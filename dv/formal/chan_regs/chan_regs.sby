@@ -31,5 +31,6 @@ files.f
 ../../../rtl/pkg/wb_regs_pkg.sv
 ../../../rtl/if/wb_reg_if.sv
 ../../../rtl/if/wb_bank_word_if.sv
+../../../rtl/common/wb_blk_diff.sv
 ../../../rtl/sched/wb_chan_regs.sv
 wb_chan_regs_formal.sv
