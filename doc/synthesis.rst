@@ -67,16 +67,16 @@ unit in place.
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            194,830   179,703   155,486
-   Flip-flops                       22,945    21,943    19,949
+   Cells                            205,139   189,013   156,731
+   Flip-flops                       28,260    27,258    22,722
    Latches                          0         0         0         0
-   Macro instances                  75        75        57
-   Chip area from Yosys (um2)       72,148
-   Worst setup slack on ``clk``     +434 ps   +400 ps   +450 ps   250 ps or more
+   Macro instances                  49        49        37
+   Chip area from Yosys (um2)       72,349    70,258    49,379
+   Worst setup slack on ``clk``     +401 ps   +384 ps   +406 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (22,945 - 21,943) / 32 = 31.3, against
+The flip-flops per added channel are (28,260 - 27,258) / 32 = 31.3, against
 a limit of 32. The status flip-flops of the scheduler, the selection tree, the
 result flags and the measurement unit's pending flag make up that cost.
 
@@ -90,25 +90,24 @@ comparison.
    ============== ======== =========== ================ ===================
    Unit           Cells    Flip-flops  Cells, previous  Flip-flops, previous
    ============== ======== =========== ================ ===================
-   ``u_acq``      68,062   8,136       68,553           7,892
-   ``u_sched``    50,993   4,959       69,006           8,290
-   ``u_engine``   44,931   6,925       51,742           8,472
-   ``u_loop``     14,354   1,544       21,541           2,748
-   ``u_meas``     7,787    263         7,759            262
-   ``u_host``     3,315    184         2,904            184
-   ``u_ingest``   2,913    639         2,947            639
-   ``u_dump``     2,022    283         2,005            284
-   ``u_code_ram`` 453      12          421              12
+   ``u_sched``    68,009   9,214       50,993           4,959
+   ``u_acq``      57,164   8,011       68,062           8,136
+   ``u_engine``   49,688   8,077       44,931           6,925
+   ``u_loop``     14,139   1,543       14,354           1,544
+   ``u_meas``     7,400    291         7,787            263
+   ``u_host``     3,309    184         3,315            184
+   ``u_ingest``   2,914    639         2,913            639
+   ``u_dump``     2,047    284         2,022            283
+   ``u_code_ram`` 469      17          453              12
    ============== ======== =========== ================ ===================
 
-The scheduler's write-back buffer moved from about 3,400 flip-flops into 19
-register-file macros, of which it uses four rows each, and the engine's
-accumulator start values moved into seven register-file macros. Both trade
-flip-flops and cells for macro instances, and neither saves silicon area on
-its own, because a 32 x 46 register file takes about the area of 280
-flip-flops. The acquisition unit stays the largest unit. Its replica delay
-chains became one delay line per stream, and the registers added to meet the
-clock took back what that saved.
+The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
+accumulator start values (3 rows of 288 bits) are flip-flop arrays again,
+because they take less placed area that way than as 26 register-file macros
+with their halos (``doc/layout.rst``, section 6). They account for the growth
+of both units and for the 24 fewer macros. The acquisition unit lost 10,900
+cells with its rebuilt replica delay lines, in which each tap takes the
+previous tap's history and shifts it once.
 
 4. Channel banks
 ================
@@ -120,24 +119,28 @@ every one maps to the same macros in the large and large32 builds.
 
 .. table:: Per-channel banks
 
-   ========================= ====================================== ====================
+   ========================= ====================================== =====================
    Bank                      Hierarchy                              Macros
-   ========================= ====================================== ====================
+   ========================= ====================================== =====================
    config                    u_sched.u_banks.u_cfg.u_ram            1 x fakeram7_64x256
    rate                      u_sched.u_banks.u_rate.u_ram           3 x fakeram7_64x25
    dynamic                   u_sched.u_banks.u_dyn.u_ram            4 x fakeram7_64x256
-   shadow                    u_sched.u_banks.u_shadow.u_ram         1 x fakeram7_64x256
+   shadow                    u_sched.u_banks.u_shadow.u_ram         2 x fakeram7_64x256
    loop                      u_sched.u_banks.u_loop.u_ram           2 x fakeram7_64x256
    secondary                 u_sched.u_banks.u_sec.u_ram            1 x fakeram7_64x256
-   results, tracking, half 0 u_dump.u_track.g_half[0].u_ram         2 x fakeram7_64x256
-   results, tracking, half 1 u_dump.u_track.g_half[1].u_ram         2 x fakeram7_64x256
-   results, data, half 0     u_dump.g_data.u_data.g_half[0].u_ram   1 x fakeram7_64x256
-   results, data, half 1     u_dump.g_data.u_data.g_half[1].u_ram   1 x fakeram7_64x256
-   ========================= ====================================== ====================
+   results, tracking, half 0 u_dump.u_track.g_half[0].u_ram         5 x fakeregfile_64x64
+   results, tracking, half 1 u_dump.u_track.g_half[1].u_ram         5 x fakeregfile_64x64
+   results, data, half 0     u_dump.g_data.u_data.g_half[0].u_ram   2 x fakeregfile_64x64
+   results, data, half 1     u_dump.g_data.u_data.g_half[1].u_ram   2 x fakeregfile_64x64
+   ========================= ====================================== =====================
 
 The other macros are shared by all channels: the code RAM
-(``u_code_ram.u_ram``, 3 x fakeram7_2048x39) and one sample ring per band
-(``u_ingest.g_ring[0]`` and ``g_ring[1]``, 1 x fakeregfile_128x64 each).
+(``u_code_ram.u_ram``, 3 x fakeram7_2048x39), one sample ring per band
+(``u_ingest.g_ring[0]`` and ``g_ring[1]``, 1 x fakeregfile_128x64 each), the
+loop request queue, the measurement record RAMs, the snapshot RAMs and the
+acquisition code buffers. The small build stores only the fields of its
+three arms in the dynamic bank (611 bits with the accumulators), which
+still takes three fakeram7_64x256 (``doc/rows.rst``).
 
 5. Critical paths
 =================
@@ -148,26 +151,25 @@ scheduler's selection root (now followed by a candidate and an issue
 register, section 5.3 of the interface specification), the worst-lag compare
 and the channel register checks, the code and carrier NCO measurement adds of
 the engine, and the acquisition unit's NCOs, multiplies, power sums and head
-compares. The chip area fell from 74,638 to 72,148 um2. The five worst endpoint
-groups of the large build are listed below.
+compares. The five worst endpoint groups of the large build are listed
+below.
 
 .. table:: Worst paths, large build
 
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +434 ps  20    acquisition squarer to the power sum low half
-   +437 ps  17    ``HADDR`` to the AHB read data register
-   +452 ps  22    scheduler head copy to the selection tree stage 1
-   +456 ps  25    engine setup channel to the data code window
-   +456 ps  22    data code window to the code RAM address
+   +401 ps  24    data code window to the code RAM enable
+   +404 ps  16    ``HADDR`` to the AHB read data register
+   +446 ps  24    acquisition coherent length to the K N product
+   +460 ps  24    data code window to the code RAM row select
+   +472 ps  24    scheduler head copy to the selection tree stage 1
    ======== ===== ====================================================
 
-The mapper recovers area on every path that is not critical, so a single
-long path anywhere in the design lengthens the others. The unit runs of the
-last changes each showed paths of 12 to 220 ps while another unit still
-failed, and the merged design met 434 ps. A change to any unit should
-therefore be judged by a run of the whole design.
+The code RAM enable path now also carries the fill's forced slot. The mapper
+recovers area on every path that is not critical, so a single long path
+anywhere in the design lengthens the others, and a change to any unit should
+be judged by a run of the whole design.
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any path misses the clock.
