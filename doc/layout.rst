@@ -9,7 +9,7 @@ Whitebeam-GNSS Layout Results
 1. Design
 =========
 
-The large build has 194,830 cells, which one run of the stock OpenROAD flow
+The large build has about 200,000 cells, which one run of the stock OpenROAD flow
 was not expected to take within the memory of a shared 24 GB machine. Its
 largest units are therefore laid out as hardened blocks, each from its own ``syn/blocks/<block>/config.mk``. Every block
 shares the settings of ``syn/config.mk`` and ``syn/blocks/block.mk`` and the

@@ -131,12 +131,12 @@ was measured before the last changes to the RTL says which.
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Top-level and unit tests, proofs | @@TESTS@@ | all pass | `make test` |
-| Worst lag, 64 channels on both bands at 44.5 MHz | @@MULTI64@@ | under 2,048 samples | `make test` (`multi64`) |
-| Worst lag, 64 hardware-loop channels with their tracking dumps on one block | @@SYNC64@@ | under 256 blocks | `make test` (`loop_sync64`) |
-| Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | @@ACCSHORT@@ | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
+| Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
+| Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
+| Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
 | Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot). Run before the row sizing, the shared helpers and the flip-flop stores were merged | worst lag under 2,048 samples, lock bounds of the test plan | `make accept` (outside CI, 51 minutes of processor time) |
 | Pull-in from a 50 Hz carrier offset on L1 C/A | frequency error below 2 Hz after 60 ms; after 300 ms 0.87 Hz, 3.9 degrees, 0.021 chips; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in` (outside CI), `make test` (`loop_pull_in_lock`) |
-| Loop update, request to last row write | @@LOOPCYC@@ | at most 120 | `make test` (`unit_loop`) |
+| Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter` (outside CI) |
 | L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect` (outside CI) |
 | Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes of 5,625 cycles; not repeated after the delay line of the replica streams was rebuilt | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |
@@ -147,9 +147,9 @@ was measured before the last changes to the RTL says which.
 | Measurement record word read wait states | 8 by design, at most 5 seen | a constant | `make test` (`unit_meas`, `meas_scan_margin`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | @@SLACK@@ | 250 ps or more | `make synth` |
-| Flip-flops per added channel | @@FPC@@ | at most 32 | `make synth` |
-| Cells and macros | @@CELLS@@ | | `make synth` |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +401 ps large, +384 ps large-32, +406 ps small, no endpoint under 250 ps | 250 ps or more | `make synth` |
+| Flip-flops per added channel | 31.3 (28,260 at 64 channels, 27,258 at 32) | at most 32 | `make synth` |
+| Cells and macros | 205,139 cells and 49 macros large, 156,731 cells and 37 macros small (the write-back buffer and accumulator start values are flip-flops again, 26 macros fewer) | | `make synth` |
 | Layout of the engine block after the clock tree (placed wires, with the register-file macros of the accumulator start values) | setup WNS -571 ps on paths through the block boundary, +351 ps register to register; hold WNS +0.006 ps at BC; skew 54 ps; 54,266 cells; not routed | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
 | Gate-level runs of the synthesized large netlist (with the register-file macros of the previous release) | `l1_ca` and `accept_gate` bit for bit against the model; reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, about 45 minutes) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached | proof | `make formal`, in `make test` |
