@@ -187,9 +187,9 @@ bit. Each also reads every field of the final loop row.
                                           ``halfclk=4``, frequency and code error
                                           bounds of section 5.2 at the end
    head_age                         large ENABLE and COMMIT one block inside and    pass
-                                          outside the head-age margins of sections
-                                          5.2 and 5.5, the write timed to a
-                                          ``HEAD_L1`` step
+                                          outside the head-age margins of the
+                                          interface specification, the write
+                                          timed to a ``HEAD_L1`` step
    ================================ ===== ========================================= ======
 
 The status is that of the last run of ``make test_top`` against the
