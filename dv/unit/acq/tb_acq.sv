@@ -51,7 +51,8 @@ module tb_acq
 
   always #(HALF_PERIOD) clk = !clk;
 
-  // the watchdog limit is set per case from its size
+  // The watchdog limit is about five times the longest case of the test
+  // (360,053 cycles). The full search passes its own limit.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle - case_start > case_limit)
@@ -448,7 +449,7 @@ module tb_acq
     end
 
     case_start = cycle;
-    case_limit = 20_000_000;
+    case_limit = 2_000_000;
     if ($value$plusargs("limit=%d", case_limit)) $display("case limit %0d", case_limit);
     gap_inject      = -1;
     overflow_inject = -1;
