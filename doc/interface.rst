@@ -660,7 +660,8 @@ write.
    ====== ============== ==== ===================================================
    Offset Name           Type Fields
    ====== ============== ==== ===================================================
-   0x000  ID             RO   0x5742_0001
+   0x000  ID             RO   0x5742_0100: [31:16] 0x5742, [15:8] release
+                              major 1, [7:0] release minor 0
    0x004  BUILD          RO   [7:0] channels, [11:8] arms, [13:12] bands,
                               [21:16] code RAM slots
    0x008  CTRL           RW   [0] RUN, [2:1] L1 format, [4:3] L5 format

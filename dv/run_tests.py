@@ -36,11 +36,14 @@ TARGETS = [
     ("unit_acq", 900),
     ("unit_model", 900),
     ("test_top", 2400),
-    ("formal", 900),
+    ("formal_chan_regs", 900),
+    ("formal_epoch_split", 900),
+    ("formal_shadow", 900),
+    ("formal_sched", 2400),
 ]
 
 # targets that take longest start first
-FIRST = ["test_top", "unit_sched", "unit_host", "formal", "unit_dump", "unit_engine"]
+FIRST = ["test_top", "formal_sched", "unit_sched", "unit_host", "unit_dump", "unit_engine"]
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)")

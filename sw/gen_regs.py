@@ -103,7 +103,7 @@ REGIONS = [
 ]
 
 VALUES = [
-    ("ID_VALUE", 0x57420001),
+    ("ID_VALUE", 0x57420100),
     ("CMD_ENABLE", 1),
     ("CMD_DISABLE", 2),
     ("CTRL_RUN", 1 << 0),

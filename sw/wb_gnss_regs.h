@@ -88,7 +88,7 @@
 #define WB_ACQ_CYCLES                   0x00A8u
 
 /* Values */
-#define WB_ID_VALUE                     0x57420001u
+#define WB_ID_VALUE                     0x57420100u
 #define WB_CMD_ENABLE                   0x00000001u
 #define WB_CMD_DISABLE                  0x00000002u
 #define WB_CTRL_RUN                     0x00000001u

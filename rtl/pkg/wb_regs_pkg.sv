@@ -67,7 +67,7 @@ package wb_regs_pkg;
   localparam logic [13:0] ACQ_SUM_LO = 14'h00A0;
   localparam logic [13:0] ACQ_SUM_HI = 14'h00A4;
   localparam logic [13:0] ACQ_CYCLES = 14'h00A8;
-  localparam logic [31:0] ID_VALUE = 32'h57420001;
+  localparam logic [31:0] ID_VALUE = 32'h57420100;
   localparam logic [31:0] CMD_ENABLE = 32'h00000001;
   localparam logic [31:0] CMD_DISABLE = 32'h00000002;
   localparam logic [31:0] CTRL_RUN = 32'h00000001;

@@ -13,11 +13,6 @@ export REMOVE_ABC_BUFFERS  = 1
 export TNS_END_PERCENT     = 5
 export SKIP_LAST_GASP      = 1
 
-# Setup repair after the clock tree only takes paths under -600 ps, so in
-# effect only hold is repaired there. The engine's one feedthrough path misses
-# its budget by about 550 ps and kept the repair on it for over ten minutes.
-export SETUP_SLACK_MARGIN  = -600
-
 # The global router's incremental repair is skipped, because after a missed
 # clock it can leave the detailed router stopped at DRT-9419.
 export SKIP_INCREMENTAL_REPAIR = 1

@@ -33,3 +33,22 @@ set_input_delay  -clock clk -max [expr {$port_delay + $clock_insertion}] $block_
 set_input_delay  -clock clk -min [expr {$hold_delay + $clock_insertion}] $block_inputs
 set_output_delay -clock clk -max [expr {$port_delay - $clock_insertion}] $block_outputs
 set_output_delay -clock clk -min [expr {$hold_delay - $clock_insertion}] $block_outputs
+
+# -----------------------------------------------------------------------------
+# Agreed budgets
+# -----------------------------------------------------------------------------
+# A port whose far side is known gets that side's delay in place of the
+# 933 ps share (layout document, section 3). The stop mask leaves the
+# scheduler straight from its stopping register: 100 ps clock to output and
+# 200 ps of wire.
+set reg_driven_inputs [get_ports -quiet {visit_stop_mask[*]}]
+if {[llength $reg_driven_inputs] > 0} {
+  set_input_delay -clock clk -max [expr {300 + $clock_insertion}] $reg_driven_inputs
+}
+
+# The sample ring read and the code RAM port reach a RAM macro through the
+# top's select logic: 200 ps of wire, 150 ps of select and 50 ps of macro setup.
+set macro_outputs [get_ports -quiet {ring_rd_en ring_rd_band ring_rd_addr[*] code_req code_we code_addr[*] code_wdata[*]}]
+if {[llength $macro_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {400 - $clock_insertion}] $macro_outputs
+}

@@ -235,7 +235,7 @@ module tb_host
 
   function automatic logic [31:0] global_value(int offset);
     case (offset)
-      A_ID:          return 32'h5742_0001;
+      A_ID:          return 32'h5742_0100;
       A_BUILD:       return (CODE_SLOTS << 16) | (NUM_BANDS << 12) | (NUM_ARMS << 8) | NUM_CHANNELS;
       A_CTRL:        return {27'd0, m.fmt_l5, m.fmt_l1, m.run};
       A_BAND_STATUS: return {28'd0, m.band_status};
