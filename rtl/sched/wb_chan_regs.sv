@@ -343,8 +343,9 @@ module wb_chan_regs
       SLOT_WORDS * CODE_WORD_W
   ));
 
-  // The lowest failing cause is reported. The start block is checked in the
-  // next cycle from the registered difference to the head.
+  // The first failing cause of the table is reported. The start block is
+  // checked in the next cycle from the registered difference to the head, so
+  // its place in the order is kept there.
   always_comb begin
     en_cause_d = CAUSE_NONE;
     if (en_sec.sec_len > SEC_LEN_W'(SEC_MAX) || en_sec.sec_len == '0) begin
@@ -520,12 +521,15 @@ module wb_chan_regs
           enable_ch    <= ch_q;
           enable_pos   <= start_cap_q[POS_BITS-1:0];
           enable_band  <= (NUM_BANDS > 1) ? en_rate.band : BAND_L1;
-          if (en_cause_q != CAUSE_NONE) begin
+          if ((en_cause_q != CAUSE_NONE) && (en_cause_q < CAUSE_START_BLK)) begin
             enable_ok    <= 1'b0;
             enable_cause <= en_cause_q;
           end else if (!start_ok) begin
             enable_ok    <= 1'b0;
             enable_cause <= CAUSE_START_BLK;
+          end else if (en_cause_q != CAUSE_NONE) begin
+            enable_ok    <= 1'b0;
+            enable_cause <= en_cause_q;
           end else begin
             enable_ok    <= 1'b1;
             enable_cause <= CAUSE_NONE;
