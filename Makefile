@@ -11,7 +11,7 @@ PYTHON     ?= python3
 VBUILD     := $(PYTHON) dv/vbuild.py --verilator $(VERILATOR)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model formal synth pnr lint-blocks mutants mutants-ci regs clean
+.PHONY: all lint elab test model formal synth pnr lint-blocks lint-regs mutants mutants-ci regs clean
 .DEFAULT_GOAL := all
 
 all: lint elab test
@@ -19,7 +19,7 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every build, with and without checkers
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS)) lint-blocks
+lint: $(addprefix lint-,$(BUILDS)) lint-blocks lint-regs
 
 lint-%:
 	@echo "== lint $*"
@@ -88,6 +88,13 @@ mutants-ci:
 
 regs:
 	$(PYTHON) sw/gen_regs.py
+
+# The generated header, register package and row tables must match their
+# generator's output, and the header must compile.
+lint-regs:
+	@echo "== lint regs"
+	$(PYTHON) sw/gen_regs.py --check
+	$(CC) -fsyntax-only -std=c99 -Wall -Wextra -Werror -x c sw/wb_gnss_regs.h
 
 clean:
 	rm -rf $(BUILD_DIR)
