@@ -112,8 +112,6 @@ before the reset is ever popped after it. The SRAM contents are not cleared,
 so the host must write every row of a channel before enabling it. The first
 transfer in the first cycle after ``rst_n`` rises is accepted normally.
 
-Both ``rst_n`` and ``adc_rst_n`` must be asserted at power-on.
-
 3.3 Reset of the ADC domain alone
 ---------------------------------
 
@@ -140,6 +138,26 @@ the last core reset while ``RUN`` was set.
    ``adc_l1``,       ignored, capture restarts only after   ignored, capture restarts at a block
    ``adc_l5``        the host sets ``RUN`` again            boundary after the reset ends
    ================= ====================================== ======================================
+
+3.4 Reset length and start-up
+-----------------------------
+
+Every control flip-flop of the block, the synchronizers included, is reset
+synchronously by the reset of its own clock, and none counts or stretches a
+reset. A reset therefore takes effect when it is low at one rising edge of its
+clock. ``rst_n`` must be held low for at least one ``clk`` cycle and
+``adc_rst_n`` for at least one ``adc_clk`` cycle, with the clock running, and a
+longer reset has the same effect. Both resets must be asserted at power-on,
+and they may be released in either order.
+
+After a reset ends, or the later of two resets that overlap, the FIFO
+handshake of section 3.1 runs before any sample is captured. It passes a
+request into the ADC domain and its acknowledge back, clears both pointers and
+releases the write side, which takes at most 10 ``adc_clk`` cycles at any
+clock ratio that section 2 allows. Until then the FIFO read side shows empty
+and the heads do not move. A ``CTRL.RUN`` written earlier takes effect when
+the handshake ends, so the start latency of section 4.2 holds only for a
+``RUN`` written after that.
 
 4. Sample input
 ===============
@@ -645,15 +663,32 @@ An access to an address that no register or row word occupies, to a
 reserved region, to a channel that the build does not have or to a code RAM
 word beyond ``CODE_SLOTS`` times 128 gets an ERROR response. An access with
 another size, or to an unaligned address, gets an ERROR response. A write
-that gets ERROR changes nothing. A write to a read-only register or a record
-word completes with OKAY and is ignored. When an event sets a status or ready
-bit in the same cycle as a write-one-to-clear of that bit, the bit stays set.
+that gets ERROR changes nothing. When an event sets a status or ready bit in
+the same cycle as a write-one-to-clear of that bit, the bit stays set.
+
+The register tables give each register one of the access types below.
+Registers without a stated reset value reset to zero. Rows and records are
+RAM words and are not reset (section 3.2).
+
+.. table:: Access types
+
+   ==== ====================================================================
+   Type Access
+   ==== ====================================================================
+   RW   read and write
+   RO   read only; a write completes with OKAY and is ignored, also for
+        record words
+   WO   write only; a read completes with OKAY and returns zero
+   W1C  a write of one clears the bit, a write of zero leaves it
+   WC   any write clears the register, which then holds the largest value
+        seen since the write
+   ==== ====================================================================
 
 8.2 Global registers
 --------------------
 
-The global registers follow. Bits not listed read as zero and are ignored on
-write.
+The global registers follow. Bits not listed, and the bits of channels that
+the build does not have, read as zero and are ignored on write.
 
 .. table:: Global registers
 
@@ -673,7 +708,7 @@ write.
    0x014  HEAD_L5        RO   next block index of band L5 (0 in the small build)
    0x018  THRESHOLD      RW   [6:0] visit start threshold, 1 to 64, reset 32;
                               another value gets ERROR
-   0x01C  WORST_LAG      RC   [12:0] largest lag in blocks; any write clears it
+   0x01C  WORST_LAG      WC   [12:0] largest lag in blocks
    0x020  IRQ_STATUS     W1C  [0] RESULT, [1] MEAS, [2] ACQ, [3] ERROR
    0x024  IRQ_MASK       RW   [3:0] as IRQ_STATUS, reset 0
    0x030  ACTIVE_LO      RO   channels 31 to 0 not INACTIVE
@@ -694,8 +729,10 @@ Each interrupt output is the AND of its ``IRQ_STATUS`` and ``IRQ_MASK`` bits.
 
 Channel c occupies 0x1_0000 + 0x400 c. Row words hold the row's packed bits,
 word w holding bits 32 w + 31 to 32 w. The bit position of every row field is
-given in the register header ``sw/wb_gnss_regs.h`` and in section 9. Row words
-beyond a row's width get ERROR.
+given in section 9. Row words beyond a row's width get ERROR, and the bits of
+a row's last word above its width read as zero and are ignored on write. The
+register header ``sw/wb_gnss_regs.h`` gives every row field, register field
+and record word of this specification.
 
 .. table:: Channel page
 
@@ -720,8 +757,11 @@ Reads of ``CMD`` and ``COMMIT`` return zero. A DISABLE of an inactive or
 stopping channel completes with OKAY and has no effect.
 
 A record reads as follows: word 0 holds ``seq`` in [15:0] and ``offset`` in
-[18:16] with bits [31:19] zero, word 1 holds ``blk``, and words 2 on hold the dump values sign
-extended to 32 bits, I then Q for each arm in record order.
+[18:16] with bits [31:19] zero, word 1 holds ``blk``, and words 2 on hold the
+dump values sign extended to 32 bits, I then Q for each arm in record order.
+A tracking record has 12 words in the large builds and 8 in the small build,
+and a data record has 4. Record words beyond these, and the ``DATA`` words of
+the small build, get ERROR.
 
 The working accumulators follow the dynamic row fields in the same row: the
 accumulator of arm a (record order, DP last) and component q (0 = I, 1 = Q)
@@ -1427,6 +1467,10 @@ configuration register while the unit is capturing or searching.
    0x0A4  ACQ_SUM_HI          RO   power sum [63:32]
    0x0A8  ACQ_CYCLES          RO   core cycles from START to DONE
    ====== =================== ==== ====================================================
+
+An ABORT while the unit is not capturing or searching completes with OKAY and
+changes nothing. The bits of the last ``ACQ_CODE`` word above the config row's
+width read as zero.
 
 A full L1 C/A search (H = 2,046 at a step of 22 samples, B = 21, N = 5,625,
 K = 1) makes 128 x 21 = 2,688 passes of at most 5,641 cycles, about 15.2
