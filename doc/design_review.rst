@@ -16,9 +16,14 @@ budgets. The budget review confirmed the engine load of 60 % (67.5 % with
 synchronized dumps and a full loop queue, the 24-bit accumulator, the 7-bit
 block sum, the RAM sizes against the macro shapes and every one-cycle
 recurrence. The faults they could show are listed below with the fix now in
-the design and the test or run that covers each. A name that starts with
-``unit_`` is a unit testbench target, and any other name is a top-level test
-of ``make test_top``.
+the design and the test or run that covers each.
+
+In the tables a name that starts with ``unit_`` is a unit testbench target,
+a name that starts with ``formal_`` is a proof task of a formal target, and
+any other name in code type is a top-level test of ``make test_top``, listed
+in ``dv/tests/top_tests.txt``. All of them run in ``make test``. A case named
+in parentheses is one result line of its unit target. ``make synth``,
+``make pnr`` and ``make model`` (the Murphi models) run outside CI.
 
 .. table:: Review findings
 
@@ -49,8 +54,8 @@ of ``make test_top``.
          ``irq_meas`` never rises.                          (section 13.1).                          ``meas_visit_disable`` and
                                                                                                      ``meas_race``.
    DR-6  Coinciding L5 tracking and data dumps    serious   Each stream has its own double buffer,   ``l5`` (tracking and data dumps on one
-         shared one buffer, so a data dump                  sequence number and ready flag (section  block) and ``unit_dump`` (coinciding
-         flipped a tracking record away before it           7).                                      dumps).
+         shared one buffer, so a data dump                  sequence number and ready flag (section  block) and ``unit_dump`` (case
+         flipped a tracking record away before it           7).                                      ``coincide``).
          was visible.
    DR-7  An ADC reset moved the FIFO write        serious   Each reset is synchronized into the      ``reset_adc``, ``reset_core`` and
          pointer by more than one Gray step, and            other domain, both FIFO sides stay in    ``unit_ingest`` (each reset alone in
@@ -83,8 +88,8 @@ Each held for the plan as written, so each has a fix in the specification.
          rows before the dump visit's shadow                dump visit's write-back, with any shadow the commit's own dump),
          apply lands, and then writes the old               apply, has landed (section 12.1).        ``sched_cx_loop_after_landing``,
          band and coefficients back.                                                                 ``unit_sched`` and the Murphi models.
-   R2-2  A buffer flip during a host read gives a serious   A read of a record's first word selects  ``first_word`` and ``unit_dump`` (first-
-         record mixed from two dumps.                       the visible half for the rest of the     word rule).
+   R2-2  A buffer flip during a host read gives a serious   A read of a record's first word selects  ``first_word`` and ``unit_dump`` (case
+         record mixed from two dumps.                       the visible half for the rest of the     ``first_word``).
                                                             record (section 7).
    R2-3  A start block in the future or far in    serious   At enable the full-width start block is  ``enable_checks`` (cause START_BLK),
          the past aliases in a narrow position              checked against the head, and a future   ``future_start`` and ``unit_sched``.
@@ -133,15 +138,17 @@ README.
          measurement restarted the scan, and                with an ERROR response (section 13.1).   ``meas_scan_arm`` and
          records the old scan had not reached                                                        ``meas_scan_arm_small``.
          kept stale bits.
-   CR-8  The ARM scan took up to 75 cycles at 64  moderate  The record RAM is split by channel       ``unit_meas`` (scan bound asserted),
-         channels against a margin of just over             parity and the scan visits both halves   ``meas_scan_margin`` and
-         80 cycles before the first record can              per cycle, 38 cycles at 64 channels.     ``meas_scan_early``.
-         arrive.
-   CR-9  A memory-code fill of an acquisition     serious   A fill read that has waited 16 cycles    ``unit_acq`` (cases
-         has the lowest code RAM priority and no            takes the next cycle without a host      ``memory_code_full_load`` and
+   CR-8  The ARM scan took up to 75 cycles at 64  moderate  The record RAM is split by channel       ``unit_meas`` (case
+         channels against a margin of just over             parity and the scan visits both halves   ``meas_read_during_scan`` asserts the
+         80 cycles before the first record can              per cycle, 38 cycles at 64 channels.     scan bound), ``meas_scan_margin`` and
+         arrive.                                                                                     ``meas_scan_early``.
+   CR-9  A memory-code fill of an acquisition has serious   A fill read that has waited 16 cycles    ``unit_acq`` (cases
+         the lowest code RAM priority and no                takes the next cycle without a host      ``memory_code_full_load`` and
          bound, so under full engine load it                access, and the engine waits. The        ``memory_longest_full_load``),
-         never finishes.                                    engine's code window budget in section   ``unit_engine`` (``engine_code_stress``)
-                                                            14.1 absorbs the host and fill slots.    and ``acq_busy_fill``.
+         never finishes.                                    engine's code window budget in section   ``unit_engine``
+                                                            14.1 absorbs the host and fill slots.    (``engine_code_stress_large`` and
+                                                                                                     ``engine_code_stress_small``) and
+                                                                                                     ``acq_busy_fill``.
    CR-10 Filter clamps and sticky bits of the     minor     A top-level case seeds the integrators   ``loop_clamps``.
          loop assist were reached only in the               near their limits.
          unit vectors.
@@ -161,8 +168,11 @@ README.
          domain at 45 MHz although the
          specification allows half the core
          clock.
-   CR-15 The scheduler's stop mask reaches the    moderate  None yet. A register at the boundary or  ``make pnr`` (engine block), listed in
-         sample ring's read enable through the              a budget agreed between the blocks is    the README's known issues.
-         engine in one cycle, which no boundary             needed.
-         budget of the hardened blocks meets.
+   CR-15 The scheduler's stop mask reaches the    moderate  Budgets agreed between the blocks in     Open. ``make pnr BLOCK=engine`` (outside
+         sample ring's read enable through the              ``syn/blocks/block.sdc``. The stop mask  CI) has not been run with the agreed
+         engine in one cycle, which no boundary             leaves the scheduler straight from its   budgets, so the path is not yet shown to
+         budget of the hardened blocks meets.               stopping register, 300 ps after the      meet them. Listed in the README's known
+                                                            clock, and the sample ring and code RAM  issues.
+                                                            ports of the engine get 400 ps to their
+                                                            macros.
    ===== ======================================== ========= ======================================== ========================================
