@@ -21,7 +21,11 @@ The rules of behaviour are those of the Whitebeam-GNSS Interface
 Specification, cited below by section. Register names are those of the
 specification. The register header ``sw/wb_gnss_regs.h`` prefixes each with
 ``WB_`` and each channel page offset with ``WB_PAGE_`` (``WB_IRQ_STATUS``,
-``WB_PAGE_CMD``), and gives the bit position of every row field.
+``WB_PAGE_CMD``). It gives the bit position of every row field, the shift and
+mask of every register field (``WB_STATUS_CAUSE_MASK``), the words of the
+dump and measurement records (``WB_REC_VALUE(arm, iq)``, ``WB_MREC_FLAGS``)
+and the encoded values of the specification (``WB_CAUSE_START_BLK``,
+``WB_MODE_HW``).
 
 2. Clocks and resets
 ====================
@@ -75,10 +79,32 @@ the reset's own clock.
 
 Both resets must be asserted at power-on. They can be released in either
 order, because both sides of both FIFOs stay in reset until both domains are
-out of reset (section 3.2). The specification states no minimum reset
-length. The top-level testbench holds ``rst_n`` low for 16 ``clk`` cycles
-and ``adc_rst_n`` low for 8 rising edges of ``adc_clk`` at start-up. The
-first transfer in the first cycle after ``rst_n`` rises is accepted.
+out of reset (section 3.2). Every control flip-flop is reset synchronously
+and nothing in the block counts a reset, so each reset needs only one cycle
+of its own clock (section 3.4). The minimum lengths are listed below with the
+test that uses them.
+
+.. table:: Minimum reset length
+
+   ========== ================================ ==========================================
+   Reset      Minimum                          Shown by
+   ========== ================================ ==========================================
+   rst_n      1 ``clk`` cycle, clk running     ``make unit_ingest``, core resets of one
+                                               cycle in mid-traffic
+   adc_rst_n  1 ``adc_clk`` cycle, adc_clk     ``make unit_ingest``, ADC resets of one
+              running                          cycle in mid-traffic
+   ========== ================================ ==========================================
+
+The unit testbench runs ``adc_clk`` at 45 MHz. The top-level testbench holds
+``rst_n`` low for 16 ``clk`` cycles and ``adc_rst_n`` low for 8 rising edges
+of ``adc_clk`` at start-up. The first transfer in the first cycle after
+``rst_n`` rises is accepted.
+
+No sample is captured until the FIFO handshake has run after the later of
+the two releases, which takes at most 10 ``adc_clk`` cycles (section 3.4).
+Software that relies on the start latency of section 4.2 therefore sets
+``CTRL.RUN`` no earlier than 10 ``adc_clk`` cycles after both resets have
+ended. A ``RUN`` set earlier starts the capture when the handshake ends.
 
 A reset of one domain alone is specified in sections 3.2 and 3.3. Note that a
 transfer addressed to the block while ``rst_n`` is low completes with OKAY
@@ -376,7 +402,8 @@ interrupt, and an aborted capture leaves its bands without a snapshot.
 
 The block is synthesized and timed with ``syn/constraint.sdc``. The chip's
 own SDC should carry the same clocks, shown below, and the port budgets of
-section 6.2 of this guide.
+section 6.2 of this guide. A top built from the hardened blocks also keeps
+the budgets of section 6.4 of this guide.
 
 .. table:: Clock constraints
 
@@ -445,3 +472,48 @@ own flow times none of these paths, because the clock group removes them. A
 chip that wants them bounded can replace the clock group by
 ``set_max_delay -datapath_only`` of one ``clk`` period in both directions
 between the clocks. The block's flow has not been run with that constraint.
+
+6.4 Hardened blocks
+-------------------
+
+The large build can also be laid out as hardened blocks (the engine, the
+scheduler with its state banks and the acquisition unit), each timed alone
+with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 3). A
+chip that assembles the block from them must build its top so that every
+path between two blocks keeps the budget below, because each block was
+closed against that budget and not against its neighbours.
+
+.. table:: Budget of a path between two blocks
+
+   ================================================ ========
+   Share                                            Time
+   ================================================ ========
+   inside the driving block                         733 ps
+   top-level wire                                   200 ps
+   inside the receiving block                       734 ps
+   clock insertion delay at the flops of each block 300 ps
+   ================================================ ========
+
+The top must balance its clock tree to the same insertion delay at every
+block, because the port delays are given from the clock at the flops of the
+neighbouring block. Some ports have an agreed budget in place of the
+733 ps share, listed below, and the top must keep its part of each.
+
+.. table:: Agreed port budgets of the engine block
+
+   ========================================= ========= ======================= ===============================================
+   Ports                                     Direction Budget                  Top must keep
+   ========================================= ========= ======================= ===============================================
+   ``visit_stop_mask``                       input     arrives 300 ps after    a direct connection from the scheduler's
+                                                       the clock               stopping register (100 ps clock to output)
+                                                                               with at most 200 ps of wire
+   ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
+   ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
+   ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
+   ``code_wdata``                                      edge                    50 ps setup of the code RAM's macro
+   ========================================= ========= ======================= ===============================================
+
+The path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is
+combinational, so the stop mask budget and the ring budget together bound it
+within one cycle. The engine block has not yet been laid out with these
+budgets, so it is not shown to meet them.
