@@ -722,7 +722,8 @@ the build does not have, read as zero and are ignored on write.
                               (reads 0 in the small build)
    ====== ============== ==== ===================================================
 
-Each interrupt output is the AND of its ``IRQ_STATUS`` and ``IRQ_MASK`` bits.
+Each interrupt output is the AND of its ``IRQ_STATUS`` and ``IRQ_MASK`` bits,
+taken through a flip-flop, so it follows them one ``clk`` cycle later.
 
 8.3 Channel page
 ----------------
