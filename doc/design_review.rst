@@ -175,4 +175,11 @@ README.
                                                             clock, and the sample ring and code RAM  issues.
                                                             ports of the engine get 400 ps to their
                                                             macros.
+   CR-16 An ENABLE whose rows fail the start      minor     None in this release. The RTL reports    Open, found by reading the channel
+         block check and also the SEC_LEN check             START_BLK only when every other check    register checks. No test combines a
+         (or CODE_RATE or BAND, reachable only              passes, and the RTL is unchanged.        start block outside its window with a
+         with rows left from before a core reset)                                                    later cause.
+         reports the later cause, although
+         section 5.2 reports the first cause in
+         table order, START_BLK.
    ===== ======================================== ========= ======================================== ========================================
