@@ -676,10 +676,10 @@ RAM words and are not reset (section 3.2).
    Type Access
    ==== ====================================================================
    RW   read and write
-   RO   read only; a write completes with OKAY and is ignored, also for
+   RO   read only, and a write completes with OKAY and is ignored, also for
         record words
-   WO   write only; a read completes with OKAY and returns zero
-   W1C  a write of one clears the bit, a write of zero leaves it
+   WO   write only, and a read completes with OKAY and returns zero
+   W1C  a write of one clears the bit, and a write of zero leaves it
    WC   any write clears the register, which then holds the largest value
         seen since the write
    ==== ====================================================================
