@@ -95,9 +95,10 @@ test that uses them.
               running                          cycle in mid-traffic
    ========== ================================ ==========================================
 
-The unit testbench runs ``adc_clk`` at 45 MHz. The top-level testbench holds
-``rst_n`` low for 16 ``clk`` cycles and ``adc_rst_n`` low for 8 rising edges
-of ``adc_clk`` at start-up. The first transfer in the first cycle after
+The ingest unit's testbench runs ``adc_clk`` at 45 MHz and checks block
+contiguity and the restart after each of these resets. No top-level test uses
+a one-cycle reset. The top-level testbench holds ``rst_n`` low for 16 ``clk``
+cycles and ``adc_rst_n`` low for 8 rising edges of ``adc_clk`` at start-up. The first transfer in the first cycle after
 ``rst_n`` rises is accepted.
 
 No sample is captured until the FIFO handshake has run after the later of
