@@ -102,9 +102,9 @@ cycles and ``adc_rst_n`` low for 8 rising edges of ``adc_clk`` at start-up. The 
 ``rst_n`` rises is accepted.
 
 No sample is captured until the FIFO handshake has run after the later of
-the two releases, which takes at most 10 ``adc_clk`` cycles (section 3.4).
+the two releases, which takes at most 12 ``adc_clk`` cycles (section 3.4).
 Software that relies on the start latency of section 4.2 therefore sets
-``CTRL.RUN`` no earlier than 10 ``adc_clk`` cycles after both resets have
+``CTRL.RUN`` no earlier than 12 ``adc_clk`` cycles after both resets have
 ended. A ``RUN`` set earlier starts the capture when the handshake ends.
 
 A reset of one domain alone is specified in sections 3.2 and 3.3. Note that a

@@ -153,11 +153,12 @@ and they may be released in either order.
 After a reset ends, or the later of two resets that overlap, the FIFO
 handshake of section 3.1 runs before any sample is captured. It passes a
 request into the ADC domain and its acknowledge back, clears both pointers and
-releases the write side, which takes at most 10 ``adc_clk`` cycles at any
-clock ratio that section 2 allows. Until then the FIFO read side shows empty
-and the heads do not move. A ``CTRL.RUN`` written earlier takes effect when
-the handshake ends, so the start latency of section 4.2 holds only for a
-``RUN`` written after that.
+releases the write side. This takes at most 12 ``adc_clk`` cycles at any clock
+ratio that section 2 allows, counting the extra edge that each synchronizer
+can add in silicon, and 9 without those edges. Until then the FIFO read side
+shows empty and the heads do not move. A ``CTRL.RUN`` written earlier takes
+effect when the handshake ends, so the start latency of section 4.2 holds only
+for a ``RUN`` written after that.
 
 4. Sample input
 ===============
