@@ -155,8 +155,8 @@ handshake of section 3.1 runs before any sample is captured. It passes a
 request into the ADC domain and its acknowledge back, clears both pointers and
 releases the write side. This takes at most 12 ``adc_clk`` cycles at any clock
 ratio that section 2 allows, counting the extra edge that each synchronizer
-can add in silicon, and 9 without those edges. Until then the FIFO read side
-shows empty and the heads do not move. A ``CTRL.RUN`` written earlier takes
+can add in silicon. Until then the FIFO read side shows empty and the heads do
+not move. A ``CTRL.RUN`` written earlier takes
 effect when the handshake ends, so the start latency of section 4.2 holds only
 for a ``RUN`` written after that.
 
