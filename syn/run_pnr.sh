@@ -27,10 +27,7 @@ export TMPDIR=/tmp
 export WB_ROOT="$root"
 export WB_BUILD=large
 
-# The flow gets source files only, so comments, options and nested lists go.
-files=$( (cat "$root/rtl/large.f"; cat "$root/rtl/blocks.f") \
-         | grep -v -e '^\s*//' -e '^\s*#' -e '^\s*-' -e '^\s*$' \
-         | grep -v '\.f$' | sed "s#^#$root/#" | tr '\n' ' ')
+files=$(bash "$root/syn/list_files.sh" "$root/rtl/blocks.f" | tr '\n' ' ')
 
 flow() {
   local block=$1

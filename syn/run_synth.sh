@@ -44,9 +44,7 @@ for build in "${builds[@]}"; do
   rm -rf "$work"
   mkdir -p "$work"
 
-  # The flow gets source files only, so comment lines and the checker list go.
-  files=$(grep -v -e '^\s*//' -e '^\s*#' -e '^\s*-' -e '^\s*$' "$root/rtl/$build.f" \
-          | grep -v '\.f$' | sed "s#^#$root/#" | tr '\n' ' ')
+  files=$(bash "$root/syn/list_files.sh" "$root/rtl/$build.f" | tr '\n' ' ')
 
   echo "== synth $build"
   WB_VERILOG_FILES="$files" flow "$build" synth > "$work/flow.log" 2>&1 &
