@@ -120,24 +120,28 @@ $(UNIT_ENGINE)/%/Vtb_code_ram: $(CODE_RAM_RTL) $(ENGINE_TB_DIR)/tb_code_ram.sv $
 # -----------------------------------------------------------------------------
 # Lint and elaboration of the engine and the code RAM, both builds
 # -----------------------------------------------------------------------------
-ENGINE_LINT_SRC := $(filter-out %_chk.sv %_bind.sv,$(ENGINE_RTL)) \
-	$(ROOT)/rtl/if/wb_reg_if.sv $(ROOT)/rtl/common/wb_ram_sp.sv $(ROOT)/rtl/engine/wb_code_ram.sv
-ENGINE_CHK_SRC  := $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_chk.sv \
+# The engine is checked through its layout wrapper. The code RAM has no
+# wrapper of its own, so a flat-port shell stands in for one, and its run
+# waives the package parameters that only the engine reads.
+ENGINE_LINT_SRC  := $(filter-out %_chk.sv %_bind.sv,$(ENGINE_RTL)) \
+	$(ROOT)/rtl/if/wb_reg_if.sv $(ROOT)/rtl/common/wb_ram_sp.sv $(ROOT)/rtl/engine/wb_code_ram.sv \
+	$(ROOT)/rtl/blocks/wb_engine_block.sv $(ENGINE_TB_DIR)/wb_code_ram_lint.sv
+ENGINE_CHK_SRC   := $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_chk.sv \
 	$(ROOT)/rtl/chk/wb_engine_bind.sv
+ENGINE_LINT_TOPS := wb_engine_block wb_code_ram_lint
 
 .PHONY: lint_engine
 lint_engine:
 	@mkdir -p $(ROOT)/build/engine_elab
-	@set -e; for build in large small; do \
-	  $(VERILATOR) --lint-only -Wall $(ENGINE_TB_DIR)/lint.vlt $(ROOT)/rtl/cfg/wb_cfg_$$build.sv \
-	    $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) $(ENGINE_TB_DIR)/wb_engine_lint_top.sv \
-	    --top-module wb_engine_lint_top; \
-	  slang -q $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) \
-	    $(ENGINE_TB_DIR)/wb_engine_lint_top.sv --top wb_engine_lint_top; \
-	  yosys -q -l $(ROOT)/build/engine_elab/elab_$$build.log -p "read_slang \
-	    $(ROOT)/syn/wb_macros_bb.sv $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) \
-	    $(ENGINE_TB_DIR)/wb_engine_lint_top.sv --top wb_engine_lint_top; \
-	    hierarchy -top wb_engine_lint_top; proc; check -assert; \
+	@set -e; for build in large small; do for top in $(ENGINE_LINT_TOPS); do \
+	  waivers=$(ENGINE_TB_DIR)/lint.vlt; \
+	  [ $$top = wb_engine_block ] || waivers="$$waivers $(ENGINE_TB_DIR)/lint_code_ram.vlt"; \
+	  $(VERILATOR) --lint-only -Wall $$waivers $(ROOT)/rtl/cfg/wb_cfg_$$build.sv \
+	    $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) --top-module $$top; \
+	  slang -q $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) $(ENGINE_CHK_SRC) --top $$top; \
+	  yosys -q -l $(ROOT)/build/engine_elab/elab_$${build}_$$top.log -p "read_slang \
+	    $(ROOT)/syn/wb_macros_bb.sv $(ROOT)/rtl/cfg/wb_cfg_$$build.sv $(ENGINE_LINT_SRC) --top $$top; \
+	    hierarchy -top $$top; proc; check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$sr" > /dev/null; \
-	  echo "lint_engine $$build: PASS"; \
-	done
+	  echo "lint_engine $$build $$top: PASS"; \
+	done; done
