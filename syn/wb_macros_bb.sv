@@ -2,143 +2,54 @@
 // wb_macros_bb.sv : ASAP7 SRAM macro blackboxes for elaboration
 // =============================================================================
 
-(* blackbox *)
-module fakeram7_64x256 (
-    output logic [255:0] rd_out,
-    input  logic [  5:0] addr_in,
-    input  logic         we_in,
-    input  logic [255:0] wd_in,
-    input  logic         clk,
-    input  logic         ce_in
-);
-endmodule
+// The wrappers instantiate each macro by its own name, so one port list per
+// macro kind is stamped out once per shape.
+`define WB_SRAM_BLACKBOX(NAME, WORDS, WIDTH)                           \
+  (* blackbox *)                                                        \
+  module NAME (                                                         \
+      output logic [        WIDTH-1:0] rd_out,                          \
+      input  logic [$clog2(WORDS)-1:0] addr_in,                         \
+      input  logic                     we_in,                           \
+      input  logic [        WIDTH-1:0] wd_in,                           \
+      input  logic                     clk,                             \
+      input  logic                     ce_in                            \
+  );                                                                    \
+  endmodule
 
-(* blackbox *)
-module fakeram7_256x256 (
-    output logic [255:0] rd_out,
-    input  logic [  7:0] addr_in,
-    input  logic         we_in,
-    input  logic [255:0] wd_in,
-    input  logic         clk,
-    input  logic         ce_in
-);
-endmodule
+`define WB_REGFILE_BLACKBOX(NAME, WORDS, WIDTH)                        \
+  (* blackbox *)                                                        \
+  module NAME (                                                         \
+      input  logic                     wclk,                            \
+      input  logic                     wen_in,                          \
+      input  logic [$clog2(WORDS)-1:0] waddr_in,                        \
+      input  logic [        WIDTH-1:0] wdata_in,                        \
+      input  logic [        WIDTH-1:0] wmask_in,                        \
+      input  logic                     rclk,                            \
+      input  logic                     ren_in,                          \
+      input  logic [$clog2(WORDS)-1:0] raddr_in,                        \
+      output logic [        WIDTH-1:0] rdata_out                        \
+  );                                                                    \
+  endmodule
 
-(* blackbox *)
-module fakeram7_2048x39 (
-    output logic [38:0] rd_out,
-    input  logic [10:0] addr_in,
-    input  logic        we_in,
-    input  logic [38:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
+// =============================================================================
+// Single-port SRAMs
+// =============================================================================
+`WB_SRAM_BLACKBOX(fakeram7_64x256, 64, 256)
+`WB_SRAM_BLACKBOX(fakeram7_256x256, 256, 256)
+`WB_SRAM_BLACKBOX(fakeram7_2048x39, 2048, 39)
+`WB_SRAM_BLACKBOX(fakeram7_256x32, 256, 32)
+`WB_SRAM_BLACKBOX(fakeram7_256x34, 256, 34)
+`WB_SRAM_BLACKBOX(fakeram7_128x64, 128, 64)
+`WB_SRAM_BLACKBOX(fakeram7_64x21, 64, 21)
+`WB_SRAM_BLACKBOX(fakeram7_64x25, 64, 25)
+`WB_SRAM_BLACKBOX(fakeram7_64x28, 64, 28)
 
-(* blackbox *)
-module fakeram7_256x32 (
-    output logic [31:0] rd_out,
-    input  logic [ 7:0] addr_in,
-    input  logic        we_in,
-    input  logic [31:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
+// =============================================================================
+// Register files, one write and one read port
+// =============================================================================
+`WB_REGFILE_BLACKBOX(fakeregfile_128x64, 128, 64)
+`WB_REGFILE_BLACKBOX(fakeregfile_64x64, 64, 64)
+`WB_REGFILE_BLACKBOX(fakeregfile_32x46, 32, 46)
 
-(* blackbox *)
-module fakeram7_256x34 (
-    output logic [33:0] rd_out,
-    input  logic [ 7:0] addr_in,
-    input  logic        we_in,
-    input  logic [33:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeram7_128x64 (
-    output logic [63:0] rd_out,
-    input  logic [ 6:0] addr_in,
-    input  logic        we_in,
-    input  logic [63:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeram7_64x21 (
-    output logic [20:0] rd_out,
-    input  logic [ 5:0] addr_in,
-    input  logic        we_in,
-    input  logic [20:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeram7_64x25 (
-    output logic [24:0] rd_out,
-    input  logic [ 5:0] addr_in,
-    input  logic        we_in,
-    input  logic [24:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeram7_64x28 (
-    output logic [27:0] rd_out,
-    input  logic [ 5:0] addr_in,
-    input  logic        we_in,
-    input  logic [27:0] wd_in,
-    input  logic        clk,
-    input  logic        ce_in
-);
-endmodule
-
-(* blackbox *)
-module fakeregfile_128x64 (
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 6:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in,
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 6:0] raddr_in,
-    output logic [63:0] rdata_out
-);
-endmodule
-
-(* blackbox *)
-module fakeregfile_64x64 (
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 5:0] waddr_in,
-    input  logic [63:0] wdata_in,
-    input  logic [63:0] wmask_in,
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 5:0] raddr_in,
-    output logic [63:0] rdata_out
-);
-endmodule
-
-(* blackbox *)
-module fakeregfile_32x46 (
-    input  logic        wclk,
-    input  logic        wen_in,
-    input  logic [ 4:0] waddr_in,
-    input  logic [45:0] wdata_in,
-    input  logic [45:0] wmask_in,
-    input  logic        rclk,
-    input  logic        ren_in,
-    input  logic [ 4:0] raddr_in,
-    output logic [45:0] rdata_out
-);
-endmodule
+`undef WB_SRAM_BLACKBOX
+`undef WB_REGFILE_BLACKBOX
