@@ -22,14 +22,17 @@ models at two channels and one bank of each kind.
    ============================== ==============================================
    ``dv/murphi/wb_state_msg.m``   ownership messages, interleaved in any order
    ``dv/murphi/wb_state_pipe.m``  state pipeline, one rule per clock cycle
+   ``dv/murphi/wb_state_rows.m``  row versions, write-back buffer and loop
+                                  queue, included by both models
    ``dv/murphi/run.sh``           builds each model with rumur and ``cc -O2
                                   -mcx16``, runs it, and fails on any error
    ============================== ==============================================
 
-``dv/murphi/run.sh`` needs the Debian package ``rumur``. It builds in
-``build/murphi`` and fails on an assertion, an invariant, a liveness property,
-a deadlock, or a run longer than 300 s (``MURPHI_BUDGET``). Each verifier
-uses every hardware thread of the machine.
+``dv/murphi/run.sh`` needs the Debian package ``rumur`` and the C
+preprocessor, which pastes the shared file into each model because Murphi has
+no include. It builds in ``build/murphi`` and fails on an assertion, an
+invariant, a liveness property, a deadlock, or a run longer than 300 s
+(``MURPHI_BUDGET``). Each verifier uses every hardware thread of the machine.
 
 Every row of a channel carries a version, counted back from the row's last
 write (0 is current, 2 is two or more writes old). A state read, a loop read

@@ -10,11 +10,15 @@ build="$root/build/murphi"
 budget=${MURPHI_BUDGET:-300}
 
 command -v rumur >/dev/null || { echo "rumur not found (apt package rumur)"; exit 1; }
+command -v cpp >/dev/null || { echo "cpp not found (apt package cpp)"; exit 1; }
 mkdir -p "$build"
 
 status=0
 for model in wb_state_msg wb_state_pipe; do
-  rumur "$here/$model.m" --output "$build/$model.c"
+  # Murphi has no include, so the C preprocessor pastes in the shared helpers.
+  # Its traditional mode passes the Murphi text through unchanged.
+  cpp -x c -P -undef -nostdinc -traditional-cpp -I "$here" "$here/$model.m" > "$build/$model.m"
+  rumur "$build/$model.m" --output "$build/$model.c"
   cc -O2 -mcx16 -o "$build/$model" "$build/$model.c" -lpthread
 
   start=$(date +%s)

@@ -84,50 +84,7 @@ var
 -- -----------------------------------------------------------------------------
 -- Helpers
 -- -----------------------------------------------------------------------------
-function older(a: age_t): age_t;
-begin
-  if a < 2 then return a + 1; else return 2; endif;
-end;
-
-function buffered(c: ch_t): boolean;
-begin
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c then return true; endif;
-  endfor;
-  return false;
-end;
-
-function buffered_row(c: ch_t; r: row_t): boolean;
-begin
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c & wb[i].has[r] then return true; endif;
-  endfor;
-  return false;
-end;
-
--- a state read takes the youngest buffered copy, else the bank
-function read_age(c: ch_t; r: row_t): age_t;
-var a: age_t;
-begin
-  a := chan[c].bank[r];
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c & wb[i].has[r] then
-      a := wb[i].age[r];
-    endif;
-  endfor;
-  return a;
-end;
-
--- a new value of row r exists, so every other copy is one version older
-procedure new_version(c: ch_t; r: row_t);
-begin
-  chan[c].bank[r] := older(chan[c].bank[r]);
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c & wb[i].has[r] then
-      wb[i].age[r] := older(wb[i].age[r]);
-    endif;
-  endfor;
-end;
+#include "wb_state_rows.m"
 
 procedure clear_commit(c: ch_t);
 begin
@@ -160,23 +117,12 @@ end;
 
 -- disable and overrun halt take the same steps
 procedure stop(c: ch_t);
-var j: q_cnt;
 begin
   chan[c].stopping := true;
 
   -- unstarted loop request
   if chan[c].loop = LOOP_QUEUED then
-    j := 0;
-    for i: 0..CHANNELS - 1 do
-      if i < queue_len & queue[i] != c then
-        queue[j] := queue[i];
-        j := j + 1;
-      endif;
-    endfor;
-    queue_len := j;
-    for i: 0..CHANNELS - 1 do
-      if i >= queue_len then undefine queue[i]; endif;
-    endfor;
+    dequeue(c);
     chan[c].loop := LOOP_NONE;
     chan[c].own := IDLE;
   endif;
@@ -464,11 +410,7 @@ begin
     endif;
   endfor;
 
-  for i: wb_idx do
-    if i + 1 < wb_count then wb[i] := wb[i + 1]; endif;
-  endfor;
-  wb_count := wb_count - 1;
-  undefine wb[wb_count];
+  pop_write_back();
 
   if e.dump then
     switch chan[c].own
@@ -496,12 +438,7 @@ rule "loop read"
 ==>
 var c: ch_t;
 begin
-  c := queue[0];
-  for i: 0..CHANNELS - 1 do
-    if i + 1 < queue_len then queue[i] := queue[i + 1]; endif;
-  endfor;
-  queue_len := queue_len - 1;
-  undefine queue[queue_len];
+  pop_queue(c);
 
   assert chan[c].own = APPLY & chan[c].loop = LOOP_QUEUED
     "loop request of a channel not in APPLY";

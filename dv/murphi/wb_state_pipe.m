@@ -84,47 +84,7 @@ var
 -- -----------------------------------------------------------------------------
 -- Helpers
 -- -----------------------------------------------------------------------------
-function older(a: age_t): age_t;
-begin
-  if a < 2 then return a + 1; else return 2; endif;
-end;
-
-function buffered(c: ch_t): boolean;
-begin
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c then return true; endif;
-  endfor;
-  return false;
-end;
-
-function buffered_row(c: ch_t; r: row_t): boolean;
-begin
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c & wb[i].has[r] then return true; endif;
-  endfor;
-  return false;
-end;
-
--- forwarding: the youngest buffered copy wins over the bank
-function read_age(c: ch_t; r: row_t): age_t;
-var a: age_t;
-begin
-  a := chan[c].bank[r];
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c & wb[i].has[r] then a := wb[i].age[r]; endif;
-  endfor;
-  return a;
-end;
-
-procedure new_version(c: ch_t; r: row_t);
-begin
-  chan[c].bank[r] := older(chan[c].bank[r]);
-  for i: wb_idx do
-    if i < wb_count & wb[i].ch = c & wb[i].has[r] then
-      wb[i].age[r] := older(wb[i].age[r]);
-    endif;
-  endfor;
-end;
+#include "wb_state_rows.m"
 
 -- the engine holds the channel from select to write-back
 function holds(c: ch_t): boolean;
@@ -154,22 +114,6 @@ begin
     undefine chan[c].hw_loop;
     chan[c].stop_cyc := 0;
   endif;
-end;
-
-procedure dequeue(c: ch_t);
-var j: q_cnt;
-begin
-  j := 0;
-  for i: 0..CHANNELS - 1 do
-    if i < queue_len & queue[i] != c then
-      queue[j] := queue[i];
-      j := j + 1;
-    endif;
-  endfor;
-  queue_len := j;
-  for i: 0..CHANNELS - 1 do
-    if i >= queue_len then undefine queue[i]; endif;
-  endfor;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -326,11 +270,7 @@ begin
         port[r] := port[r] + 1;
       endif;
     endfor;
-    for i: wb_idx do
-      if i + 1 < wb_count then wb[i] := wb[i + 1]; endif;
-    endfor;
-    wb_count := wb_count - 1;
-    undefine wb[wb_count];
+    pop_write_back();
 
     if e.dump then
       assert chan[c].own = APPLY "dump write-back landed outside APPLY";
@@ -385,12 +325,7 @@ begin
       error "loop unit busy with a channel that has no loop work";
     endswitch;
   elsif queue_len > 0 then
-    c := queue[0];
-    for i: 0..CHANNELS - 1 do
-      if i + 1 < queue_len then queue[i] := queue[i + 1]; endif;
-    endfor;
-    queue_len := queue_len - 1;
-    undefine queue[queue_len];
+    pop_queue(c);
     assert chan[c].loop = LOOP_QUEUED "loop request without loop work";
     chan[c].loop := LOOP_READ;
     loop_on := true;
