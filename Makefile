@@ -19,7 +19,7 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every build, with and without checkers
 # -----------------------------------------------------------------------------
-lint: $(addprefix lint-,$(BUILDS)) lint-blocks lint-regs
+lint: $(addprefix lint-,$(BUILDS)) lint-blocks lint-regs lint_engine
 
 lint-%:
 	@echo "== lint $*"

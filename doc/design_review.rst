@@ -175,11 +175,11 @@ README.
                                                             clock, and the sample ring and code RAM  issues.
                                                             ports of the engine get 400 ps to their
                                                             macros.
-   CR-16 An ENABLE whose rows fail the start      minor     None in this release. The RTL reports    Open, found by reading the channel
-         block check and also the SEC_LEN check             START_BLK only when every other check    register checks. No test combines a
-         (or CODE_RATE or BAND, reachable only              passes, and the RTL is unchanged.        start block outside its window with a
-         with rows left from before a core reset)                                                    later cause.
-         reports the later cause, although
-         section 5.2 reports the first cause in
+   CR-16 An ENABLE whose rows fail the start      minor     The channel registers keep the causes    Closed. ``enable_checks`` and
+         block check and also the SEC_LEN check             before START_BLK ahead of the start      ``enable_checks_small`` enable rows
+         (or CODE_RATE or BAND, reachable only              block check and the later ones behind    that fail the start block with SEC_LEN
+         with rows left from before a core reset)           it, so the first cause in table order    (START_BLK expected) and with CODE_SLOT
+         reports the later cause, although                  is reported.                             as well (CODE_SLOT expected). The large
+         section 5.2 reports the first cause in                                                      case fails on the RTL before the fix.
          table order, START_BLK.
    ===== ======================================== ========= ======================================== ========================================
