@@ -4,7 +4,10 @@
 # Times are in ps, the unit of the ASAP7 libraries. The flow reads the core
 # period from the clk_period line, so keep that name.
 set clk_period 1667
-set adc_period 22222
+
+# The ADC clock is timed at the fastest the specification allows, half the
+# core clock, which also covers the nominal 45 MHz.
+set adc_period 3334
 
 # -----------------------------------------------------------------------------
 # Clocks
@@ -12,9 +15,17 @@ set adc_period 22222
 create_clock -name clk     -period $clk_period [get_ports clk]
 create_clock -name adc_clk -period $adc_period [get_ports adc_clk]
 
-# The two clocks only meet in the synchronizers and the Gray-coded FIFO
-# pointers, so every path between them is asynchronous.
-set_clock_groups -asynchronous -group {clk} -group {adc_clk}
+# Crossings
+# The clocks have no phase relation. A FIFO word is written in the ADC domain
+# and read in the core domain no earlier than two core cycles after its write
+# pointer starts through the synchronizer, and a Gray pointer bit must reach
+# its first synchronizer flop before the next pointer change. One core period
+# without clock latency bounds both, and hold has no meaning across the
+# crossing.
+set_max_delay $clk_period -ignore_clock_latency -from [get_clocks adc_clk] -to [get_clocks clk]
+set_max_delay $clk_period -ignore_clock_latency -from [get_clocks clk] -to [get_clocks adc_clk]
+set_false_path -hold -from [get_clocks adc_clk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks adc_clk]
 
 # -----------------------------------------------------------------------------
 # Core ports
@@ -32,5 +43,5 @@ set_output_delay -clock clk -min 50  $core_outputs
 # -----------------------------------------------------------------------------
 set adc_inputs [get_ports {adc_rst_n adc_l1* adc_l5*}]
 
-set_input_delay -clock adc_clk -max 5000 $adc_inputs
-set_input_delay -clock adc_clk -min 500  $adc_inputs
+set_input_delay -clock adc_clk -max 1000 $adc_inputs
+set_input_delay -clock adc_clk -min 100  $adc_inputs

@@ -72,11 +72,20 @@ proc core_paths {path_ends} {
   return $core
 }
 
+# Path ends come sorted within their path group only, and a set_max_delay
+# crossing forms a group of its own, so the worst is searched for.
 proc first_slack {path_ends} {
   if {[llength $path_ends] == 0} {
     return "none"
   }
-  return [format "%.1f" [get_property [lindex $path_ends 0] slack]]
+  set worst [get_property [lindex $path_ends 0] slack]
+  foreach path_end $path_ends {
+    set slack [get_property $path_end slack]
+    if {$slack < $worst} {
+      set worst $slack
+    }
+  }
+  return [format "%.1f" $worst]
 }
 
 set flops 0
