@@ -7,7 +7,12 @@ import sys
 import time
 from pathlib import Path
 
-from . import cases
+from . import cases, cases_probe
+
+
+def lookup(name):
+    """The case function of a name, also for a probe seed that is not listed."""
+    return cases.CASES.get(name) or cases_probe.named(name)
 
 
 def default_parent(case, build):
@@ -36,13 +41,13 @@ def main(argv=None):
         return 0
 
     names = args.names or list(cases.CASES)
-    unknown = [name for name in names if name not in cases.CASES]
+    unknown = [name for name in names if lookup(name) is None]
     if unknown:
         parser.error(f"unknown case: {', '.join(unknown)}")
 
     for name in names:
         start = time.time()
-        case = cases.CASES[name]()
+        case = lookup(name)()
         if args.committed and not case.committed:
             continue
         if args.build == "small":

@@ -1,0 +1,820 @@
+# =============================================================================
+# cases_probe.py : random probe of the channel programming path
+# =============================================================================
+
+import argparse
+import copy
+import dataclasses
+import json
+import random
+import re
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+from . import acq, cases, cases_head, cases_meas, meas, program, regs, samples, signal, tlm
+from .program import ChannelSetup
+from .signal import Satellite, Scenario
+
+NAME = re.compile(r"probe_(\d+)")
+
+# -----------------------------------------------------------------------------
+# Timing rules
+# -----------------------------------------------------------------------------
+# A script step waits for block t and then issues its command. The head it
+# meets lies in [t - HEAD_BEHIND, t + HEAD_SLACK], which every step checks by
+# reading HEAD_L1 at once. The slack covers row writes that run past t.
+HEAD_BEHIND = 4
+HEAD_SLACK = 64
+
+# A running channel lags its head by at most HALT_LAG - 1 blocks, or it is
+# halted with OVERRUN. Every outcome that depends on a channel's position is
+# placed outside that lag, so that no outcome depends on the schedule.
+HALT_LAG = 496
+SETTLED = HALT_LAG + 24
+
+# steps are at least this many blocks apart
+GAP_MIN = 96
+GAP_MAX = 260
+
+CI_STEPS = 16
+CYCLE_TIMEOUT = cases.POLL_MARGIN
+
+CAUSE_SHIFT = 8
+STATE_ANY = (1, 2, 3)
+STATUS_FLAGS = (cases.STATUS_STOPPING | cases.STATUS_COMMIT | cases.STATUS_WAITING
+                | cases.STATUS_CAUSE)
+ACQ_STATUS_STATE = 0x7
+IRQ_ACQ = regs.VALUES["IRQ_ACQ"]
+IRQ_MEAS = regs.VALUES["IRQ_MEAS"]
+ACTIVE_HI = regs.VALUES["ACTIVE_HI"]
+
+# ENABLE refusals that the probe provokes: cause and the row change
+REFUSALS = (
+    (2, {"cfg": {"code_len": 63}}),
+    (3, {"cfg": {"el_spacing": 0}}),
+    (4, {"cfg": {"track_len": 0}}),
+    (9, {"cfg": {"sec_en": 1}, "sec": {"sec_len": 0}}),
+)
+CAUSE_START_BLK = 6
+
+
+# -----------------------------------------------------------------------------
+# Plan
+# -----------------------------------------------------------------------------
+
+@dataclass
+class Life:
+    """One stretch of a channel from an ENABLE to its DISABLE."""
+    channel: int
+    number: int
+    setup: ChannelSetup
+    enable_at: int
+    victim: bool
+    stop_at: int = None
+    commits: list = field(default_factory=list)
+    issued: list = field(default_factory=list)
+    rows: tlm.Channel = None
+    records: list = field(default_factory=list)
+    final: dict = None
+    applied: list = field(default_factory=list)
+    cancelled: list = field(default_factory=list)
+
+    @property
+    def start(self):
+        return self.setup.start_block
+
+
+@dataclass
+class Step:
+    kind: str
+    at: int
+    life: Life = None
+    detail: dict = field(default_factory=dict)
+
+
+class Planner:
+    def __init__(self, seed, build, steps):
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.build = build
+        self.steps_wanted = steps
+        self.steps = []
+        self.lives = []
+        self.current = {}
+        self.free_from = {}
+        self.arms = []
+        self.search_open = None
+        rng = self.rng
+
+        self.formats = (rng.randrange(3), rng.randrange(3))
+        self.threshold = rng.randint(1, 64)
+        self.satellites = {}
+        for band in range(build.bands):
+            self.satellites[band] = [
+                Satellite(signal.custom_lfsr(cases.M7, band, 10.23e6),
+                          doppler_hz=rng.uniform(-4000.0, 4000.0),
+                          code_phase=rng.uniform(0.0, 127.0), cn0_dbhz=rng.uniform(50.0, 58.0),
+                          carrier_phase=rng.random())
+                for _ in range(2)]
+        low, high = (3, 10) if build.bands > 1 else (2, 8)
+        self.channels = sorted(rng.sample(range(build.channels), rng.randint(low, high)))
+
+    # -------------------------------------------------------------------------
+    # Channel lives
+    # -------------------------------------------------------------------------
+    def new_setup(self, channel, start, victim):
+        rng = self.rng
+        band = rng.randrange(self.build.bands)
+        sat = rng.choice(self.satellites[band])
+        el = rng.randint(1, 16)
+        track_len = rng.randint(10, 13) if victim else rng.randint(1, 4)
+        data_en = self.build.has_data and rng.random() < 0.5
+        data_len = rng.randint(10, 13) if victim else rng.randint(1, 4)
+        accumulators = {}
+        if rng.random() < 0.3:
+            accumulators = {f"{arm}_{part}": rng.randrange(1 << 24) for arm in self.build.arms
+                            for part in "iq"}
+        return ChannelSetup(channel, sat, code=cases.M7, track_len=track_len, data_en=data_en,
+                            data_len=data_len, el_spacing=el,
+                            vv_spacing=rng.randint(el, 16), start_block=start,
+                            code_offset=rng.uniform(-0.3, 0.3), accumulators=accumulators)
+
+    def open_life(self, channel, enable_at, start, victim):
+        life = Life(channel, sum(l.channel == channel for l in self.lives),
+                    self.new_setup(channel, start, victim), enable_at, victim)
+        life.seqs = (self.rng.randrange(1 << 16), self.rng.randrange(1 << 16))
+        life.rate_refusal = self.rng.random() < 0.5
+        self.lives.append(life)
+        self.current[channel] = life
+        return life
+
+    def model(self, life, levels, ram, end):
+        intermediate = self.intermediate[life.setup.satellite.signal.band]
+        rows = program.initial_channel(life.setup, self.build, intermediate, ram)
+        rows.dyn["track_seq"], rows.dyn["data_seq"] = life.seqs
+        rows.commits = [copy.deepcopy(commit) for commit in life.commits]
+        life.rows = copy.deepcopy(rows)
+        records, final = tlm.run_channels(self.build, [rows], levels, ram, end)
+        life.records = sorted(records, key=lambda record: (record.stream, record.blk))
+        life.final = final[life.channel]
+        life.applied = []
+        for commit in life.commits:
+            dumps = [record.blk for record in life.records
+                     if record.stream == "T" and tlm.at_or_after(record.blk, commit.target)
+                     and record.blk not in life.applied]
+            life.applied.append(dumps[0] if dumps else None)
+
+    def catch_up_clear(self, life, at):
+        """At most one dump of each stream before the channel reaches the head."""
+        end = at + HEAD_SLACK + 2 * 64
+        for stream in "TD":
+            if sum(record.stream == stream and record.blk < end for record in life.records) > 1:
+                return False
+        return True
+
+    def clear_of_records(self, life, low, high):
+        return not any(low <= record.blk < high for record in life.records)
+
+    def commit_settled(self, life, at):
+        """Every accepted commit of the life has applied at least SETTLED blocks before."""
+        for applied in life.applied:
+            if applied is None or applied + SETTLED > at:
+                return False
+        return True
+
+    def rate_now(self, life):
+        """Rate row with every commit of the life applied."""
+        rate = dict(life.rows.rate)
+        for commit in life.commits:
+            tlm.apply_shadow(commit, rate, {"prim_cnt": 0}, {})
+        return rate
+
+    def rate_known(self, life, at):
+        """Rate row of the bank, or None while an apply may be landing."""
+        rate = dict(life.rows.rate)
+        for commit, applied in zip(life.commits, life.applied):
+            if applied is None or applied > at + HEAD_SLACK + 2:
+                continue
+            if applied + SETTLED > at:
+                return None
+            tlm.apply_shadow(commit, rate, {"prim_cnt": 0}, {})
+        return rate
+
+    # -------------------------------------------------------------------------
+    # Plan of steps
+    # -------------------------------------------------------------------------
+    def plan(self):
+        rng = self.rng
+        self.intermediate = Scenario(samples=8).intermediate_hz
+        # The model is run for every life against a file long enough for any
+        # plan and again at the final length, which only drops records past it.
+        horizon = 2000 + self.steps_wanted * (HEAD_SLACK + 200 + SETTLED + GAP_MAX)
+        sats = [sat for band in sorted(self.satellites) for sat in self.satellites[band]]
+        self.scenario = Scenario(samples=8 * horizon, satellites=sats, seed=self.seed % 65536)
+        self.encoded, levels = cases.file_levels(self, signal.generate(self.scenario))
+        ram = {}
+        self.levels, self.ram = levels, ram
+
+        for channel in self.channels:
+            if rng.random() < 0.75:
+                start = 0 if rng.random() < 0.5 else rng.randint(1, 300)
+                life = self.open_life(channel, 0, start, rng.random() < 0.4)
+                self.model(life, levels, ram, horizon)
+
+        at = GAP_MIN
+        kinds = ["enable", "enable", "disable", "disable", "disable", "commit", "commit", "rate",
+                 "status", "status", "arm", "search", "refused"]
+        attempts = 0
+        while len(self.steps) < self.steps_wanted and attempts < 400:
+            attempts += 1
+            kind = rng.choice(kinds)
+            if self.search_open is not None and at > self.search_open.start_blk + 4000:
+                kind = "search"
+            step = getattr(self, "plan_" + kind)(at, levels, ram, horizon)
+            if step is None:
+                continue
+            self.steps.append(step)
+            at = step.detail.get("busy_until", step.at) + rng.randint(GAP_MIN, GAP_MAX)
+        if self.search_open is not None:
+            self.steps.append(Step("abort", at, detail={"search": self.search_open}))
+            at += GAP_MIN
+        self.blocks = max([at] + [life.start for life in self.lives]) + 200
+        self.scenario.samples = 8 * self.blocks
+        levels = levels[:, : 8 * self.blocks]
+        self.levels = levels
+        self.encoded = [codes[: 8 * self.blocks] for codes in self.encoded]
+        for life in self.lives:
+            self.model(life, levels, ram, self.blocks)
+        for arm_step in self.arms:
+            self.measure(arm_step)
+
+    def running(self, at):
+        return [life for life in self.current.values() if life.stop_at is None]
+
+    def plan_enable(self, at, levels, ram, horizon):
+        free = [channel for channel in self.channels
+                if channel not in self.current and self.free_from.get(channel, 0) <= at]
+        if not free:
+            return None
+        channel = self.rng.choice(free)
+        rng = self.rng
+        behind = rng.random() < 0.5 and at > 400
+        if behind:
+            start = at - rng.randint(16, 300)
+        else:
+            start = at + HEAD_SLACK + rng.randint(16, 1200)
+        life = self.open_life(channel, at, start, rng.random() < 0.5)
+        self.model(life, levels, ram, horizon)
+        if behind and not self.catch_up_clear(life, at):
+            # two dumps of one stream while the channel catches up from the
+            # ring would flip the record before the host has read the first
+            life.setup.start_block = at + HEAD_SLACK + rng.randint(16, 1200)
+            self.model(life, levels, ram, horizon)
+        refusal = rng.choice(REFUSALS + (None, None))
+        return Step("enable", at, life, {"refusal": refusal})
+
+    def plan_disable(self, at, levels, ram, horizon):
+        low = at - HEAD_BEHIND - (HALT_LAG - 1)
+        high = at + HEAD_SLACK + 2
+        candidates = []
+        for life in self.running(at):
+            if life.enable_at >= at:
+                continue
+            if self.clear_of_records(life, low, high):
+                candidates.append(life)
+        if not candidates:
+            return None
+        life = self.rng.choice(candidates)
+        life.stop_at = at
+        del self.current[life.channel]
+        self.free_from[life.channel] = at + GAP_MIN
+        pending = [commit for commit, applied in zip(life.commits, life.applied)
+                   if applied is None or applied >= high]
+        # a commit cancelled by the stop leaves the model
+        for commit in pending:
+            index = life.commits.index(commit)
+            del life.commits[index]
+            del life.applied[index]
+            life.cancelled.append(commit)
+        return Step("disable", at, life, {"low": low, "high": high, "cancelled": len(pending)})
+
+    def plan_commit(self, at, levels, ram, horizon):
+        candidates = [life for life in self.running(at)
+                      if life.enable_at < at and self.commit_settled(life, at)]
+        if not candidates:
+            return None
+        rng = self.rng
+        life = rng.choice(candidates)
+        target = at + HEAD_SLACK + rng.randint(8, 700)
+        groups = [tlm.GRP_CARR_FREQ, tlm.GRP_CODE_RATE, tlm.GRP_EPOCH_ADJ, tlm.GRP_LOOP]
+        if self.build.bands > 1:
+            groups.append(tlm.GRP_BAND)
+        mask = 0
+        while mask == 0:
+            mask = sum(group for group in groups if rng.random() < 0.4)
+        rate = self.rate_now(life)
+        shadow = {"carr_freq": (rate["carr_freq"] + rng.randint(-40000, 40000)) % (1 << 32),
+                  "code_rate": rate["code_rate"] + rng.randint(-3000, 3000),
+                  "band": rate["band"], "epoch_adj": rng.randrange(1 << 16)}
+        if mask & tlm.GRP_BAND:
+            band = 1 - rate["band"]
+            sat = rng.choice(self.satellites[band])
+            probe = dataclasses.replace(life.setup, satellite=sat)
+            carr_freq, _ = program.rate_words(probe, self.intermediate[band])
+            shadow.update(band=band, carr_freq=carr_freq)
+            mask |= tlm.GRP_CARR_FREQ
+        for name in tlm.LOOP_FIELDS:
+            lsb, width = regs.LAYOUTS["SHADOW"][1][name]
+            shadow[name] = rng.randrange(1 << width)
+        shadow["coef_mode"] &= ~1
+        life.commits.append(tlm.Commit(target, mask, shadow))
+        life.commits[-1].issued_at = at
+        self.model(life, levels, ram, horizon)
+        refused = rng.choice(("behind", "zero", None))
+        return Step("commit", at, life, {"commit": life.commits[-1], "refused": refused})
+
+    def plan_rate(self, at, levels, ram, horizon):
+        candidates = [life for life in self.running(at) if life.enable_at < at]
+        if not candidates:
+            return None
+        return Step("rate", at, self.rng.choice(candidates),
+                    {"word": self.rng.randrange(1 << 32)})
+
+    def plan_status(self, at, levels, ram, horizon):
+        channel = self.rng.choice(self.channels)
+        return Step("status", at, self.current.get(channel), {"channel": channel})
+
+    def plan_refused(self, at, levels, ram, horizon):
+        """Commands that the state of a channel must refuse."""
+        channel = self.rng.choice(self.channels)
+        return Step("refused", at, self.current.get(channel), {"channel": channel})
+
+    def plan_arm(self, at, levels, ram, horizon):
+        if len(self.arms) >= 2:
+            return None
+        rng = self.rng
+        block = at + HEAD_SLACK + rng.randint(16, 200)
+        sample = rng.randrange(8)
+        armed = [life for life in self.running(at) if life.enable_at < at]
+        step = Step("arm", at, detail={"block": block, "sample": sample, "armed": armed,
+                                       "busy_until": block + SETTLED})
+        self.arms.append(step)
+        return step
+
+    def plan_search(self, at, levels, ram, horizon):
+        if self.search_open is not None:
+            step = Step("abort", at, detail={"search": self.search_open})
+            self.search_open = None
+            return step
+        rng = self.rng
+        band = rng.randrange(self.build.bands)
+        config = acq.AcqConfig(code=acq.code_config(cases.M7), code_rate=0x0E8B_A2E8,
+                               hyp_start=rng.randrange(64), hyp_step=rng.randint(1, 8),
+                               hyp_count=16, dopp_start=rng.randrange(1 << 32),
+                               dopp_step=rng.randrange(1 << 20), dopp_count=rng.randint(1, 3),
+                               coh_len=rng.randint(32, 200), noncoh=1, window_code=4,
+                               window_bins=1, period=559, capture=1 << band, band=band,
+                               start_blk=at + HEAD_SLACK + rng.randint(16, 1500))
+        self.search_open = config
+        return Step("search", at, detail={"config": config})
+
+    def measure(self, step):
+        detail = step.detail
+        arm = meas.Arm(detail["block"], detail["sample"], self.arms.index(step) + 1,
+                       armed=sorted(life.channel for life in detail["armed"]))
+        rows = [copy.deepcopy(life.rows) for life in detail["armed"]]
+        for life, row in zip(detail["armed"], rows):
+            row.commits = [copy.deepcopy(commit) for commit in life.commits]
+        meas.measure(self.build, rows, self.levels, self.ram, [arm])
+        detail["model"] = arm
+
+
+# -----------------------------------------------------------------------------
+# Host script
+# -----------------------------------------------------------------------------
+
+class Writer:
+    def __init__(self, plan):
+        self.plan = plan
+        self.build = plan.build
+        self.script = program.Script()
+        self.checks = 0
+        self.timeout = plan.blocks * 8 * cases.CYCLES_PER_SAMPLE + CYCLE_TIMEOUT
+
+    def page(self, channel, name):
+        return regs.page(channel, name)
+
+    def wait(self, at):
+        if at > 0:
+            self.script.command("WAIT_BLOCK", at)
+
+    def head_check(self, at):
+        self.script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{max(at - HEAD_BEHIND, 0):08x}",
+                            f"{at + HEAD_SLACK:08x}")
+
+    def status_expect(self, life, channel, at):
+        """Mask and the allowed values of STATUS at block at."""
+        if life is None or life.enable_at > at:
+            return STATUS_FLAGS & ~cases.STATUS_CAUSE | 0x3, [0]
+        mask = cases.STATUS_STOPPING | cases.STATUS_CAUSE | 0x3
+        value = 0
+        states = list(STATE_ANY)
+        if life.start >= at + HEAD_SLACK + 2:
+            mask |= cases.STATUS_WAITING
+            value |= cases.STATUS_WAITING
+            states = [cases.STATE_IDLE]
+        elif life.start + 8 <= at - HEAD_BEHIND:
+            mask |= cases.STATUS_WAITING
+        pending = None
+        issued = list(zip(life.commits, life.applied)) + [(commit, None) for commit in life.cancelled]
+        for commit, applied in issued:
+            if commit.issued_at >= at:
+                continue
+            if applied is None or applied >= at + HEAD_SLACK + 2:
+                pending = True
+            elif applied + SETTLED <= at:
+                pending = False if pending is None else pending
+            else:
+                pending = "unknown"
+        if pending is None:
+            pending = False
+        if pending != "unknown":
+            mask |= cases.STATUS_COMMIT
+            if pending:
+                value |= cases.STATUS_COMMIT
+        return mask, [value | state for state in states]
+
+    def read_status(self, life, channel, at):
+        mask, values = self.status_expect(life, channel, at)
+        address = self.page(channel, "STATUS")
+        if len(values) == 1:
+            self.script.read(address, values[0], mask)
+        else:
+            self.script.command("RANY", f"{address:05x}", f"{mask:08x}",
+                                *[f"{value:08x}" for value in values])
+        self.checks += 1
+
+    def rows(self, rows):
+        cases_head.write_rows(self.script, rows, self.build.arms)
+
+    # -------------------------------------------------------------------------
+    # Steps
+    # -------------------------------------------------------------------------
+    def text(self):
+        plan, script = self.plan, self.script
+        build = self.build
+        script.comment(f"probe seed {plan.seed}, build {build.name}, {len(plan.steps)} steps")
+        script.read(regs.ID, regs.ID_VALUE)
+        script.write(regs.CTRL, cases.ctrl_word(plan, False))
+        script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+        script.write(regs.THRESHOLD, 0, error=True)
+        script.write(regs.THRESHOLD, 65, error=True)
+        script.write(regs.THRESHOLD, plan.threshold)
+        script.read(regs.THRESHOLD, plan.threshold, 0x7F)
+        self.checks += 2
+
+        for life in plan.lives:
+            if life.enable_at == 0:
+                self.enable(life, 0, None)
+        script.comment("play the samples")
+        script.command("PLAY")
+        script.write(regs.CTRL, cases.ctrl_word(plan, True))
+        for step in plan.steps:
+            getattr(self, "step_" + step.kind)(step)
+        self.drain()
+        script.command("END")
+        return script.text()
+
+    def enable(self, life, at, refusal):
+        script = self.script
+        rows = copy.deepcopy(life.rows)
+        channel = life.channel
+        script.comment(f"channel {channel} life {life.number}: start {life.start}, "
+                       f"band {rows.rate['band']}, enable at {at}")
+        if refusal is None:
+            self.rows(rows)
+        else:
+            # the rows with one check failing, then the failing rows put right
+            cause, changes = refusal
+            bad = copy.deepcopy(rows)
+            for row, change in changes.items():
+                getattr(bad, row).update(change)
+            self.rows(bad)
+            self.wait(at)
+            script.write(self.page(channel, "CMD"), regs.CMD_ENABLE)
+            script.read(self.page(channel, "STATUS"), cause << CAUSE_SHIFT,
+                        cases.STATUS_CAUSE | STATUS_FLAGS | 0x3)
+            self.checks += 1
+            for row in changes:
+                script.write_row(channel, row.upper(), getattr(rows, row))
+        if at > 0 and life.rate_refusal:
+            # a rate word above the limit is refused at the row write
+            lsb, _ = regs.LAYOUTS["RATE"][1]["code_rate"]
+            script.write(self.page(channel, "RATE") + 4 * (lsb // 32), 0x4000_0001, error=True)
+            if self.build.bands < 2:
+                script.write(self.page(channel, "RATE") + 8, 1, error=True)
+            script.read_row(channel, "RATE", rows.rate, ["carr_freq", "code_rate", "band"])
+            self.checks += 1
+        self.wait(at)
+        script.write(self.page(channel, "CMD"), regs.CMD_ENABLE)
+        if at > 0:
+            self.head_check(at)
+        self.read_status(life, channel, at + 1)
+        script.write(self.page(channel, "CMD"), regs.CMD_ENABLE, error=True)
+        script.write(self.page(channel, "CFG"), 0, error=True)
+        self.checks += 2
+
+    def step_enable(self, step):
+        self.enable(step.life, step.at, step.detail["refusal"])
+
+    def step_disable(self, step):
+        script, life, at = self.script, step.life, step.at
+        channel = life.channel
+        detail = step.detail
+        script.comment(f"channel {channel} life {life.number} disabled at {at}, "
+                       f"{detail['cancelled']} commit cancelled")
+        self.wait(at)
+        status = self.page(channel, "STATUS")
+        script.write(self.page(channel, "CMD"), regs.CMD_DISABLE)
+        self.head_check(at)
+        script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000006",
+                       "00000007")
+        script.poll(status, cases.STATE_INACTIVE, cases.STATUS_STATE | cases.STATUS_STOPPING,
+                    CYCLE_TIMEOUT)
+        script.read(status, 0, STATUS_FLAGS)
+        low = max(detail["low"], life.start)
+        position = self.page(channel, "DYN")
+        script.command("RANGE", f"{position:05x}", f"{low:08x}",
+                       f"{max(detail['high'], life.start):08x}")
+        script.write(self.page(channel, "CMD"), regs.CMD_DISABLE)
+        script.write(self.page(channel, "COMMIT"), tlm.GRP_CARR_FREQ, error=True)
+        active = regs.ACTIVE_LO if channel < 32 else ACTIVE_HI
+        script.read(active, 0, 1 << (channel % 32))
+        script.read_row(channel, "RATE", self.plan.rate_now(life), ["carr_freq", "code_rate", "band"])
+        self.checks += 7
+
+    def step_commit(self, step):
+        script, life, at = self.script, step.life, step.at
+        channel = life.channel
+        commit = step.detail["commit"]
+        status = self.page(channel, "STATUS")
+        script.comment(f"channel {channel} commit at {at}: mask {commit.mask:02x}, "
+                       f"target {commit.target}")
+        refused = step.detail["refused"]
+        if refused == "behind":
+            script.write_row(channel, "SHADOW", cases_head.shadow_row(max(at - 16, 0),
+                                                                       commit.shadow))
+        else:
+            script.write_row(channel, "SHADOW", cases_head.shadow_row(commit.target,
+                                                                       commit.shadow))
+        self.wait(at)
+        if refused == "behind":
+            script.write(self.page(channel, "COMMIT"), commit.mask, error=True)
+            script.read(status, 0, cases.STATUS_COMMIT)
+            script.write_row(channel, "SHADOW", cases_head.shadow_row(commit.target,
+                                                                       commit.shadow))
+            self.checks += 2
+        elif refused == "zero":
+            script.write(self.page(channel, "COMMIT"), 0, error=True)
+            self.checks += 1
+        script.write(self.page(channel, "COMMIT"), commit.mask)
+        self.head_check(at)
+        script.read(status, cases.STATUS_COMMIT, cases.STATUS_COMMIT | STATUS_FLAGS & ~cases.STATUS_WAITING)
+        stored = cases_head.shadow_row(commit.target, commit.shadow)
+        stored["commit_mask"] = commit.mask
+        script.read_row(channel, "SHADOW", stored, list(stored))
+        script.write(self.page(channel, "SHADOW"), 0, error=True)
+        script.write(self.page(channel, "COMMIT"), commit.mask, error=True)
+        self.checks += 4
+
+    def step_rate(self, step):
+        script, life, at = self.script, step.life, step.at
+        channel = life.channel
+        script.comment(f"channel {channel} rate row write refused at {at}")
+        self.wait(at)
+        script.write(self.page(channel, "RATE"), step.detail["word"], error=True)
+        self.head_check(at)
+        rate = self.plan.rate_known(life, at)
+        if rate is not None:
+            script.read_row(channel, "RATE", rate, ["carr_freq", "code_rate", "band"])
+            self.checks += 1
+        self.checks += 1
+
+    def step_status(self, step):
+        channel = step.detail["channel"]
+        self.script.comment(f"channel {channel} status at {step.at}")
+        self.wait(step.at)
+        self.read_status(step.life, channel, step.at)
+        self.head_check(step.at)
+
+    def step_refused(self, step):
+        script, life, at = self.script, step.life, step.at
+        channel = step.detail["channel"]
+        script.comment(f"channel {channel} refused commands at {at}")
+        self.wait(at)
+        if life is None:
+            script.write(self.page(channel, "COMMIT"), tlm.GRP_CARR_FREQ, error=True)
+            script.write(self.page(channel, "CMD"), regs.CMD_DISABLE)
+            script.read(self.page(channel, "STATUS"), 0, 0x3 | cases.STATUS_STOPPING)
+        else:
+            script.write(self.page(channel, "CMD"), regs.CMD_ENABLE, error=True)
+            script.write(self.page(channel, "SEC"), 0, error=True)
+            script.write(self.page(channel, "LOOP"), 0, error=True)
+        script.write(self.page(channel, "CMD"), 3, error=True)
+        self.head_check(at)
+        self.read_status(life, channel, at)
+        self.checks += 3
+
+    def step_arm(self, step):
+        script = self.script
+        arm = step.detail["model"]
+        script.comment(f"ARM at {step.at}: block {arm.block} sample {arm.sample}, "
+                       f"{len(arm.armed)} channels")
+        self.wait(step.at)
+        script.write(cases_meas.MEAS_BLK, step.at + 2)
+        script.write(cases_meas.MEAS_CMD, cases_meas.MEAS_ARM, error=True)
+        cases_meas.arm_lines(script, arm)
+        self.head_check(step.at)
+        cases_meas.after_arm(script, self.plan, arm, self.build.channels)
+        cases_meas.done_lines(script, arm, self.build.channels, self.timeout)
+        self.checks += 4 + 2 * self.build.channels
+
+    def acq(self, name):
+        return acq.BASE + acq.OFFSET[name]
+
+    def step_search(self, step):
+        script = self.script
+        config = step.detail["config"]
+        script.comment(f"search started at {step.at}, capture from {config.start_blk}")
+        for offset, value in config.registers():
+            script.write(acq.BASE + offset, value)
+        self.wait(step.at)
+        script.write(self.acq("CMD"), acq.CMD_START)
+        self.head_check(step.at)
+        script.read(self.acq("STATUS"), acq.STATE_CAPTURING, ACQ_STATUS_STATE)
+        script.write(self.acq("CMD"), acq.CMD_START, error=True)
+        script.write(self.acq("HYP_COUNT"), config.hyp_count, error=True)
+        self.checks += 4
+
+    def step_abort(self, step):
+        script = self.script
+        config = step.detail["search"]
+        script.comment(f"search aborted at {step.at}")
+        self.wait(step.at)
+        script.write(self.acq("CMD"), acq.CMD_ABORT)
+        script.read(self.acq("STATUS"), acq.STATE_IDLE, ACQ_STATUS_STATE)
+        script.read(regs.IRQ_STATUS, 0, IRQ_ACQ)
+        # the aborted capture leaves its band without a snapshot
+        script.write(self.acq("CTRL"), config.band << acq.CTRL_BAND_LSB)
+        script.write(self.acq("CMD"), acq.CMD_START, error=True)
+        script.read(self.acq("STATUS"), acq.STATE_IDLE, ACQ_STATUS_STATE)
+        self.checks += 4
+
+    # -------------------------------------------------------------------------
+    # End of the run
+    # -------------------------------------------------------------------------
+    def drain(self):
+        plan, script = self.plan, self.script
+        page = self.page
+        script.comment("drain, stop and check the final state")
+        script.poll(regs.HEAD_L1, plan.blocks, 0xFFFFFFFF, self.timeout)
+        if self.build.bands > 1:
+            script.read(regs.HEAD_L5, plan.blocks)
+        script.command("RANGE", f"{regs.VALUES['WORST_LAG']:05x}", "00000000",
+                       f"{HALT_LAG - 1:08x}")
+        script.write(regs.THRESHOLD, 1)
+        running = [life for life in plan.lives if life.stop_at is None]
+        position_lsb, _ = regs.LAYOUTS["DYN"][1]["blk_pos"]
+        for life in running:
+            script.poll(page(life.channel, "DYN") + 4 * (position_lsb // 32), plan.blocks,
+                        0xFFFFFFFF, CYCLE_TIMEOUT)
+        for life in running:
+            script.write(page(life.channel, "CMD"), regs.CMD_DISABLE)
+            script.poll(page(life.channel, "STATUS"), cases.STATE_INACTIVE,
+                        cases.STATUS_STATE | cases.STATUS_STOPPING, CYCLE_TIMEOUT)
+        script.read(regs.ACTIVE_LO, 0)
+        if self.build.channels > 32:
+            script.read(ACTIVE_HI, 0)
+        arms = self.build.arms
+        for life in running:
+            state = life.final
+            channel = life.channel
+            script.read(page(channel, "STATUS"), 0, cases.STATUS_CAUSE | cases.STATUS_COMMIT)
+            names = list(cases.FINAL_FIELDS) + [f"acc_{arm}_{part}" for arm in arms
+                                                for part in "iq"]
+            names += list(cases.LFSR_FIELDS)
+            script.read_row(channel, "DYN", state["dyn"], names, arms)
+            script.read_row(channel, "RATE", state["rate"], ["carr_freq", "code_rate", "band"])
+            loop = {name: state["loop"].get(name, 0) for name in tlm.LOOP_FIELDS}
+            script.read_row(channel, "LOOP", loop, tlm.LOOP_FIELDS)
+            self.checks += 4
+        for channel in plan.channels:
+            for stream, page_name in (("T", "TRACK"), ("D", "DATA")):
+                delivered = [record for record in expected_records(plan)
+                             if record.channel == channel and record.stream == stream]
+                if not delivered:
+                    continue
+                record = delivered[-1]
+                base = page(channel, page_name)
+                script.read(base, record.seq | (record.offset << 16), 0x7FFFF)
+                script.read(base + 4, record.blk)
+                for index, value in enumerate(record.values):
+                    script.read(base + 8 + 4 * index, tlm.signed24(value))
+                self.checks += 1
+        script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR)
+        script.read(regs.BAND_STATUS, 0, 0xF)
+        self.checks += 2
+
+
+def expected_records(plan):
+    """Records in the order the host reads them: by channel, stream, life and block."""
+    records = []
+    for life in sorted(plan.lives, key=lambda life: (life.channel, life.number)):
+        cut = None
+        if life.stop_at is not None:
+            cut = max(life.stop_at - HEAD_BEHIND - (HALT_LAG - 1), life.start)
+        for record in life.records:
+            if cut is None or record.blk < cut:
+                records.append((life.channel, record.stream, life.number, record.blk, record))
+    records.sort(key=lambda item: item[:4])
+    return [item[4] for item in records]
+
+
+# -----------------------------------------------------------------------------
+# Case
+# -----------------------------------------------------------------------------
+
+@dataclass
+class ProbeCase:
+    name: str
+    description: str
+    seed: int
+    build: tlm.Build = tlm.LARGE
+    steps: int = CI_STEPS
+    committed: bool = False
+    setups: list = field(default_factory=list)
+
+    def write(self, directory):
+        return write_case(self, directory)
+
+
+def write_case(case, directory):
+    directory = Path(directory)
+    directory.mkdir(parents=True, exist_ok=True)
+    plan = Planner(case.seed, case.build, case.steps)
+    plan.plan()
+    samples.write_hex(directory / "samples.hex", plan.encoded[0], plan.encoded[1])
+    writer = Writer(plan)
+    (directory / "host.txt").write_text(writer.text())
+    records = expected_records(plan)
+    lines = [f"# {case.name}: {case.description}",
+             "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
+    lines += [record.line() for record in records]
+    (directory / "expect.txt").write_text("\n".join(lines) + "\n")
+    if not records or writer.checks == 0:
+        raise AssertionError(f"{case.name}: nothing to check")
+    info = {"name": case.name, "seed": case.seed, "build": case.build.name,
+            "blocks": plan.blocks, "formats": list(plan.formats), "threshold": plan.threshold,
+            "records": {"T": sum(r.stream == "T" for r in records),
+                        "D": sum(r.stream == "D" for r in records)},
+            "checks": writer.checks,
+            "lives": [{"channel": life.channel, "life": life.number, "start": life.start,
+                       "enable_at": life.enable_at, "stop_at": life.stop_at,
+                       "band": life.rows.rate["band"], "track_len": life.setup.track_len,
+                       "commits": [{"target": c.target, "mask": c.mask} for c in life.commits],
+                       "applied": life.applied} for life in plan.lives],
+            "steps": [[step.kind, step.at] for step in plan.steps]}
+    (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
+    return records
+
+
+def named(name, steps=CI_STEPS):
+    """The probe case of a name probe_<seed>, or None."""
+    match = NAME.fullmatch(name)
+    if match is None:
+        return None
+    seed = int(match.group(1))
+    return lambda: ProbeCase(name, f"random channel programming, seed {seed}", seed,
+                             steps=steps)
+
+
+
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m wbmodel.cases_probe")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--build", choices=("large", "small"), default="large")
+    parser.add_argument("--steps", type=int, default=CI_STEPS)
+    parser.add_argument("--out", type=Path, required=True)
+    args = parser.parse_args(argv)
+    case = ProbeCase(f"probe_{args.seed}", f"random channel programming, seed {args.seed}",
+                     args.seed, tlm.BUILDS[args.build], args.steps)
+    records = write_case(case, args.out)
+    print(f"{case.name} {len(records)} records")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
