@@ -12,7 +12,7 @@ import sys
 from dataclasses import dataclass, field
 from pathlib import Path
 
-from . import acq, cases, cases_head, cases_meas, meas, program, regs, samples, signal, tlm
+from . import acq, cases, cases_head, cases_meas, loop, meas, program, regs, samples, signal, tlm
 from .program import ChannelSetup
 from .signal import Satellite, Scenario
 
@@ -130,7 +130,9 @@ class Planner:
         el = rng.randint(1, 16)
         track_len = rng.randint(10, 13) if victim else rng.randint(1, 4)
         data_en = self.build.has_data and rng.random() < 0.5
-        data_len = rng.randint(10, 13) if victim else rng.randint(1, 4)
+        # a channel that may be disabled dumps both streams together, so that
+        # the gaps between its dumps fit the lag of a stop
+        data_len = track_len if victim else rng.randint(1, 4)
         accumulators = {}
         if rng.random() < 0.3:
             accumulators = {f"{arm}_{part}": rng.randrange(1 << 24) for arm in self.build.arms
@@ -297,7 +299,13 @@ class Planner:
             del life.commits[index]
             del life.applied[index]
             life.cancelled.append(commit)
-        return Step("disable", at, life, {"low": low, "high": high, "cancelled": len(pending)})
+        # a commit just before the stop, which the stop must cancel
+        late = None
+        if not pending and self.commit_settled(life, at) and self.rng.random() < 0.5:
+            late = self.new_commit(life, at, high + self.rng.randint(8, 400))
+            life.cancelled.append(late)
+        return Step("disable", at, life, {"low": low, "high": high, "commit": late,
+                                          "cancelled": len(pending) + (late is not None)})
 
     def plan_commit(self, at, levels, ram, horizon):
         candidates = [life for life in self.running(at)
@@ -306,7 +314,15 @@ class Planner:
             return None
         rng = self.rng
         life = rng.choice(candidates)
-        target = at + HEAD_SLACK + rng.randint(8, 700)
+        commit = self.new_commit(life, at, at + HEAD_SLACK + rng.randint(8, 700))
+        life.commits.append(commit)
+        self.model(life, levels, ram, horizon)
+        refused = rng.choice(("behind", "zero", None))
+        return Step("commit", at, life, {"commit": commit, "refused": refused})
+
+    def new_commit(self, life, at, target):
+        """A commit of random groups, issued at block at."""
+        rng = self.rng
         groups = [tlm.GRP_CARR_FREQ, tlm.GRP_CODE_RATE, tlm.GRP_EPOCH_ADJ, tlm.GRP_LOOP]
         if self.build.bands > 1:
             groups.append(tlm.GRP_BAND)
@@ -320,19 +336,18 @@ class Planner:
         if mask & tlm.GRP_BAND:
             band = 1 - rate["band"]
             sat = rng.choice(self.satellites[band])
-            probe = dataclasses.replace(life.setup, satellite=sat)
-            carr_freq, _ = program.rate_words(probe, self.intermediate[band])
+            moved = dataclasses.replace(life.setup, satellite=sat)
+            carr_freq, _ = program.rate_words(moved, self.intermediate[band])
             shadow.update(band=band, carr_freq=carr_freq)
             mask |= tlm.GRP_CARR_FREQ
         for name in tlm.LOOP_FIELDS:
-            lsb, width = regs.LAYOUTS["SHADOW"][1][name]
+            _, width = regs.LAYOUTS["SHADOW"][1][name]
             shadow[name] = rng.randrange(1 << width)
-        shadow["coef_mode"] &= ~1
-        life.commits.append(tlm.Commit(target, mask, shadow))
-        life.commits[-1].issued_at = at
-        self.model(life, levels, ram, horizon)
-        refused = rng.choice(("behind", "zero", None))
-        return Step("commit", at, life, {"commit": life.commits[-1], "refused": refused})
+        # the loop assist is not part of this probe
+        shadow["coef_mode"] &= ~loop.MODE_HW
+        commit = tlm.Commit(target, mask, shadow)
+        commit.issued_at = at
+        return commit
 
     def plan_rate(self, at, levels, ram, horizon):
         candidates = [life for life in self.running(at) if life.enable_at < at]
@@ -534,8 +549,15 @@ class Writer:
         detail = step.detail
         script.comment(f"channel {channel} life {life.number} disabled at {at}, "
                        f"{detail['cancelled']} commit cancelled")
-        self.wait(at)
         status = self.page(channel, "STATUS")
+        late = detail["commit"]
+        if late is not None:
+            script.write_row(channel, "SHADOW", cases_head.shadow_row(late.target, late.shadow))
+        self.wait(at)
+        if late is not None:
+            script.write(self.page(channel, "COMMIT"), late.mask)
+            script.read(status, cases.STATUS_COMMIT, cases.STATUS_COMMIT)
+            self.checks += 1
         script.write(self.page(channel, "CMD"), regs.CMD_DISABLE)
         self.head_check(at)
         script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000006",
