@@ -38,6 +38,10 @@ GAP_MIN = 96
 GAP_MAX = 260
 
 CI_STEPS = 16
+
+# core cycles from the end of the core reset to the RUN write, past the ADC
+# domain's own power-on reset and its synchronizer
+START_WAIT = 400
 CYCLE_TIMEOUT = cases.POLL_MARGIN
 
 CAUSE_SHIFT = 8
@@ -218,10 +222,12 @@ class Planner:
         ram = {}
         self.levels, self.ram = levels, ram
 
-        for channel in self.channels:
-            if rng.random() < 0.75:
+        # the first channel runs from playback to the end, so that every
+        # case has records to check
+        for number, channel in enumerate(self.channels):
+            if number == 0 or rng.random() < 0.75:
                 start = 0 if rng.random() < 0.5 else rng.randint(1, 300)
-                life = self.open_life(channel, 0, start, rng.random() < 0.4)
+                life = self.open_life(channel, 0, start, number > 0 and rng.random() < 0.4)
                 self.model(life, levels, ram, horizon)
 
         at = GAP_MIN
@@ -493,6 +499,8 @@ class Writer:
             if life.enable_at == 0:
                 self.enable(life, 0, None)
         script.comment("play the samples")
+        # the ADC domain must have left its power-on reset before RUN
+        script.command("WAIT_CLK", START_WAIT)
         script.command("PLAY")
         script.write(regs.CTRL, cases.ctrl_word(plan, True))
         for step in plan.steps:
@@ -551,10 +559,9 @@ class Writer:
                        f"{detail['cancelled']} commit cancelled")
         status = self.page(channel, "STATUS")
         late = detail["commit"]
-        if late is not None:
-            script.write_row(channel, "SHADOW", cases_head.shadow_row(late.target, late.shadow))
         self.wait(at)
         if late is not None:
+            script.write_row(channel, "SHADOW", cases_head.shadow_row(late.target, late.shadow))
             script.write(self.page(channel, "COMMIT"), late.mask)
             script.read(status, cases.STATUS_COMMIT, cases.STATUS_COMMIT)
             self.checks += 1
@@ -584,13 +591,16 @@ class Writer:
         script.comment(f"channel {channel} commit at {at}: mask {commit.mask:02x}, "
                        f"target {commit.target}")
         refused = step.detail["refused"]
+
+        # The shadow row is written after the wait, because the previous
+        # commit of the life is settled only from block at on.
+        self.wait(at)
         if refused == "behind":
             script.write_row(channel, "SHADOW", cases_head.shadow_row(max(at - 16, 0),
                                                                        commit.shadow))
         else:
             script.write_row(channel, "SHADOW", cases_head.shadow_row(commit.target,
                                                                        commit.shadow))
-        self.wait(at)
         if refused == "behind":
             script.write(self.page(channel, "COMMIT"), commit.mask, error=True)
             script.read(status, 0, cases.STATUS_COMMIT)
@@ -786,16 +796,17 @@ def write_case(case, directory):
     directory.mkdir(parents=True, exist_ok=True)
     plan = Planner(case.seed, case.build, case.steps)
     plan.plan()
-    samples.write_hex(directory / "samples.hex", plan.encoded[0], plan.encoded[1])
     writer = Writer(plan)
-    (directory / "host.txt").write_text(writer.text())
+    host = writer.text()
     records = expected_records(plan)
+    if not records or writer.checks == 0:
+        raise AssertionError(f"{case.name}: nothing to check")
+    samples.write_hex(directory / "samples.hex", plan.encoded[0], plan.encoded[1])
+    (directory / "host.txt").write_text(host)
     lines = [f"# {case.name}: {case.description}",
              "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
     lines += [record.line() for record in records]
     (directory / "expect.txt").write_text("\n".join(lines) + "\n")
-    if not records or writer.checks == 0:
-        raise AssertionError(f"{case.name}: nothing to check")
     info = {"name": case.name, "seed": case.seed, "build": case.build.name,
             "blocks": plan.blocks, "formats": list(plan.formats), "threshold": plan.threshold,
             "records": {"T": sum(r.stream == "T" for r in records),
@@ -813,12 +824,41 @@ def write_case(case, directory):
 
 def named(name, steps=CI_STEPS):
     """The probe case of a name probe_<seed>, or None."""
+    if name == "probe_early_run":
+        return early_run
     match = NAME.fullmatch(name)
     if match is None:
         return None
     seed = int(match.group(1))
-    return lambda: ProbeCase(name, f"random channel programming, seed {seed}", seed,
-                             steps=steps)
+    return lambda: ProbeCase(name, f"random channel programming, seed {seed}", seed, steps=steps)
+
+
+def early_run():
+    """One channel with RUN written at once after the core reset.
+
+    Reduced from a probe seed whose script had no rows to write before RUN.
+    The records are the model's for sample 0 at the third adc_clk edge after
+    the RUN write.
+    """
+    sat = Satellite(signal.custom_lfsr(cases.M7, signal.BAND_L1, 10.23e6), doppler_hz=1200.0,
+                    code_phase=33.3, cn0_dbhz=55.0, carrier_phase=0.4)
+    scenario = Scenario(samples=8 * 1200, satellites=[sat], seed=48)
+    setups = [ChannelSetup(0, sat, code=cases.M7, track_len=2, start_block=200)]
+    case = cases.Case("probe_early_run", "RUN written at once after the core reset", tlm.LARGE,
+                      (samples.FMT_SIGN_MAG, samples.FMT_SIGN_MAG), 1200, scenario, setups)
+    case.script = early_run_script
+    return case
+
+
+def early_run_script(case, directory, model_channels, records, final, levels, ram):
+    lines = cases.host_script(case, model_channels, records, final).splitlines()
+    start = lines.index("PLAY")
+    run = lines[start:start + 2]
+    del lines[start:start + 2]
+    after_mask = next(number for number, line in enumerate(lines)
+                      if line.startswith(f"W {regs.IRQ_MASK:05x}"))
+    lines[after_mask + 1:after_mask + 1] = ["# RUN at once after the core reset"] + run
+    return "\n".join(lines) + "\n"
 
 
 
