@@ -330,6 +330,124 @@ simulation. The head of the harness may step in any cycle, which is more
 often than the design's head does. The rows other than the position word of
 the dynamic row and the target of the shadow row are free values.
 
+2.1 Channel programming probe
+-----------------------------
+
+The probe is a constrained-random top-level test of the host side of the
+channel path. The reference model (``wbmodel.cases_probe``) draws a case
+``probe_<seed>`` from its seed: the ADC formats, ``THRESHOLD`` (1 to 64), 3 to
+10 channels of the large build or 2 to 8 of the small build at random
+indices, two satellites per band on the 127-chip test code, and a plan of 16
+steps at random blocks. Every ENABLE starts a life of the channel, with its
+own band, spacings, integration lengths, sequence numbers, accumulator start
+values and start block. The first channel runs from the start of playback to
+the end, so every case has records. The model runs each life from its rows
+and its accepted commits, and the measurement model latches every armed
+life, so the expected records, register reads and final rows all come from
+the model. The case is an ordinary host script run by the ``case`` test.
+
+The steps are listed in the table below. Consecutive steps are 96 to 260
+blocks apart, and a step after an ARM waits until the ARM's records are
+settled.
+
+.. table:: Probe steps
+
+   ======== ====================================================================
+   Step     Script and checks
+   ======== ====================================================================
+   enable   all six rows, ENABLE with the start block 16 to 300 blocks behind
+            the head or up to 1,264 blocks ahead, ``STATUS``, and a second
+            ENABLE and a config write that must get ERROR. The ENABLE may
+            first be refused with CODE_LEN, SPACING, INTEG_LEN or SEC_LEN and
+            the rows put right, and a rate word above the limit may be refused
+            at the row write
+   disable  DISABLE of a running or waiting life, ``STATUS`` at once and until
+            INACTIVE, cause and flags clear, the stop position, ``ACTIVE``, a
+            refused COMMIT and the rate row. Half of them first store a commit
+            that the stop must cancel
+   commit   shadow row and ``COMMIT`` with a random group mask and a target 72
+            to 764 blocks ahead (a band change carries the other band's
+            carrier word), ``STATUS.COMMIT``, the stored shadow row, a refused
+            shadow write and a refused second COMMIT. A COMMIT with its target
+            behind the head or a zero mask may be refused first
+   rate     a refused rate row write to a running life, then the rate row
+   status   ``STATUS`` of a probe channel, running or not
+   refused  ENABLE, SEC and LOOP writes to a running life, or a COMMIT to an
+            inactive one, and a ``CMD`` value of 3
+   arm      an ARM with ``MEAS_BLK`` two blocks ahead that must be refused,
+            then an ARM 80 to 264 blocks ahead with the checks of the
+            measurement cases before and after DONE
+   search   a search whose capture starts 80 to 1,564 blocks ahead,
+            ``ACQ_STATUS`` CAPTURING, and a START and a configuration write
+            that must get ERROR
+   abort    ABORT, ``ACQ_STATUS`` IDLE, no ``IRQ_STATUS.ACQ``, and a START on
+            the aborted band that must be refused for want of a snapshot
+   ======== ====================================================================
+
+The run ends as a model case does. Every life still running is drained to the
+end of the file and disabled, its final dynamic, rate and loop rows are read,
+and so is the last visible record of every probe channel and stream.
+
+A step waits for its block t (``WAIT_BLOCK``), issues its command and reads
+``HEAD_L1``, which must lie from t - 4 to t + 64. No outcome depends on the
+schedule. A running channel lags its head by at most 495 blocks, or it is
+halted with OVERRUN (section 5.4 of the interface specification), so a life
+is stopped only where the model has no dump of either stream from 499 blocks
+before the DISABLE to 66 blocks after it. Its expected records end there, and
+its stop position must lie in that range. Lives that may be stopped dump both
+streams together every 10 to 13 code periods for this reason. A ``STATUS``
+field or a rate row is checked only where it is settled in the same sense,
+and the next commit of a life comes at least 520 blocks after the dump that
+applied the previous one. A life started behind the head has at most one
+dump of each stream while it catches up from the ring, because a second one
+would flip the record before the host has read the first (section 7). The
+script waits 400 core cycles after the core reset before it sets ``RUN``, so
+that the ADC domain has left its own power-on reset (see ``probe_early_run``
+below).
+
+The generator refuses a plan without an expected record, and the scoreboard
+fails a run on a missing, extra or different record. The case folder's
+``case.json`` lists the lives, the steps and the number of script checks.
+
+The rows ``probe_7`` (large build, 5 idle cycles of the AHB master at most
+between transfers) and ``probe_11_small`` (small build, none) run in
+``make test``. Their seeds were picked from the plans of seeds 1 to 12
+because each plan holds every kind of step, a stop with a cancelled commit, a
+life enabled again and (large build) a band change. With ``probe_early_run``
+the three rows take about 17 s of processor time, model cases included. ``make probe SEEDS=N FIRST_SEED=S`` (outside CI) runs
+N seeds on both builds (``PROBE_BUILDS`` to change), with the master's idle
+cycles taken from the seed, and ends with a summary line. A run of ``make probe SEEDS=50 FIRST_SEED=1000``
+passed all 100 runs (50 seeds on each build) in 12.8 minutes of processor
+time, after the fault below had been reduced and the script's start wait
+added.
+
+``probe_early_run`` is the reduced case of the one fault that the probe has
+found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
+after ``RUN`` is written 49 core cycles after power-on, two to three
+``adc_clk`` cycles after the testbench releases ``adc_rst_n``. Section 4.2
+makes the sample at the third ``adc_clk`` edge after the write sample 0 of
+block 0, and the model's records follow that rule. The design starts block 0
+four samples later: every dump value differs while every block index and
+offset matches, and a model run on the samples shifted by four matches every
+record. The same case with the write 400 cycles later passes. Section 3.2
+holds the FIFOs in reset until both domains are out of reset, but neither
+section says from when the start latency of section 4.2 holds, so the
+specification must settle which side is changed.
+
+The probe leaves these parts alone:
+
+* a DISABLE whose stop may fall before or after a dump, and a DISABLE of an
+  armed channel (``meas_race`` covers the second),
+* an ENABLE of a channel that is still stopping,
+* the loop assist, because every loop mode written keeps the software loop,
+* a search that reaches DONE, and an ABORT after the capture,
+* host reads of records during the run. The testbench reads every record on
+  ``irq_result``, and a script read of a record's first word between the
+  collector's reads of another record would move the first-word latch, so
+  the script reads the visible records only after every channel has stopped,
+* ``adc_clk`` rates other than ``halfclk=9``, and wait states other than the
+  master's idle cycles.
+
 3. Known issues
 ===============
 
