@@ -60,7 +60,6 @@ REFUSALS = (
     (4, {"cfg": {"track_len": 0}}),
     (9, {"cfg": {"sec_en": 1}, "sec": {"sec_len": 0}}),
 )
-CAUSE_START_BLK = 6
 
 
 # -----------------------------------------------------------------------------
@@ -74,10 +73,9 @@ class Life:
     number: int
     setup: ChannelSetup
     enable_at: int
-    victim: bool
+    stoppable: bool
     stop_at: int = None
     commits: list = field(default_factory=list)
-    issued: list = field(default_factory=list)
     rows: tlm.Channel = None
     records: list = field(default_factory=list)
     final: dict = None
@@ -127,16 +125,16 @@ class Planner:
     # -------------------------------------------------------------------------
     # Channel lives
     # -------------------------------------------------------------------------
-    def new_setup(self, channel, start, victim):
+    def new_setup(self, channel, start, stoppable):
         rng = self.rng
         band = rng.randrange(self.build.bands)
         sat = rng.choice(self.satellites[band])
         el = rng.randint(1, 16)
-        track_len = rng.randint(10, 13) if victim else rng.randint(1, 4)
+        track_len = rng.randint(10, 13) if stoppable else rng.randint(1, 4)
         data_en = self.build.has_data and rng.random() < 0.5
         # a channel that may be disabled dumps both streams together, so that
         # the gaps between its dumps fit the lag of a stop
-        data_len = track_len if victim else rng.randint(1, 4)
+        data_len = track_len if stoppable else rng.randint(1, 4)
         accumulators = {}
         if rng.random() < 0.3:
             accumulators = {f"{arm}_{part}": rng.randrange(1 << 24) for arm in self.build.arms
@@ -146,9 +144,9 @@ class Planner:
                             vv_spacing=rng.randint(el, 16), start_block=start,
                             code_offset=rng.uniform(-0.3, 0.3), accumulators=accumulators)
 
-    def open_life(self, channel, enable_at, start, victim):
-        life = Life(channel, sum(l.channel == channel for l in self.lives),
-                    self.new_setup(channel, start, victim), enable_at, victim)
+    def open_life(self, channel, enable_at, start, stoppable):
+        life = Life(channel, sum(other.channel == channel for other in self.lives),
+                    self.new_setup(channel, start, stoppable), enable_at, stoppable)
         life.seqs = (self.rng.randrange(1 << 16), self.rng.randrange(1 << 16))
         life.rate_refusal = self.rng.random() < 0.5
         self.lives.append(life)
