@@ -423,13 +423,14 @@ added.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
-after ``RUN`` is written 49 core cycles after power-on, two to three
-``adc_clk`` cycles after the testbench releases ``adc_rst_n``. Section 4.2
-makes the sample at the third ``adc_clk`` edge after the write sample 0 of
+after ``RUN`` is written 49 core cycles after power-on. Section 4.2 of
+the interface specification makes the sample at the third ``adc_clk`` edge after the write sample 0 of
 block 0, and the model's records follow that rule. The design starts block 0
 four samples later: every dump value differs while every block index and
 offset matches, and a model run on the samples shifted by four matches every
-record. The same case with the write 400 cycles later passes. Section 3.2
+record. The testbench holds ``adc_rst_n`` low for the first eight rising
+edges of ``adc_clk``. With ``halfclk=9`` a RUN write in core cycle 74 or
+earlier fails, and one in cycle 79 or later passes. Section 3.2
 holds the FIFOs in reset until both domains are out of reset, but neither
 section says from when the start latency of section 4.2 holds, so the
 specification must settle which side is changed.
