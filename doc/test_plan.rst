@@ -416,10 +416,11 @@ because each plan holds every kind of step, a stop with a cancelled commit, a
 life enabled again and (large build) a band change. With ``probe_early_run``
 the three rows take about 17 s of processor time, model cases included. ``make probe SEEDS=N FIRST_SEED=S`` (outside CI) runs
 N seeds on both builds (``PROBE_BUILDS`` to change), with the master's idle
-cycles taken from the seed, and ends with a summary line. A run of ``make probe SEEDS=50 FIRST_SEED=1000``
-passed all 100 runs (50 seeds on each build) in 12.8 minutes of processor
-time, after the fault below had been reduced and the script's start wait
-added.
+cycles taken from the seed, and ends with a summary line. After the fault below had been reduced and the
+script's start wait added, ``make probe SEEDS=50 FIRST_SEED=1000`` passed all
+100 runs (50 seeds on each build) in 12.8 minutes of processor time, and
+``make probe SEEDS=100 FIRST_SEED=2000`` passed all 200 runs in 25.1
+minutes.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
