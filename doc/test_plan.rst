@@ -414,32 +414,34 @@ between transfers) and ``probe_11_small`` (small build, none) run in
 ``make test``. Their seeds were picked from the plans of seeds 1 to 12
 because each plan holds every kind of step, a stop with a cancelled commit, a
 life enabled again and (large build) a band change. With ``probe_early_run``
-the three rows take about 17 s of processor time, model cases included. ``make probe SEEDS=N FIRST_SEED=S`` (outside CI) runs
-N seeds on both builds (``PROBE_BUILDS`` to change), with the master's idle
-cycles taken from the seed, and ends with a summary line. After the fault below had been reduced and the
-script's start wait added, ``make probe SEEDS=50 FIRST_SEED=1000`` passed all
+the three rows take about 17 s of processor time, model cases included.
+``make probe SEEDS=N FIRST_SEED=S`` (outside CI) runs N seeds on both builds
+(``PROBE_BUILDS`` to change), with the master's idle cycles taken from the
+seed, and ends with a summary line. After the fault below had been reduced
+and the script's start wait added, ``make probe SEEDS=50 FIRST_SEED=1000`` passed all
 100 runs (50 seeds on each build) in 12.8 minutes of processor time, and
 ``make probe SEEDS=100 FIRST_SEED=2000`` passed all 200 runs in 25.1
 minutes.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
-after ``RUN`` is written 49 core cycles after power-on. Section 4.2 of
-the interface specification makes the sample at the third ``adc_clk`` edge after the write sample 0 of
-block 0, and the model's records follow that rule. The design starts block 0
-four samples later: every dump value differs while every block index and
-offset matches, and a model run on the samples shifted by four matches every
-record. The testbench holds ``adc_rst_n`` low for the first eight rising
+after ``RUN`` is written 49 core cycles after power-on. Section 4.2 of the
+interface specification makes the sample at the third ``adc_clk`` edge after
+the write sample 0 of block 0, and the model's records follow that rule. The design starts block 0
+six samples later: every dump value differs while every block index and
+offset matches, and a model run on the samples shifted by six matches all
+seven records. In the probe seed that the case was reduced from (1010, whose
+script had no rows to write before ``RUN``) the shift was four samples. The testbench holds ``adc_rst_n`` low for the first eight rising
 edges of ``adc_clk``. With ``halfclk=9`` a RUN write in core cycle 74 or
-earlier fails, and one in cycle 79 or later passes. Section 3.2
-holds the FIFOs in reset until both domains are out of reset, but neither
-section says from when the start latency of section 4.2 holds, so the
-specification must settle which side is changed.
+earlier fails, and one in cycle 79 or later passes. Section 3.2 holds the
+FIFOs in reset until both domains are out of reset, but neither section says
+from when the start latency of section 4.2 holds, so the specification must
+settle which side is changed.
 
 The probe leaves these parts alone:
 
 * a DISABLE whose stop may fall before or after a dump, and a DISABLE of an
-  armed channel (``meas_race`` covers the second),
+  armed channel before its record,
 * an ENABLE of a channel that is still stopping,
 * the loop assist, because every loop mode written keeps the software loop,
 * a search that reaches DONE, and an ABORT after the capture,
