@@ -419,9 +419,10 @@ the three rows take about 17 s of processor time, model cases included.
 (``PROBE_BUILDS`` to change), with the master's idle cycles taken from the
 seed, and ends with a summary line. After the fault below had been reduced
 and the script's start wait added, ``make probe SEEDS=50 FIRST_SEED=1000`` passed all
-100 runs (50 seeds on each build) in 12.8 minutes of processor time, and
+100 runs (50 seeds on each build) in 12.8 minutes of processor time,
 ``make probe SEEDS=100 FIRST_SEED=2000`` passed all 200 runs in 25.1
-minutes.
+minutes, and ``make probe SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in
+12.4 minutes.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
