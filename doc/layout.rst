@@ -77,21 +77,18 @@ addition to those of the synthesis flow (synthesis results, section 2).
                                 (``REMOVE_ABC_BUFFERS = 1``)
    Repair effort                worst 5% of violating endpoints
                                 (``TNS_END_PERCENT = 5``), no last-gasp pass
-   Setup repair after CTS       paths under -600 ps only
-                                (``SETUP_SLACK_MARGIN = -600``)
    Incremental repair           skipped in global routing
                                 (``SKIP_INCREMENTAL_REPAIR = 1``)
    Cores                        4 (``NUM_CORES``)
    ============================ =================================================
 
 The repair limits keep the run time bounded, because a boundary path that
-misses its budget (section 3) otherwise keeps the repair loops busy for
-hours. The setup margin after the clock tree leaves only hold repair at that
-step, because the engine's feedthrough path misses its budget by about
-550 ps and the repair stayed on it for over ten minutes. Every other path
-therefore gets its setup repair during placement only. The incremental
-repair of the global router is skipped, because after a missed clock it can
-leave the detailed router stopped at DRT-9419.
+misses its budget otherwise keeps the repair loops busy for hours. The
+incremental repair of the global router is skipped, because after a missed
+clock it can leave the detailed router stopped at DRT-9419. The first engine
+run also limited setup repair after the clock tree to paths under -600 ps,
+because the feedthrough of section 3 missed its budget by about 550 ps.
+With the agreed budgets that limit was removed.
 
 A routed block is timed by OpenSTA (``syn/sta.tcl``) on the netlist, the
 SDC and the extracted parasitics that the flow writes, with propagated clocks,
@@ -134,18 +131,36 @@ worst at the data inputs of the accumulator start values, which are fed
 straight from ``visit_start_acc`` (-342 ps). Its hold repair stopped at the
 buffer limit after 10,745 buffers with -187 ps left.
 
-Before placement the engine already needs more than its share on some ports:
-up to 784 ps from an input (``visit_stop_mask`` to the tracking code window) and
-up to 914 ps to an output (``code_addr``), against 734 and 733 ps. These
-paths need a register at the boundary or a budget agreed with the unit on
-the other side (the scheduler and the code RAM).
+Some ports have a known far side, so they get that side's own delay in place
+of the 933 ps share, as listed below. The stop mask (``visit_stop_mask``)
+leaves the scheduler straight from its stopping register, and the sample
+ring read and code RAM ports of the engine reach a RAM macro through one
+level of the top's select logic. These budgets are written at the end of
+``syn/blocks/block.sdc`` and apply to every block that has such a port.
 
-A combinational path from an input port to an output port of one block
-cannot be met under this rule, because its neighbours already take the whole
-cycle. The engine has one such path, from ``visit_stop_mask`` to
-``ring_rd_en`` (497 ps inside the engine before placement), which runs from
-the scheduler through the engine into the sample ring's macro enable at the
-top.
+.. table:: Agreed port budgets
+
+   =============================================== ============ ===================================
+   Ports                                           Far side     External delay (max)
+   =============================================== ============ ===================================
+   ``visit_stop_mask`` (input)                     scheduler    100 ps clock to output and 200 ps
+                                                   register     of wire, 300 + 300 = 600 ps
+   ``ring_rd_en``, ``ring_rd_band``,               RAM macro    200 ps of wire, 150 ps of select
+   ``ring_rd_addr``, ``code_req``, ``code_we``,                 and 50 ps of setup,
+   ``code_addr``, ``code_wdata`` (outputs)                      400 - 300 = 100 ps
+   =============================================== ============ ===================================
+
+With the general share, the engine needed 784 ps from ``visit_stop_mask`` to
+the tracking code window, 914 ps to ``code_addr`` and 497 ps on the
+feedthrough from ``visit_stop_mask`` to ``ring_rd_en``, which missed by 571 ps
+after the clock tree. The feedthrough runs from the scheduler's register
+through the engine's channel select into the sample ring's macro enable, so
+with the agreed budgets it has 767 ps inside the engine. Timed again on the
+clock tree database of that run, the engine met every setup path with the
+agreed budgets (worst +25 ps, at ``visit_end_dyn``, estimated from placement).
+The top must keep these far sides as they are: a register or a second level
+of logic between the scheduler's stopping register and the engine, or between
+the engine and the sample ring or code RAM macros, breaks the budget.
 
 4. Results
 ==========
