@@ -82,6 +82,20 @@ def smoke_lfsr():
                 committed=True)
 
 
+def secondary_short():
+    # a wrap of the secondary code every two or three code periods, so its
+    # boundary moves through every sample of the block within the case
+    short = np.array([0, 1, 1], dtype=np.uint8)
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6, secondary=short), doppler_hz=900.0,
+                    code_phase=20.3, cn0_dbhz=55.0, carrier_phase=0.6)
+    scenario = Scenario(samples=8 * 2400, satellites=[sat], seed=13)
+    setups = [ChannelSetup(0, sat, code=M7, secondary=short, track_len=1),
+              ChannelSetup(1, sat, code=M7, secondary=np.array([1, 0], dtype=np.uint8),
+                           track_len=2, el_spacing=7, vv_spacing=12, code_offset=0.3)]
+    return Case("secondary_short", "127-chip code with secondary codes of two and three chips",
+                tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG), 2400, scenario, setups)
+
+
 def smoke_small():
     sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-800.0,
                     code_phase=90.2, cn0_dbhz=55.0, carrier_phase=0.7)
@@ -326,6 +340,7 @@ def l1_l5_mirror():
 CASES = {
     "smoke_lfsr": smoke_lfsr,
     "smoke_small": smoke_small,
+    "secondary_short": secondary_short,
     "l1_ca": l1_ca,
     "e1_boc": e1_boc,
     "l5": l5,
@@ -629,7 +644,7 @@ CASES.update(cases_meas.CASES)
 # because cases_acq imports this module
 from . import cases_acq  # noqa: E402
 
-for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_track", "acq_busy_fill"):
+for _name in ("acq_l1ca", "acq_e1", "acq_l5", "acq_l5_only", "acq_track", "acq_busy_fill"):
     CASES[_name] = lambda name=_name: cases_acq.CASES[name]()
 
 # acceptance cases, built on the loop, measurement and acquisition cases

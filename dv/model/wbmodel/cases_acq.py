@@ -47,6 +47,8 @@ class AcqCase:
     build: tlm.Build = tlm.LARGE
     mirror: bool = False
     setups: list = field(default_factory=list)
+    # (address, value) writes that must get ERROR, after the refused START
+    refusals: list = field(default_factory=list)
 
     def write(self, directory):
         return write_case(self, directory)
@@ -179,6 +181,27 @@ def acq_l5():
                    blocks=blocks)
 
 
+def acq_l5_only():
+    """L5 captured without L1, searched with the shortest coherent length."""
+    sat = Satellite(signal.gps_l5(3), doppler_hz=1410.0, code_phase=2200.4, cn0_dbhz=52.0,
+                    carrier_phase=0.7, data_seed=11)
+    start = 40
+    blocks = start + acq.SNAPSHOT_BLOCKS + TAIL_BLOCKS
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=noise_seed("acq_l5_only"))
+    code = acq.code_config(codes.gps_l5_code(3))
+    config, truth = grid(sat, scenario.intermediate_hz[BAND_L5], start, code, 2, 16, 45000,
+                         2000.0, 1, coh_len=acq.MIN_COH_LEN, noncoh=175,
+                         capture=acq.CAPTURE_L5, band=BAND_L5)
+    # the held snapshot again, where the cycle bound applies
+    held = replace(config, capture=0)
+    return AcqCase("acq_l5_only", "GPS L5 Q5 captured alone, coherent length of 32 blocks",
+                   (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG), scenario,
+                   [Search(config, truth), Search(held, truth, check_cycles=True)],
+                   blocks=blocks,
+                   refusals=[(address("CMD"), 3),
+                             (regs.VALUES["MEAS_BASE"] + regs.VALUES["MEAS_CMD"], 2)])
+
+
 def acq_track():
     """The eight-channel case with a search of its first satellite alongside."""
     base = cases.multi(8)
@@ -272,6 +295,10 @@ def acq_script(case, levels, ram):
         for word_address, word in sorted(ram.items()):
             script.write(regs.CODE_BASE + 4 * word_address, word)
     script.lines += refusal_lines(case.searches)
+    for refused, value in case.refusals:
+        script.write(refused, value, error=True)
+    if case.refusals:
+        script.read(address("STATUS"), acq.STATE_IDLE, STATUS_STATE)
 
     parts = list(search_lines(case.name, case.searches, levels, ram, case.build,
                               capture_cycles(case.searches)))
@@ -475,6 +502,7 @@ CASES = {
     "acq_l1ca": acq_l1ca,
     "acq_e1": acq_e1,
     "acq_l5": acq_l5,
+    "acq_l5_only": acq_l5_only,
     "acq_track": acq_track_case,
     "acq_busy_fill": acq_busy_fill,
 }
