@@ -14,9 +14,10 @@ COV_FLAGS   := --coverage-line --coverage-user +define+WB_COVERAGE \
 # The top-level testbench is built without toggle coverage, because its
 # toggle points make a model that took over 20 minutes to compile on three
 # cores. Its toggles are counted by the unit tests only. Its compile jobs are
-# held to COV_JOBS.
+# held to COV_JOBS. The build jobs are also given on their own, because with
+# -j alone the top-level builds were seen running make with one job per core.
 COV_UNIT_FLAGS := --coverage-toggle $(COV_FLAGS)
-COV_TOP_FLAGS  := $(COV_FLAGS) -j $(COV_JOBS)
+COV_TOP_FLAGS  := $(COV_FLAGS) -j $(COV_JOBS) --build-jobs $(COV_JOBS)
 
 .PHONY: coverage coverage_runs $(addprefix cov_,$(COV_TARGETS))
 
