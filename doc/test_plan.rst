@@ -710,7 +710,18 @@ the exclusions, and fails on a row that matches no point.
                                             evaluated at elaboration only
    rtl/sched/wb_chan_regs.sv:79-129         constant functions of the words that the
                                             checks need, evaluated at elaboration only
+   rtl/engine/wb_carrier_nco.sv:151         arm of a wrap held in the phase halves
+                                            without a carry of the measurement sum,
+                                            which cannot occur (see below)
    ======================================== ==========================================
+
+The carrier NCO holds a wrap in its halves (``wrap_now``) only when the high
+half is all ones and the carry into it is set. The high sum of the
+measurement phase adds that high half, that carry, the high half of the
+rate multiple and the carry of the low sum, so with a held wrap it is at
+least 2^16 and at most 2^17 - 1, and its bit 16 is always set. The case arm
+for a held wrap with bit 16 clear can therefore never be selected. This was
+found by reading the source, and no proof was run.
 
 6.3 Results
 -----------
@@ -770,10 +781,6 @@ exclusions, is listed below with its reason.
                                           reachable, but no test reads them, and
                                           section 8 of the interface specification
                                           does not state the result of such a read
-   rtl/engine/wb_carrier_nco.sv:151       carrier phase of a measurement when a wrap
-                                          is still held in the halves and the sum
-                                          does not carry; not reached, and whether it
-                                          can be reached has not been decided
    ====================================== ============================================
 
 6.5 Functional coverage
@@ -813,15 +820,98 @@ The table below lists the groups and where they sample.
    ``cg_loop``          carrier order, DLL order, PLL, FLL   ``loop_row`` write-backs of the loop
                         and DLL discriminator, carrier       assist
                         aiding, each saturation bit set
-   ``cg_acq_start``     coherent length (1, 2-19, 20 and     the acquisition registers at START
-                        more blocks), noncoherent count (1,
+   ``cg_acq_start``     coherent length (32, 33 to 5,624 and the acquisition registers at START
+                        5,625 blocks), noncoherent count (1,
                         2 and more), captured bands (L1, L5,
                         both), code source (LFSR, memory)
    ``cg_acq_event``     abort, acquisition error             the acquisition registers
    ``cg_acq_peak``      a candidate above the peak or the    the peak stage (``c1_*``,
                         second peak, inside and outside the  ``in_window``)
                         exclusion window
+   ``cg_error_cause``   every cause of an ERROR response     ``HSIZE`` and ``HADDR`` at a refused
+                        that the specification lists (table  address phase (ports), the request
+                        below)                               and the channel state on the
+                                                             internal register bus
+   ``cg_error_unknown`` an ERROR response that fits none of  as ``cg_error_cause``
+                        the causes, which must stay empty
+   ``cg_irq_error``,    each event behind ``irq_error``:     the event inputs of the global
+   ``cg_irq_error_l1``, overflow and gap of each band,       registers (``csr.ev_*``)
+   ``cg_irq_error_l5``  overrun halt, acquisition error
+   ``cg_epoch_arm``     sample 0 to 7 of each arm's own code the leading epochs of the code NCO
+                        epoch in its block, by arm           (``epoch_ext``), delayed by each
+                                                             arm's delay at every issued block
+   ``cg_dump_kind``     position 0 to 7 of a tracking dump,  ``dump.track_hdr``,
+                        a data dump and a secondary-code     ``dump.data_hdr``, and the code
+                        boundary of the leading replica      generator's secondary index step
+   ``cg_dump_period``   a tracking dump period one sample    ``dump.track_hdr`` of two
+                        shorter, equal to or one sample      consecutive dump periods of a
+                        longer than the channel's previous   channel
+                        period
+   ``cg_forward``       a visit's state read from the banks  the scheduler's issue step
+                        or forwarded from the write-back     (``issue_fwd_q``)
+                        buffer
+   ``cg_commit_target`` dump block less commit target at     the scheduler's merge step
+                        the merge: -1, 0, 1, further ahead   (``behind``, ``commit_mask``)
+                        and further behind, crossed with the
+                        carrier frequency group
+   ``cg_commit_groups`` each commit group in an applied      ``land_mask`` at an apply
+                        commit, each group alone, all five
+   ``cg_meas_cross``    the record block of a measurement    the engine's measurement latch
+                        inside a visit, on the first block   (``hit_code``, ``hit_rec``) and the
+                        of a visit, or with its code part    visit setup
+                        from an earlier visit (state swap),
+                        by sample 0 to 7
+   ``cg_loop_mode``     software-loop and hardware-loop      ``loop_row`` reads of the loop
+                        mode of a loop request               assist
+   ``cg_sat_read``      each ``sat`` bit read as set by the  ``HADDR`` and ``HRDATA`` of a read
+                        host                                 of the loop row word that holds
+                                                             ``sat`` (ports)
    ==================== ==================================== ====================================
+
+The bins of ``cg_error_cause`` follow the causes of an ERROR response in
+sections 5 and 8 to 14 of the interface specification, as listed below.
+
+.. table:: ERROR causes
+
+   =================== ========================================================
+   Bin                 Cause
+   =================== ========================================================
+   ``size``            an access with a size other than a word
+   ``align``           an unaligned address
+   ``addr_global``     a global address that no register occupies
+   ``addr_channel``    a channel that the build does not have, or a channel
+                       page address that no register occupies
+   ``addr_code``       a code RAM word beyond ``CODE_SLOTS`` times 128
+   ``addr_reserved``   a reserved region
+   ``ctrl_format``     an ADC format of 3 written to ``CTRL``
+   ``threshold``       a ``THRESHOLD`` outside 1 to 64
+   ``record_word``     a record or ready register address that the results
+                       unit refuses
+   ``code_word``       a code RAM access that the code RAM refuses
+   ``row_word``        a row word beyond the row's width, or a channel page
+                       word that no register occupies
+   ``row_active``      a row write to a channel that is not INACTIVE
+   ``shadow_pending``  a shadow write while a commit is pending
+   ``row_code_rate``   a rate or shadow code rate word above 0x4000_0000
+   ``row_band``        band L5 written in a one-band build
+   ``cmd_value``       a ``CMD`` value other than ENABLE or DISABLE
+   ``enable_active``   ENABLE of a channel that is not INACTIVE
+   ``enable_stopping`` ENABLE of a channel that is stopping
+   ``enable_pending``  ENABLE of a channel whose measurement pending flag is set
+   ``commit_inactive`` COMMIT of an inactive channel
+   ``commit_stopping`` COMMIT of a stopping channel
+   ``commit_pending``  COMMIT while a commit is pending
+   ``commit_mask``     COMMIT with a zero mask
+   ``commit_target``   COMMIT with a target that is not ahead of the head
+   ``meas_address``    a measurement address that no register occupies
+   ``meas_cmd_value``  a ``MEAS_CMD`` value other than ARM
+   ``meas_arm``        a refused ARM
+   ``meas_locked``     ``MEAS_BLK`` or ``MEAS_SAMPLE`` written while armed
+   ``acq_address``     an acquisition address that no register occupies
+   ``acq_cmd_value``   an ``ACQ_CMD`` value other than START or ABORT
+   ``acq_start``       a refused START
+   ``acq_busy``        a configuration write while capturing or searching
+   =================== ========================================================
 
 6.6 Functional coverage results
 -------------------------------
