@@ -726,11 +726,11 @@ found by reading the source, and no proof was run.
 6.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` over the unit tests of
-``make test`` (both builds, every seed) and the 72 top-level tests of
-``dv/tests/top_tests.txt``. The net columns leave out the lines of 5.2.
-Every unit meets the target after the exclusions. The toggle figures come
-from the unit tests only.
+The figures below were measured with ``make coverage`` (``COV_JOBS=2``) over
+the unit tests of ``make test`` (both builds, every seed) and the 76
+top-level tests of ``dv/tests/top_tests.txt``, all of which passed. The net
+columns leave out the lines of 6.2. Every unit meets the target after the
+exclusions. The toggle figures come from the unit tests only.
 
 .. table:: Coverage per unit
 
@@ -738,21 +738,21 @@ from the unit tests only.
    Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
    ======== ===================== ===================== ===================== ===================== =====================
    ingest   96/96 (100.0 %)       38/38 (100.0 %)       96/96 (100.0 %)       38/38 (100.0 %)       1669/1678 (99.5 %)
-   common   40/83 (48.2 %)        30/65 (46.2 %)        40/41 (97.6 %)        30/31 (96.8 %)        4216/4220 (99.9 %)
-   sched    460/515 (89.3 %)      258/266 (97.0 %)      460/470 (97.9 %)      258/266 (97.0 %)      24623/26460 (93.1 %)
-   engine   907/908 (99.9 %)      315/316 (99.7 %)      907/908 (99.9 %)      315/316 (99.7 %)      18797/19142 (98.2 %)
+   common   47/90 (52.2 %)        36/71 (50.7 %)        47/48 (97.9 %)        36/37 (97.3 %)        4950/4954 (99.9 %)
+   sched    456/511 (89.2 %)      258/266 (97.0 %)      456/466 (97.9 %)      258/266 (97.0 %)      24751/26588 (93.1 %)
+   engine   912/913 (99.9 %)      318/319 (99.7 %)      912/912 (100.0 %)     318/318 (100.0 %)     18819/19154 (98.3 %)
    host     155/161 (96.3 %)      78/80 (97.5 %)        155/161 (96.3 %)      78/80 (97.5 %)        1780/1800 (98.9 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
-   loop     497/498 (99.8 %)      290/292 (99.3 %)      497/498 (99.8 %)      290/292 (99.3 %)      11355/11602 (97.9 %)
-   meas     235/235 (100.0 %)     112/112 (100.0 %)     235/235 (100.0 %)     112/112 (100.0 %)     4601/5160 (89.2 %)
-   acq      864/864 (100.0 %)     388/388 (100.0 %)     864/864 (100.0 %)     388/388 (100.0 %)     19890/22086 (90.1 %)
+   loop     485/486 (99.8 %)      288/290 (99.3 %)      485/486 (99.8 %)      288/290 (99.3 %)      11355/11602 (97.9 %)
+   meas     227/227 (100.0 %)     110/110 (100.0 %)     227/227 (100.0 %)     110/110 (100.0 %)     4447/5006 (88.8 %)
+   acq      871/871 (100.0 %)     392/392 (100.0 %)     871/871 (100.0 %)     392/392 (100.0 %)     22520/24694 (91.2 %)
    if       -                     -                     -                     -                     10249/10606 (96.6 %)
    ======== ===================== ===================== ===================== ===================== =====================
 
 6.4 Lines and branches not covered
 ----------------------------------
 
-Every line and branch that the runs of 5.3 left uncovered, after the
+Every line and branch that the runs of 6.3 left uncovered, after the
 exclusions, is listed below with its reason.
 
 .. table:: Uncovered lines and branches
@@ -763,10 +763,10 @@ exclusions, is listed below with its reason.
    rtl/common/wb_rst_sync.sv:62,          ``default`` arm of a case on a state
    rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
    rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
-   rtl/sched/wb_chan_regs.sv:574,         reached
+   rtl/sched/wb_chan_regs.sv:579,         reached
    rtl/sched/wb_sched_status.sv:193,
-   rtl/sched/wb_sched_visit.sv:407,
-   rtl/sched/wb_state_banks.sv:283
+   rtl/sched/wb_sched_visit.sv:408,
+   rtl/sched/wb_state_banks.sv:299
    rtl/host/wb_host_regs.sv:128           ``default`` arm of the 2-bit region decode,
                                           whose four values are all named, so it
                                           cannot be reached
@@ -776,11 +776,12 @@ exclusions, is listed below with its reason.
    rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
                                           of levels, built only at 32 channels (the
                                           large-32 build), which no test simulates
-   rtl/sched/wb_chan_regs.sv:454-455,     a host read of the write-only ``CMD`` and
-   rtl/sched/wb_chan_regs.sv:465-466      ``COMMIT`` registers of a channel page;
-                                          reachable, but no test reads them, and
-                                          section 8 of the interface specification
-                                          does not state the result of such a read
+   rtl/sched/wb_chan_regs.sv:459-460,     a host read of the write-only ``CMD`` and
+   rtl/sched/wb_chan_regs.sv:470-471      ``COMMIT`` registers of a channel page;
+                                          reachable, but no test reads them,
+                                          although section 8.3 of the interface
+                                          specification states that such a read
+                                          returns zero
    ====================================== ============================================
 
 6.5 Functional coverage
@@ -916,53 +917,100 @@ sections 5 and 8 to 14 of the interface specification, as listed below.
 6.6 Functional coverage results
 -------------------------------
 
-The runs of 5.3 hit 119 of the 128 bins. The table below gives the bins hit
-per group.
+The runs of 6.3 hit 303 of the 325 bins. One of the bins not hit is the
+``cg_error_unknown`` bin, which must stay empty, so 303 of the 324 bins that
+should be hit were hit. The table below gives the bins hit per group and the
+reason for every bin not hit. Every bin not hit can be reached unless its
+reason says otherwise.
 
 .. table:: Covergroup bins hit
 
-   ================== ======== ================================================
-   Group              Hit      Bins not hit
-   ================== ======== ================================================
-   ``cg_error``       20 of 26 region codes 6 and 7 (with their crosses), which
-                               are not regions; Verilator makes an automatic
-                               bin for every value of the 3-bit type
-   ``cg_irq``         4 of 4
-   ``cg_fmt_l1``      3 of 3
-   ``cg_fmt_l5``      3 of 3
-   ``cg_visit``       23 of 23
-   ``cg_band_change`` 2 of 2
-   ``cg_epoch``       8 of 8
-   ``cg_track_dump``  8 of 8
-   ``cg_data_dump``   8 of 8
-   ``cg_meas``        8 of 8
-   ``cg_loop``        15 of 15
-   ``cg_acq_start``   7 of 10  L5 captured alone, and a coherent length of 1
-                               and of 2 to 19 blocks: no top-level test starts
-                               such a search
-   ``cg_acq_event``   2 of 2
-   ``cg_acq_peak``    8 of 8
-   ================== ======== ================================================
+   ==================== ======== ==============================================
+   Group                Hit      Bins not hit
+   ==================== ======== ==============================================
+   ``cg_error``         20 of 20
+   ``cg_error_cause``   29 of 32 ``enable_stopping`` and ``commit_stopping``:
+                                 no test writes ENABLE or COMMIT while a
+                                 channel is stopping (known issue 1 of
+                                 section 3). ``code_word``: cannot be reached,
+                                 because the host decode refuses every code RAM
+                                 word that the code RAM would refuse, and
+                                 ``addr_code`` counts those
+   ``cg_error_unknown`` 0 of 1   empty, as it must be
+   ``cg_irq``           4 of 4
+   ``cg_irq_error``     2 of 2
+   ``cg_irq_error_l1``, 2 of 4   the overflow of either band: no top-level test
+   ``cg_irq_error_l5``           overflows the ADC FIFO, which only the ingest
+                                 unit tests do
+   ``cg_fmt_l1``        3 of 3
+   ``cg_fmt_l5``        3 of 3
+   ``cg_visit``         23 of 23
+   ``cg_band_change``   2 of 2
+   ``cg_forward``       1 of 2   ``write_back``: no top-level visit read its
+                                 state from the write-back buffer in 332,556
+                                 visits. The forwarding arm is covered by the
+                                 scheduler's unit tests, and whether the top
+                                 level can reach it has not been decided
+   ``cg_commit_target`` 8 of 11  ``block_after`` and its cross with the carrier
+                                 group, and the carrier group with a target
+                                 one block before the dump block: no test
+                                 sets such a target
+   ``cg_commit_groups`` 9 of 11  BAND alone and all five groups in one commit:
+                                 no test commits such a mask
+   ``cg_epoch``         8 of 8
+   ``cg_epoch_arm``     62 of 62
+   ``cg_track_dump``    8 of 8
+   ``cg_data_dump``     8 of 8
+   ``cg_dump_kind``     32 of 35 a secondary-code boundary on samples 0, 5 and
+                                 6: the wraps of ``secondary_short`` come
+                                 every two or three code periods of 558.7
+                                 samples, which repeat a few positions only
+   ``cg_dump_period``   3 of 3
+   ``cg_meas``          8 of 8
+   ``cg_meas_cross``    28 of 35 a record block on the first block of a visit
+                                 at samples 0, 1, 2 and 7, and a code part
+                                 from an earlier visit at samples 0, 2 and 5:
+                                 no test places a measurement there
+   ``cg_loop``          15 of 15
+   ``cg_loop_mode``     2 of 2
+   ``cg_sat_read``      3 of 3
+   ``cg_acq_start``     10 of 10
+   ``cg_acq_event``     2 of 2
+   ``cg_acq_peak``      8 of 8
+   ==================== ======== ==============================================
 
-6.7 Cover points without a covergroup
--------------------------------------
+The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
+blocks. Lengths below 32 blocks are refused at START, so the bins now follow
+the range of section 14.4 of the interface specification (32, 33 to 5,624,
+5,625), and a refused START is counted by ``cg_error_cause``. L5 captured
+alone is hit by ``acq_l5_only``.
 
-The following cover points of the plan have no bins yet. Several of them are
-the subject of a directed top-level test (``corner_epoch_first``,
+6.7 Reading of the cover points
+-------------------------------
+
+Every cover point of the plan has a covergroup (6.5). Several of them are
+also the subject of a directed top-level test (``corner_epoch_first``,
 ``corner_epoch_last``, ``corner_stretch``, ``shadow_commit``, ``loop_shadow``,
-``meas_visit``), but no covergroup records them.
+``meas_visit``, ``secondary_short``, ``acq_l5_only``). Some bins record a
+narrower event than the words of the plan, as follows.
 
-* The epoch position crossed with the arm. Only the prompt epoch is sampled.
-* The secondary-code boundary as a dump kind.
-* Forwarding of the state of a revisited channel.
-* A frequency-word update landing on the dump block, one block before it and
-  one after it.
-* The shadow commit mask groups.
-* A dump period stretched or shortened by one sample by Doppler.
-* A measurement index crossed inside a visit, at a visit boundary and during
-  a state swap. Only the sample offset of a record is sampled.
-* Software-loop mode, and the saturation bits as sticky bits read by the host.
-* The AHB ERROR responses by cause. They are sampled by region and direction
-  only.
-* The interrupt causes behind ``irq_error``. Only the rising edge of each of
-  the four outputs is sampled.
+* The epoch of an arm is worked out from the leading epochs of the code NCO
+  and the arm's delay, so ``cg_epoch_arm`` shows where each arm's replica
+  passes its code epoch. The sums of every arm are split at the prompt epoch,
+  which ``cg_epoch`` and ``cg_dump_kind`` record.
+* The secondary-code boundary of ``cg_dump_kind`` is that of the leading
+  replica, where the secondary index steps back to zero. It is not tied to a
+  dump, because the dumps close at the prompt epoch d_P samples later.
+* A frequency-word update is a commit with the CARR_FREQ group, and its
+  distance is the dump block less the target at the scheduler's merge step.
+  A target one block after the dump block is not applied at that dump and
+  waits for a later one.
+* The visit boundary of ``cg_meas_cross`` is a record block on the first
+  block of a visit. A record block on the last block of a visit counts as
+  inside the visit.
+* ``cg_sat_read`` shows each ``sat`` bit read as set by the host. It does not
+  show that the bit stayed set across a later update that did not clamp.
+* The cause of an ERROR in the channel registers is worked out from their
+  request decode and the channel state in the first cycle of the request. A
+  refused COMMIT whose request passed those checks is counted as a target
+  refusal.
