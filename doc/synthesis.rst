@@ -17,8 +17,10 @@ between the first two gives the
 flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
-``make synth`` runs the builds side by side on at most four cores and took
-about 20 minutes while the tests ran on the same machine. It writes every
+``make synth`` runs the builds side by side on at most four cores. The last
+run was held to three cores of a shared machine with a load average of about
+28 and took 67 minutes, in which the synthesis of the large build used
+18 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run, when a report cannot be parsed, or
@@ -59,20 +61,20 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on this release with every
-unit in place.
+The figures below were measured by ``make synth`` on the RTL of release 1.0
+with every unit in place.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            205,139   189,013   156,731
+   Cells                            206,200   189,847   156,307
    Flip-flops                       28,260    27,258    22,722
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,349    70,258    49,379
-   Worst setup slack on ``clk``     +401 ps   +384 ps   +406 ps   250 ps or more
+   Chip area from Yosys (um2)       72,485    70,406    49,313
+   Worst setup slack on ``clk``     +456 ps   +497 ps   +530 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
    ================================ ========= ========= ========= ===========
 
@@ -90,22 +92,22 @@ comparison.
    ============== ======== =========== ================ ===================
    Unit           Cells    Flip-flops  Cells, previous  Flip-flops, previous
    ============== ======== =========== ================ ===================
-   ``u_sched``    68,009   9,214       50,993           4,959
-   ``u_acq``      57,164   8,011       68,062           8,136
-   ``u_engine``   49,688   8,077       44,931           6,925
-   ``u_loop``     14,139   1,543       14,354           1,544
-   ``u_meas``     7,400    291         7,787            263
-   ``u_host``     3,309    184         3,315            184
-   ``u_ingest``   2,914    639         2,913            639
-   ``u_dump``     2,047    284         2,022            283
-   ``u_code_ram`` 469      17          453              12
+   ``u_sched``    68,765   9,214       50,993           4,959
+   ``u_acq``      57,334   8,011       68,062           8,136
+   ``u_engine``   49,518   8,077       44,931           6,925
+   ``u_loop``     14,313   1,543       14,354           1,544
+   ``u_meas``     7,621    291         7,787            263
+   ``u_host``     3,245    184         3,315            184
+   ``u_ingest``   2,910    639         2,913            639
+   ``u_dump``     2,018    284         2,022            283
+   ``u_code_ram`` 476      17          453              12
    ============== ======== =========== ================ ===================
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
 accumulator start values (3 rows of 288 bits) are flip-flop arrays again,
 because they take less placed area that way than as 26 register-file macros
 with their halos (``doc/layout.rst``, section 6). They account for the growth
-of both units and for the 24 fewer macros. The acquisition unit lost 10,900
+of both units and for the 24 fewer macros. The acquisition unit lost 10,700
 cells with its rebuilt replica delay lines, in which each tap takes the
 previous tap's history and shifts it once.
 
@@ -159,11 +161,12 @@ below.
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +401 ps  24    data code window to the code RAM enable
-   +404 ps  16    ``HADDR`` to the AHB read data register
-   +446 ps  24    acquisition coherent length to the K N product
-   +460 ps  24    data code window to the code RAM row select
-   +472 ps  24    scheduler head copy to the selection tree stage 1
+   +456 ps  23    data code window to the code RAM enable
+   +483 ps  17    dump channel of the accumulators to the tracking
+                  results RAM read address
+   +504 ps  22    CORDIC step count to the CORDIC y register
+   +505 ps  22    scheduler head copy to the selection tree stage 1
+   +506 ps  21    acquisition I square to the power sum, low half
    ======== ===== ====================================================
 
 The code RAM enable path now also carries the fill's forced slot. The mapper
