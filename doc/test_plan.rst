@@ -585,7 +585,7 @@ are listed in the table below. The model's own errors are in each case's
 
 The run of ``make accept`` with these checks passed with a ``WORST_LAG`` of
 65 blocks, 66 by the testbench and an engine busy fraction of 0.593, and took
-51 minutes of processor time. A run of ``loop_pull_in_20ms`` with its
+49 minutes of processor time. A run of ``loop_pull_in_20ms`` with its
 frequency truth moved by 20 Hz failed on the check, as it must. ``make
 pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
 21 minutes of processor time. ``loop_pull_in_lock`` took 90 s and
