@@ -306,5 +306,7 @@ The following has not been run, and this document gives no figure for it:
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
   hardened (loop assist, measurement, host, ingest, dump and code RAM)
-- the gate-level test of the synthesized netlist and the reset check from X
-  in Icarus
+- the gate-level runs of a routed netlist (``make gls`` with
+  ``GLS_NETLIST``), because no block is routed. The synthesized netlist of
+  the large build passes them, as section 6 of the synthesis results
+  describes.

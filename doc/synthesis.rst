@@ -192,15 +192,14 @@ netlist or cell model, a build error, a time-out, a record that differs from
 the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
-``make gls_top``. The figures of this section were measured on the netlist
-with the register-file macros of the write-back buffer and the accumulator
-start values, before those stores became flip-flops, and were not repeated
-since.
+``make gls_top``. The figures of this section were measured by ``make gls``
+on the netlist of release 1.0, in which the write-back buffer and the
+accumulator start values are flip-flops.
 
 6.1 Macro models
 ----------------
 
-The netlist of the large build instantiates 75 macros of the seven shapes in
+The netlist of the large build instantiates 49 macros of the seven shapes in
 the table below, and the models cover all twelve shapes that the RAM wrappers
 can select. A model returns its read data on the clock edge after the read,
 which is the latency that the RAM wrappers expect from their behavioural
@@ -218,7 +217,7 @@ the gate-level run is the first top-level run against macro behaviour.
    fakeram7_64x25       3
    fakeram7_256x32      4
    fakeram7_2048x39     7
-   fakeregfile_32x46    34
+   fakeregfile_32x46    8
    fakeregfile_64x64    15
    fakeregfile_128x64   2
    ==================== =========
@@ -237,7 +236,7 @@ would take well over an hour on two jobs. Verilator therefore reads the
 netlist after Yosys has read the RVT Liberty files
 (``read_liberty -ignore_miss_func``), replaced every cell by its Liberty
 function, flattened it and written it out. The flattened netlist holds
-22,945 flip-flops, as the synthesis report does, and the 75 macro instances.
+28,260 flip-flops, as the synthesis report does, and the 49 macro instances.
 The ten library cells that have no function (the clock gates among them) are
 not used by the netlist, and one that were would stop the flatten step. A
 difference between a cell's Liberty function and its Verilog model would not
@@ -258,29 +257,30 @@ acquisition search runs and one measurement is taken, so the loop assist,
 the measurement unit and the acquisition unit are all active.
 
 The figures below were measured by ``make gls_build`` and ``make gls_top``
-on a shared machine with a load average of about 25, with two jobs. Of the build, 344 s went to
-Verilator itself and 1,360 s to the C++ compile.
+on a shared machine with a load average of 10 to 25, with two jobs. Of the
+build, 525 s went to Verilator itself and 1,757 s to the C++ compile.
 
 .. table:: Gate-level run in Verilator
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Flatten (Yosys)                126 s        2.5 GB
-   Testbench build (Verilator)    29.0 min     4.3 GB
-   ``l1_ca``                      648 s        12 MB        pass
-   ``accept_gate``                689 s        12 MB        pass
+   Flatten (Yosys)                173 s        2.5 GB
+   Testbench build (Verilator)    38.1 min     4.4 GB
+   ``l1_ca``                      815 s        12 MB        pass
+   ``accept_gate``                838 s        12 MB        pass
    ============================== ============ ============ ======
 
 Both tests ran to the end of their cases (1,216,343 and 1,295,448 core
-cycles, about 1,900 cycles a second) and passed every check of the
+cycles, about 1,500 cycles a second) and passed every check of the
 testbench. These are the dump records (2 in ``l1_ca``, 192 in
 ``accept_gate``) against the model's expected files and the register reads of
 the host script, which in ``accept_gate`` include the measurement records and
 the search result. Its ``WORST_LAG`` read 65 blocks against the target of
 256. The two tests ran
 side by side, and the memory is the largest resident size seen by ``ps``.
-The same tests took 214 s and 207 s on the RTL at the same load.
+The tests were not run on the RTL at the same load, so no speed ratio is
+given.
 
 6.3 Reset from X
 ----------------
@@ -298,15 +298,16 @@ The control outputs of section 2 of the interface specification are
 ``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
 checked as well, because section 3.2 requires it to be zero while ``rst_n``
 is low and it comes from a register with a reset. The figures below were
-measured by ``make gls_reset``.
+measured by ``make gls_reset``, as part of ``make gls``, on the netlist of
+release 1.0 and on a shared machine with a load average of about 25.
 
 .. table:: Reset from X in Icarus
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Compile (``iverilog``)         34 s         2.0 GB
-   Run (``vvp``)                  50 s         0.7 GB       pass
+   Compile (``iverilog``)         71 s         2.0 GB
+   Run (``vvp``)                  117 s        0.7 GB       pass
    ============================== ============ ============ ======
 
 A run of a copy of the testbench that never asserts either reset ends with
