@@ -17,8 +17,10 @@ between the first two gives the
 flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
-``make synth`` runs the builds side by side on at most four cores and took
-about 20 minutes while the tests ran on the same machine. It writes every
+``make synth`` runs the builds side by side on at most four cores. The last
+run was held to three cores of a shared machine with a load average of about
+28 and took 67 minutes, in which the synthesis of the large build used
+18 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run, when a report cannot be parsed, or
@@ -59,20 +61,20 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on this release with every
-unit in place.
+The figures below were measured by ``make synth`` on the RTL of release 1.0
+with every unit in place.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            205,139   189,013   156,731
+   Cells                            206,200   189,847   156,307
    Flip-flops                       28,260    27,258    22,722
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,349    70,258    49,379
-   Worst setup slack on ``clk``     +401 ps   +384 ps   +406 ps   250 ps or more
+   Chip area from Yosys (um2)       72,485    70,406    49,313
+   Worst setup slack on ``clk``     +456 ps   +497 ps   +530 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
    ================================ ========= ========= ========= ===========
 
@@ -90,22 +92,22 @@ comparison.
    ============== ======== =========== ================ ===================
    Unit           Cells    Flip-flops  Cells, previous  Flip-flops, previous
    ============== ======== =========== ================ ===================
-   ``u_sched``    68,009   9,214       50,993           4,959
-   ``u_acq``      57,164   8,011       68,062           8,136
-   ``u_engine``   49,688   8,077       44,931           6,925
-   ``u_loop``     14,139   1,543       14,354           1,544
-   ``u_meas``     7,400    291         7,787            263
-   ``u_host``     3,309    184         3,315            184
-   ``u_ingest``   2,914    639         2,913            639
-   ``u_dump``     2,047    284         2,022            283
-   ``u_code_ram`` 469      17          453              12
+   ``u_sched``    68,765   9,214       50,993           4,959
+   ``u_acq``      57,334   8,011       68,062           8,136
+   ``u_engine``   49,518   8,077       44,931           6,925
+   ``u_loop``     14,313   1,543       14,354           1,544
+   ``u_meas``     7,621    291         7,787            263
+   ``u_host``     3,245    184         3,315            184
+   ``u_ingest``   2,910    639         2,913            639
+   ``u_dump``     2,018    284         2,022            283
+   ``u_code_ram`` 476      17          453              12
    ============== ======== =========== ================ ===================
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
 accumulator start values (3 rows of 288 bits) are flip-flop arrays again,
 because they take less placed area that way than as 26 register-file macros
 with their halos (``doc/layout.rst``, section 6). They account for the growth
-of both units and for the 24 fewer macros. The acquisition unit lost 10,900
+of both units and for the 24 fewer macros. The acquisition unit lost 10,700
 cells with its rebuilt replica delay lines, in which each tap takes the
 previous tap's history and shifts it once.
 
@@ -159,11 +161,12 @@ below.
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +401 ps  24    data code window to the code RAM enable
-   +404 ps  16    ``HADDR`` to the AHB read data register
-   +446 ps  24    acquisition coherent length to the K N product
-   +460 ps  24    data code window to the code RAM row select
-   +472 ps  24    scheduler head copy to the selection tree stage 1
+   +456 ps  23    data code window to the code RAM enable
+   +483 ps  17    dump channel of the accumulators to the tracking
+                  results RAM read address
+   +504 ps  22    CORDIC step count to the CORDIC y register
+   +505 ps  22    scheduler head copy to the selection tree stage 1
+   +506 ps  21    acquisition I square to the power sum, low half
    ======== ===== ====================================================
 
 The code RAM enable path now also carries the fill's forced slot. The mapper
@@ -189,15 +192,14 @@ netlist or cell model, a build error, a time-out, a record that differs from
 the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
-``make gls_top``. The figures of this section were measured on the netlist
-with the register-file macros of the write-back buffer and the accumulator
-start values, before those stores became flip-flops, and were not repeated
-since.
+``make gls_top``. The figures of this section were measured by ``make gls``
+on the netlist of release 1.0, in which the write-back buffer and the
+accumulator start values are flip-flops.
 
 6.1 Macro models
 ----------------
 
-The netlist of the large build instantiates 75 macros of the seven shapes in
+The netlist of the large build instantiates 49 macros of the seven shapes in
 the table below, and the models cover all twelve shapes that the RAM wrappers
 can select. A model returns its read data on the clock edge after the read,
 which is the latency that the RAM wrappers expect from their behavioural
@@ -215,7 +217,7 @@ the gate-level run is the first top-level run against macro behaviour.
    fakeram7_64x25       3
    fakeram7_256x32      4
    fakeram7_2048x39     7
-   fakeregfile_32x46    34
+   fakeregfile_32x46    8
    fakeregfile_64x64    15
    fakeregfile_128x64   2
    ==================== =========
@@ -234,7 +236,7 @@ would take well over an hour on two jobs. Verilator therefore reads the
 netlist after Yosys has read the RVT Liberty files
 (``read_liberty -ignore_miss_func``), replaced every cell by its Liberty
 function, flattened it and written it out. The flattened netlist holds
-22,945 flip-flops, as the synthesis report does, and the 75 macro instances.
+28,260 flip-flops, as the synthesis report does, and the 49 macro instances.
 The ten library cells that have no function (the clock gates among them) are
 not used by the netlist, and one that were would stop the flatten step. A
 difference between a cell's Liberty function and its Verilog model would not
@@ -255,29 +257,30 @@ acquisition search runs and one measurement is taken, so the loop assist,
 the measurement unit and the acquisition unit are all active.
 
 The figures below were measured by ``make gls_build`` and ``make gls_top``
-on a shared machine with a load average of about 25, with two jobs. Of the build, 344 s went to
-Verilator itself and 1,360 s to the C++ compile.
+on a shared machine with a load average of 10 to 25, with two jobs. Of the
+build, 525 s went to Verilator itself and 1,757 s to the C++ compile.
 
 .. table:: Gate-level run in Verilator
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Flatten (Yosys)                126 s        2.5 GB
-   Testbench build (Verilator)    29.0 min     4.3 GB
-   ``l1_ca``                      648 s        12 MB        pass
-   ``accept_gate``                689 s        12 MB        pass
+   Flatten (Yosys)                173 s        2.5 GB
+   Testbench build (Verilator)    38.1 min     4.4 GB
+   ``l1_ca``                      815 s        12 MB        pass
+   ``accept_gate``                838 s        12 MB        pass
    ============================== ============ ============ ======
 
 Both tests ran to the end of their cases (1,216,343 and 1,295,448 core
-cycles, about 1,900 cycles a second) and passed every check of the
+cycles, about 1,500 cycles a second) and passed every check of the
 testbench. These are the dump records (2 in ``l1_ca``, 192 in
 ``accept_gate``) against the model's expected files and the register reads of
 the host script, which in ``accept_gate`` include the measurement records and
 the search result. Its ``WORST_LAG`` read 65 blocks against the target of
 256. The two tests ran
 side by side, and the memory is the largest resident size seen by ``ps``.
-The same tests took 214 s and 207 s on the RTL at the same load.
+The tests were not run on the RTL at the same load, so no speed ratio is
+given.
 
 6.3 Reset from X
 ----------------
@@ -295,15 +298,16 @@ The control outputs of section 2 of the interface specification are
 ``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
 checked as well, because section 3.2 requires it to be zero while ``rst_n``
 is low and it comes from a register with a reset. The figures below were
-measured by ``make gls_reset``.
+measured by ``make gls_reset``, as part of ``make gls``, on the netlist of
+release 1.0 and on a shared machine with a load average of about 25.
 
 .. table:: Reset from X in Icarus
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Compile (``iverilog``)         34 s         2.0 GB
-   Run (``vvp``)                  50 s         0.7 GB       pass
+   Compile (``iverilog``)         71 s         2.0 GB
+   Run (``vvp``)                  117 s        0.7 GB       pass
    ============================== ============ ============ ======
 
 A run of a copy of the testbench that never asserts either reset ends with
