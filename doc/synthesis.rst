@@ -44,14 +44,30 @@ settings that differ from the platform defaults are listed below.
    Timing corner          WC (SS, 0.63 V, 100 C); BC listed for layout
    Macros                 fakeram7 and fakeregfile shapes of the RAM wrappers
    Core clock ``clk``     1,667 ps (600 MHz)
-   ADC clock ``adc_clk``  22,222 ps (45 MHz)
-   Port delays            max 500 ps, min 50 ps on core ports; max 5,000 ps,
-                          min 500 ps on ADC ports
+   ADC clock ``adc_clk``  3,334 ps, half the core clock, the fastest the
+                          specification allows (45 MHz nominal)
+   Port delays            max 500 ps, min 50 ps on core ports; max 1,000 ps,
+                          min 100 ps on ADC ports
+   Clock crossings        1,667 ps without clock latency each way, no hold
+                          check
    ====================== ====================================================
 
-The two clocks are declared asynchronous to each other, because they meet
-only in the two-flop synchronizers and the Gray-coded pointers of the sample
-FIFOs. No other timing exception is set.
+The two clocks have no phase relation and meet only in the two-flop
+synchronizers and the sample FIFOs. A FIFO word is read no earlier than two
+core cycles after its Gray-coded write pointer starts through the
+synchronizer, so every path between the clocks is given one core period
+without clock latency (``set_max_delay -ignore_clock_latency``), which bounds
+the data words as well as the pointer bits, and hold is not checked across
+the crossing. No other timing exception is set.
+
+The crossing constraints and the ADC clock at half the core clock were
+added after the figures of section 3 were measured. They were timed with
+``syn/sta.tcl`` on the large netlist of that ``make synth`` run only: the
+worst ADC-domain path has +1,863 ps, the worst path from the ADC domain into
+the core +1,381 ps (a FIFO word into the ingest's read register), the worst
+path from the core into the ADC domain +1,511 ps (a read pointer bit into
+its synchronizer), and the core paths are unchanged. The large-32 and small
+netlists were not timed with them.
 
 Timing is measured by OpenSTA (``syn/sta.tcl``) on the netlist that Yosys
 writes, with the WC libraries of the flow and the macro libraries. Clocks are
