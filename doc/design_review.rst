@@ -162,12 +162,12 @@ README.
          channel retires left STOPPING set on the           same cycle.
          inactive channel, and a later ENABLE
          retired it again at once.
-   CR-14 The FIFO data words cross from           moderate  None yet. The synchronizers are listed   Listed in the README's known issues.
-         ``adc_clk`` to ``clk`` without a timed             in the integration guide, which gives
-         path, and the constraints time the ADC             the constraint a chip should add.
-         domain at 45 MHz although the
-         specification allows half the core
-         clock.
+   CR-14 The FIFO data words cross from           moderate  Every path between the clocks gets one   Closed before placement: timed with
+         ``adc_clk`` to ``clk`` without a timed             core period without clock latency, and   ``syn/sta.tcl`` on the large netlist of
+         path, and the constraints time the ADC             the ADC clock is timed at half the core  ``make synth`` (+1,381 ps into the core,
+         domain at 45 MHz although the                      clock (``syn/constraint.sdc``).          +1,511 ps out of it, +1,863 ps in the
+         specification allows half the core                                                          ADC domain). No layout of the top has
+         clock.                                                                                      been run with it.
    CR-15 The scheduler's stop mask reaches the    moderate  Budgets agreed between the blocks in     Open. ``make pnr BLOCK=engine`` (outside
          sample ring's read enable through the              ``syn/blocks/block.sdc``. The stop mask  CI) has not been run with the agreed
          engine in one cycle, which no boundary             leaves the scheduler straight from its   budgets, so the path is not yet shown to

@@ -51,8 +51,8 @@ clock. A faster ``adc_clk`` is outside the specification. The ring margin of
 section 4.3 and the timing of the measurement ARM in section 13.1 both rest
 on this ratio, so neither holds beyond it, and the specification does not
 say what the block does there. No lower limit is specified. The block's own
-constraints time the ADC domain at 45 MHz only, so a chip that runs the ADC
-faster must time that domain at its own frequency.
+constraints time the ADC domain at half the core clock, the fastest that the
+ratio allows, so they also cover the nominal 45 MHz.
 
 Both resets are synchronous, so each clock must run while its reset is
 asserted. The reset handshake of the sample FIFOs needs both clocks, so
@@ -412,12 +412,14 @@ the budgets of section 6.4 of this guide.
    Clock     Period    Constraint
    ========= ========= ======================================================
    clk       1,667 ps  ``create_clock`` on port ``clk``
-   adc_clk   22,222 ps ``create_clock`` on port ``adc_clk``
+   adc_clk   3,334 ps  ``create_clock`` on port ``adc_clk``, half the core
+                       clock
    ========= ========= ======================================================
 
-The two clocks are declared asynchronous with ``set_clock_groups
--asynchronous -group {clk} -group {adc_clk}``. They meet only in the
-crossings of section 6.3 of this guide. No other timing exception is set.
+The two clocks meet only in the crossings of section 6.3 of this guide. Every
+path between them gets ``set_max_delay -ignore_clock_latency`` of one ``clk``
+period in both directions, and ``set_false_path -hold`` between the clocks.
+No other timing exception is set.
 
 6.2 Port delays
 ---------------
@@ -434,7 +436,7 @@ the inputs and take the outputs within these budgets.
                 ``HWRITE``, ``HSIZE``, ``HBURST``, ``HPROT``,
                 ``HWDATA``, ``HREADY``
    outputs      every output                                     clk     500 ps   50 ps
-   ADC inputs   ``adc_rst_n``, ``adc_l1``, ``adc_l5``            adc_clk 5,000 ps 500 ps
+   ADC inputs   ``adc_rst_n``, ``adc_l1``, ``adc_l5``            adc_clk 1,000 ps 100 ps
    ============ ================================================ ======= ======== ======
 
 ``rst_n`` is a synchronous reset with the fanout of the whole core domain, and
@@ -468,11 +470,11 @@ The FIFO word is read on ``clk`` straight from the storage flip-flops written
 on ``adc_clk``. It is safe because the word is written at least two ``clk``
 edges before its write pointer can be seen on the read side, which holds
 only while the data path is shorter than that. The bits of a Gray pointer
-likewise need a skew below one period of the receiving clock. The block's
-own flow times none of these paths, because the clock group removes them. A
-chip that wants them bounded can replace the clock group by
-``set_max_delay -datapath_only`` of one ``clk`` period in both directions
-between the clocks. The block's flow has not been run with that constraint.
+likewise need a skew below one period of the receiving clock. The maximum
+delay of one ``clk`` period between the clocks (section 6.1) bounds both, and
+the chip's own constraints must keep a bound of at most that. Before
+placement the worst crossing path of the large build has +1,381 ps against
+it (synthesis results, section 2).
 
 6.4 Hardened blocks
 -------------------
