@@ -8,8 +8,7 @@ TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh rtl/*/*.sv rtl/*.
 TB_CHECKERS ?= $(wildcard rtl/chk.f)
 TB_FLAGS   := --binary --timing -j 0 --assert --x-assign unique --x-initial unique \
               --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
-              --top-module tb_top +incdir+dv/tb +incdir+dv/tests \
-              -CFLAGS -O1
+              --top-module tb_top +incdir+dv/tb +incdir+dv/tests
 
 .PHONY: tb_build test_top $(addprefix tb_,$(TB_BUILDS))
 
@@ -20,7 +19,7 @@ $(addprefix tb_,$(TB_BUILDS)): tb_%: $(BUILD_DIR)/tb_%/obj/Vtb_top
 $(BUILD_DIR)/tb_%/obj/Vtb_top: $(TB_DEPENDS)
 	@mkdir -p $(BUILD_DIR)/tb_$*
 	@echo "== testbench $*"
-	@$(VERILATOR) $(TB_FLAGS) -Mdir $(BUILD_DIR)/tb_$*/obj -f rtl/$*.f \
+	@$(VBUILD) --opt -O1 -- $(TB_FLAGS) -Mdir $(BUILD_DIR)/tb_$*/obj -f rtl/$*.f \
 	  $(addprefix -f ,$(TB_CHECKERS)) $(TB_SOURCES) \
 	  > $(BUILD_DIR)/tb_$*/build.log 2>&1 \
 	  || (tail -20 $(BUILD_DIR)/tb_$*/build.log; rm -f $@; exit 1)

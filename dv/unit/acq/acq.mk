@@ -5,6 +5,12 @@ ACQ_BUILD  := $(BUILD_DIR)/unit_acq
 ACQ_SEEDS  := 1
 ACQ_BUILDS := large small
 ACQ_VECGEN := PYTHONPATH=dv/model $(PYTHON) -m wbmodel.acqvec
+ACQ_OPT    := -O1
+
+# the large build alone for a first pass over a mutant
+ifdef UNIT_QUICK
+ACQ_BUILDS := large
+endif
 
 # The small build shares the datapath, so it skips the long searches that the
 # large build runs and keeps the refusals, codes and bounds.
@@ -28,13 +34,13 @@ ACQ_FLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
 
 $(ACQ_BUILD)/large/Vtb_acq: $(ACQ_SRCS) dv/unit/acq/acq.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ACQ_FLAGS) -GNUM_BANDS=2 -GCODE_SLOTS=36 -Mdir $(@D) -o Vtb_acq \
+	$(VBUILD) --opt $(ACQ_OPT) -- $(ACQ_FLAGS) -GNUM_BANDS=2 -GCODE_SLOTS=36 -Mdir $(@D) -o Vtb_acq \
 	  $(ACQ_SRCS) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_acq_build_large"; exit 1; }
 
 $(ACQ_BUILD)/small/Vtb_acq: $(ACQ_SRCS) dv/unit/acq/acq.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(ACQ_FLAGS) -GNUM_BANDS=1 -GCODE_SLOTS=16 -Mdir $(@D) -o Vtb_acq \
+	$(VBUILD) --opt $(ACQ_OPT) -- $(ACQ_FLAGS) -GNUM_BANDS=1 -GCODE_SLOTS=16 -Mdir $(@D) -o Vtb_acq \
 	  $(ACQ_SRCS) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_acq_build_small"; exit 1; }
 

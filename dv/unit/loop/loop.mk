@@ -32,7 +32,7 @@ LOOP_PARAMS_small := -GNUM_CHANNELS=16 -GNUM_ARMS=3 -GNUM_BANDS=1
 $(LOOP_BUILD)/%/Vtb_loop: $(LOOP_SRCS) dv/unit/loop/loop.mk
 	@mkdir -p $(@D)
 	@echo "== build tb_loop $*"
-	@$(VERILATOR) $(LOOP_FLAGS) $(LOOP_PARAMS_$*) -Mdir $(@D) -o Vtb_loop $(LOOP_SRCS) \
+	@$(VBUILD) $(LOOP_FLAGS) $(LOOP_PARAMS_$*) -Mdir $(@D) -o Vtb_loop $(LOOP_SRCS) \
 	  >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_loop_build_$*"; exit 1; }
 

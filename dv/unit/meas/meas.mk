@@ -23,13 +23,13 @@ MEAS_FLAGS  := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 
 $(MEAS_BUILD)/large/Vtb_meas: $(MEAS_COMMON) dv/unit/meas/meas.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MEAS_FLAGS) -GNUM_CHANNELS=64 -GNUM_BANDS=2 -Mdir $(@D) -o Vtb_meas \
+	$(VBUILD) $(MEAS_FLAGS) -GNUM_CHANNELS=64 -GNUM_BANDS=2 -Mdir $(@D) -o Vtb_meas \
 	  $(MEAS_COMMON) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_meas_build_large"; exit 1; }
 
 $(MEAS_BUILD)/small/Vtb_meas: $(MEAS_COMMON) dv/unit/meas/meas.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(MEAS_FLAGS) -GNUM_CHANNELS=16 -GNUM_BANDS=1 -Mdir $(@D) -o Vtb_meas \
+	$(VBUILD) $(MEAS_FLAGS) -GNUM_CHANNELS=16 -GNUM_BANDS=1 -Mdir $(@D) -o Vtb_meas \
 	  $(MEAS_COMMON) >$(@D)/build.log 2>&1 \
 	  || { cat $(@D)/build.log; echo "FAIL unit_meas_build_small"; exit 1; }
 
