@@ -6,8 +6,8 @@
 
 Each mutant is applied to a copy of the repository under build/mutants and
 the row's test target runs there. A failing test kills the mutant. A mutant
-whose copy does not lint is reported as not building, and a wall-clock
-time-out is not a kill. With --ci only the units listed in
+whose copy does not elaborate in slang is reported as not building, and a
+wall-clock time-out is not a kill. With --ci only the units listed in
 dv/mutants/ci_units.txt run, a row that dv/mutants/waivers.txt lists is not
 run again, and the run fails on any other survivor or time-out.
 
@@ -30,6 +30,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -136,8 +137,9 @@ def first_pass(test, timeout):
 
 def run_one(row, timeout, keep):
     dest = WORK / row["id"]
+    start = time.time()
     try:
-        return mutate_and_test(row, dest, timeout)
+        return mutate_and_test(row, dest, timeout) + (time.time() - start,)
     finally:
         if not keep and dest.exists():
             shutil.rmtree(dest, ignore_errors=True)
@@ -154,8 +156,10 @@ def mutate_and_test(row, dest, timeout):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "wb_gnss_top",
-                           "-f", "rtl/large.f"], cwd=dest, capture_output=True, text=True)
+    # slang elaborates the large build in under a second, where a Verilator
+    # lint takes several. A compile error in the unit's build is caught below.
+    lint = subprocess.run(["slang", "--quiet", "--top", "wb_gnss_top", "-f", "rtl/large.f"],
+                          cwd=dest, capture_output=True, text=True)
     if lint.returncode != 0:
         return row["id"], "no build", lint.stdout[-2000:] + lint.stderr[-2000:]
 
@@ -203,6 +207,7 @@ def main():
     # In CI a waived row is decided already and is not run again.
     results = {r["id"]: "waived" for r in todo if args.ci and r["id"] in waivers}
     run = [r for r in todo if r["id"] not in results]
+    took = {}
 
     # Every test in use must pass unchanged before a failure can kill a mutant.
     tests = sorted({r["test"] for r in run})
@@ -218,8 +223,10 @@ def main():
         return 1
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, verdict, log in pool.map(lambda r: run_one(r, args.timeout, args.keep), run):
+        for ident, verdict, log, seconds in pool.map(
+                lambda r: run_one(r, args.timeout, args.keep), run):
             results[ident] = verdict
+            took[ident] = f"{seconds:4.0f} s"
             (WORK / f"{ident}.log").write_text(log)
 
     bad = 0
@@ -233,8 +240,8 @@ def main():
                 note = f" (waived: {waivers[row['id']]})"
             else:
                 bad += 1
-        print(f"{row['id']:4} {row['unit']:7} {verdict:9} {row['test']:12} {row['file']}:{row['line']}"
-              f"{note}")
+        print(f"{row['id']:4} {row['unit']:7} {verdict:9} {took.get(row['id'], '-'):>6} "
+              f"{row['test']:12} {row['file']}:{row['line']}{note}")
     killed = sum(1 for v in results.values() if v == "killed")
     print(f"{killed} killed, {len(todo) - killed} not killed, {bad} unwaived")
     return 1 if bad else 0
