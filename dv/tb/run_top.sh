@@ -118,14 +118,19 @@ run_one() {
     echo "FAIL model case $c missing" > "$dir/result"
     return
   fi
+  # The limit is processor time, so a loaded machine does not fail a case.
+  # A wall-clock limit of six times that still catches a hung process.
   # shellcheck disable=SC2086
-  timeout "$limit" "$binary" +test="$t" +case="$cases/$b/$c" +run_dir="$dir" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000 \
-    $(bounds_for "$b") $a > "$dir/log" 2>&1
+  ( ulimit -t "$limit"
+    exec timeout "$((limit * 6))" "$binary" +test="$t" +case="$cases/$b/$c" +run_dir="$dir" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000 \
+      $(bounds_for "$b") $a ) > "$dir/log" 2>&1
   local code=$?
   local took=$((SECONDS - start))
   if [[ $code -eq 124 ]]; then
-    echo "FAIL timeout after ${limit} s" > "$dir/result"
+    echo "FAIL timeout after $((limit * 6)) s" > "$dir/result"
+  elif [[ $code -eq 152 || $code -eq 137 ]]; then
+    echo "FAIL processor time limit of ${limit} s" > "$dir/result"
   elif grep -q "^TB RESULT: PASS" "$dir/log" && [[ $code -eq 0 ]] \
       && ! grep -q "%Error" "$dir/log"; then
     echo "PASS ${took} s" > "$dir/result"
