@@ -708,10 +708,11 @@ beyond a row's width get ERROR.
    0x100  SHADOW    RW   shadow row, with ``commit_target``
    0x140  LOOP      RW   loop row
    0x180  SEC       RW   secondary row
-   0x1C0  CMD       WO   1 = ENABLE, 2 = DISABLE; another value gets ERROR
+   0x1C0  CMD       WO   1 = ENABLE, 2 = DISABLE; another value gets ERROR;
+                         reads 0
    0x1C4  STATUS    RO   [1:0] state, [2] STOPPING, [3] COMMIT, [4] WAITING,
                          [11:8] CAUSE
-   0x1C8  COMMIT    WO   [4:0] group mask
+   0x1C8  COMMIT    WO   [4:0] group mask; reads 0
    0x200  TRACK     RO   tracking record of the visible half
    0x280  DATA      RO   data record of the visible half (large build)
    ====== ========= ==== ======================================================

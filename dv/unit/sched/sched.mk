@@ -30,7 +30,23 @@ SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv 
 SCHED_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                 --x-assign unique --x-initial unique +define+WB_RAM_MACROS --top-module tb_sched
 
+# channel page registers alone, large and small build
+CHAN_REGS_RUNS := 64 16small
+CHAN_REGS_SRCS := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv rtl/if/wb_reg_if.sv \
+                  rtl/if/wb_bank_word_if.sv rtl/common/wb_blk_diff.sv rtl/sched/wb_chan_regs.sv \
+                  dv/unit/sched/tb_chan_regs.sv
+CHAN_REGS_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+                    --x-assign unique --x-initial unique --top-module tb_chan_regs
+
 .PHONY: unit_sched
+
+$(SCHED_BUILD)/chan_regs_%/Vtb_chan_regs: $(CHAN_REGS_SRCS) dv/unit/sched/sched.mk
+	@mkdir -p $(SCHED_BUILD)/chan_regs_$*
+	@echo "== build tb_chan_regs $*"
+	@$(VBUILD) -- $(CHAN_REGS_VFLAGS) $(if $(findstring small,$*),-GNUM_ARMS=3 -GNUM_BANDS=1 -GCODE_SLOTS=16,) \
+	  -GNUM_CHANNELS=$(subst small,,$*) -Mdir $(SCHED_BUILD)/chan_regs_$* -o Vtb_chan_regs $(CHAN_REGS_SRCS) \
+	  >$(SCHED_BUILD)/chan_regs_$*/build.log 2>&1 \
+	  || { cat $(SCHED_BUILD)/chan_regs_$*/build.log; echo "FAIL unit_chan_regs_build_$*"; exit 1; }
 
 $(SCHED_BUILD)/%/Vtb_sched: $(SCHED_SRCS) dv/unit/sched/sched.mk
 	@mkdir -p $(SCHED_BUILD)/$*
@@ -40,8 +56,17 @@ $(SCHED_BUILD)/%/Vtb_sched: $(SCHED_SRCS) dv/unit/sched/sched.mk
 	  >$(SCHED_BUILD)/$*/build.log 2>&1 \
 	  || { cat $(SCHED_BUILD)/$*/build.log; echo "FAIL unit_sched_build_$*"; exit 1; }
 
-unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched)
-	@status=0; for n in $(SCHED_RUNS); do for seed in $(SCHED_SEEDS); do \
+unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched) \
+            $(foreach n,$(CHAN_REGS_RUNS),$(SCHED_BUILD)/chan_regs_$(n)/Vtb_chan_regs)
+	@status=0; for n in $(CHAN_REGS_RUNS); do \
+	  log=$(SCHED_BUILD)/chan_regs_$$n/seed1.log; echo "== tb_chan_regs $$n"; \
+	  $(SCHED_BUILD)/chan_regs_$$n/Vtb_chan_regs +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	    >$$log 2>&1; rc=$$?; grep "^   \|^ERROR" $$log | head -20; \
+	  sed -n "s#^CASE \([a-z_]*\) \(PASS\|FAIL\)#\2 \1/$$n#p" $$log; \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_chan_regs" $$log; then \
+	    status=1; echo "FAIL chan_regs_$$n"; else echo "PASS chan_regs_$$n"; fi; \
+	done; \
+	for n in $(SCHED_RUNS); do for seed in $(SCHED_SEEDS); do \
 	  echo "== tb_sched $$n channels seed $$seed"; \
 	  $(SCHED_BUILD)/$$n/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 	    >$(SCHED_BUILD)/$$n/seed$$seed.log 2>&1; rc=$$?; grep "^   \|^ERROR" $(SCHED_BUILD)/$$n/seed$$seed.log | head -20; \
