@@ -11,6 +11,7 @@ rtl/chk/wb_ingest_chk.sv
 rtl/chk/wb_loop_chk.sv
 rtl/chk/wb_meas_chk.sv
 rtl/chk/wb_sched_chk.sv
+rtl/chk/wb_sched_env_chk.sv
 rtl/chk/wb_dump_bind.sv
 rtl/chk/wb_engine_bind.sv
 rtl/chk/wb_host_bind.sv
@@ -18,5 +19,6 @@ rtl/chk/wb_ingest_bind.sv
 rtl/chk/wb_loop_bind.sv
 rtl/chk/wb_meas_bind.sv
 rtl/chk/wb_sched_bind.sv
+rtl/chk/wb_sched_env_bind.sv
 rtl/chk/wb_acq_chk.sv
 rtl/chk/wb_acq_bind.sv
