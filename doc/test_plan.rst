@@ -330,6 +330,116 @@ simulation. The head of the harness may step in any cycle, which is more
 often than the design's head does. The rows other than the position word of
 the dynamic row and the target of the shadow row are free values.
 
+2.1 Harness assumptions in simulation
+-------------------------------------
+
+Every assumption of the scheduler and shadow harnesses
+(``dv/formal/sched/wb_sched_formal.sv``) is asserted on the real environment
+of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
+binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
+test of both builds runs it. Three assumptions were already asserted by
+``wb_sched_chk`` and keep their assertions there. The table below gives each
+assumption with its assertion.
+
+.. table:: Harness assumptions and their assertions
+
+   =============================================== ===================================
+   Assumption of the harness                       Assertion
+   =============================================== ===================================
+   the head steps by at most one block a cycle     ``a_env_head_step``
+   one band                                        ``a_env_head_bands`` (both heads
+                                                   equal, large build)
+   ``THRESHOLD`` from 1 to THRESH_MAX              ``a_env_threshold``
+   the head stays within LAG_CAP blocks of the     ``a_env_lag_cap``
+   next block of every active channel
+   (``head_may_step``)
+   ENABLE, accepted or refused, only for an        ``a_env_enable_inactive``
+   INACTIVE channel
+   an accepted start block at most AHEAD_MAX       ``a_env_enable_start``
+   ahead of the head or at most HALT_LAG behind
+   a COMMIT only with no commit pending            ``a_env_commit_free``
+   a COMMIT target at or ahead of the head, at     ``a_env_commit_target``
+   most TARGET_AHEAD blocks (``commit_ahead``)
+   the head passes a pending target by fewer than  ``a_env_target_past``
+   TARGET_PAST blocks (``target_may_pass``)
+   the shadow row read at an apply holds the       ``a_shadow_target_kept``
+   committed target                                (``wb_sched_chk``)
+   the dynamic row read at a visit start holds     ``a_start_latest`` (``wb_sched_chk``)
+   the latest position
+   the loop assist reports done only for a         ``a_done_owed`` (``wb_sched_chk``)
+   channel whose dump landed
+   one context taken ahead of the issuing visit    ``a_env_one_waiting``
+   visits issue one after another in start order   ``a_env_issue_order``
+   visits end in start order                       ``a_env_end_order``
+   a visit issues only granted blocks              ``a_env_block_granted``
+   no block of a channel after its stop flag       ``a_env_stop_before_block``
+   a visit ends early only for a stop or a dump    ``a_env_end_cause``
+   a dump block is the last block of its visit     ``a_env_dump_last``
+   engine bank requests are granted at once        ``a_env_bank_grant``
+   engine bank reads return data in the next cycle ``a_env_bank_read``
+   =============================================== ===================================
+
+Three assumptions failed in the top-level tests when they were first
+asserted, and the harness was changed to the behaviour of the design.
+
+* A visit end was reported in the cycle after the last block. The engine
+  reports it through its end pipeline, after the next visit has started
+  issuing. Three visits were open at once in ``multi8``, ``overrun``,
+  ``shadow_commit`` and ``future_start``, and in ``multi8`` and ``overrun``
+  two of them waited for their end report while the third issued. The
+  assertion was first written as at most two open visits, and it failed in
+  those four tests. The harness engine now holds an
+  end report until a free input releases it, and at the latest until the
+  next visit ends, and its cover task reaches an end reported after the next
+  visit has issued a block.
+* LAG_CAP was HALT_LAG + 4. In ``overrun`` (``adc_clk`` at half the ``clk``
+  rate) the next block of a channel in flight was 504 blocks behind the
+  head, and ``overrun_400`` also failed. The ring keeps the 508 blocks behind the
+  head readable (section 4.3 of the interface specification), 12 past the
+  halt lag, so LAG_CAP is now HALT_LAG + 12 in the harness and 508 blocks in
+  the checker.
+* An accepted start block was less than HALT_LAG behind the head. The
+  channel page compares the start block with a head up to two cycles old,
+  so an ENABLE that it accepts can find the present head HALT_LAG blocks
+  ahead (section 5.2). The harness now accepts a start block up to HALT_LAG
+  behind. ``a_enable_start_limits`` of ``wb_sched_chk`` still requires less
+  than HALT_LAG.
+
+The harness is smaller than the builds, and the table below lists its
+limits and what stands for them at full size. The RTL under proof is the
+same as in the builds, with smaller parameters. The proofs are not repeated
+at full size, and the full-size values are checked only by the assertions
+in simulation.
+
+.. table:: Harness limits against the builds
+
+   ======================== ======= ============ ==========================================
+   Limit                    Harness Builds       At full size
+   ======================== ======= ============ ==========================================
+   channels                 4       64, 16       ``NUM_CHANNELS``, selection tree of 1
+                                                 stage against 3 and 2, checked by
+                                                 ``a_oldest_first`` and ``a_visit_bound``
+   bands                    1       2, 1         ``a_env_head_bands``
+   visit length             4       64           ``VISIT_LEN``, ``a_grant_range`` and
+                                                 ``a_env_block_granted``
+   halt lag                 12      496          ``HALT_LAG``
+   LAG_CAP                  24      508          ``a_env_lag_cap``
+   start block ahead        8       2,048        ``AHEAD_MAX``, ``a_env_enable_start``
+   position bits            6       13           ``POS_BITS``
+   write-back buffer        2       4            ``WB_DEPTH``; one end report waits in
+                                                 the harness, two were seen in the builds
+   ``THRESHOLD``            1 to 3  1 to 64      ``a_env_threshold``
+   TARGET_AHEAD             8       2^31 - 1     ``a_env_commit_target``
+   TARGET_PAST              32      2^31         ``a_env_target_past``
+   ======================== ======= ============ ==========================================
+
+The harness follows block indices in 8 bits, so LAG_CAP, AHEAD_MAX,
+TARGET_AHEAD and TARGET_PAST keep its compares exact, where the builds
+compare 32-bit indices modulo 2^32. Its head may step in any cycle, which
+covers the design's head of at most one step in 16 cycles. Its core reset
+is asserted only in the first cycle, while the top-level tests also reset
+the core under traffic, where the checker restarts with the design.
+
 3. Known issues
 ===============
 

@@ -12,8 +12,9 @@ module wb_sched_formal
     parameter  int AHEAD_MAX    = 8,
     parameter  int WB_DEPTH     = 2,
     parameter  int THRESH_MAX   = 3,
-    // the head never runs this far past a channel, as the ring margin allows
-    parameter  int LAG_CAP      = HALT_LAG + 4,
+    // the head never runs this far past a channel, because the ring keeps 12
+    // blocks past the halt lag readable, as in the builds
+    parameter  int LAG_CAP      = HALT_LAG + 12,
     localparam int LAG_W        = $clog2(HALT_LAG),
     localparam int IDX_W        = $clog2(NUM_CHANNELS),
     localparam int ACC_ROW_W    = NUM_ARMS * 2 * ACC_W,
@@ -44,6 +45,7 @@ module wb_sched_formal
     input logic any_ready,
     input logic any_issue,
     input logic any_dump,
+    input logic any_end_go,
 
     // loop assist
     input logic             any_loop_done,
@@ -255,14 +257,15 @@ module wb_sched_formal
   // ---------------------------------------------------------------------------
   // Enables follow the checks of the channel page: only an inactive channel,
   // with a start block inside the limits. The host wrote the start block into
-  // the dynamic row before the enable.
+  // the dynamic row before the enable. The check uses a head up to two cycles
+  // old, so a start block HALT_LAG behind the present head can pass.
   logic [TRACK_W-1:0] start_ahead;
   logic [TRACK_W-1:0] start_behind;
   logic               start_legal;
 
   assign start_ahead = any_start - head;
   assign start_behind = head - any_start;
-  assign start_legal = (start_ahead <= TRACK_W'(AHEAD_MAX)) || (start_behind < TRACK_W'(HALT_LAG));
+  assign start_legal = (start_ahead <= TRACK_W'(AHEAD_MAX)) || (start_behind <= TRACK_W'(HALT_LAG));
 
   assign enable_valid  = rst_n && any_enable && (own[any_enable_ch] == OWN_INACTIVE)
                          && (!any_enable_ok || start_legal);
@@ -323,6 +326,9 @@ module wb_sched_formal
   // ---------------------------------------------------------------------------
   // Engine: one setup slot, one visit issuing, ends in visit order
   // ---------------------------------------------------------------------------
+  // An end report waits for any_end_go, while the next visit may already
+  // issue, as the engine's end pipeline allows. It is reported at the latest
+  // when the next visit ends.
   logic                   setup_q;
   logic [      IDX_W-1:0] setup_ch_q;
   logic [    TRACK_W-1:0] setup_pos_q;
@@ -342,12 +348,14 @@ module wb_sched_formal
   logic                   issue_now;
   logic                   stop_now;
   logic                   last_now;
+  logic                   end_fire;
 
   assign visit.start_ready = rst_n && any_ready && !setup_q;
   assign start_take        = visit.start_valid && visit.start_ready;
   assign stop_now          = busy_q && visit.stop_mask[cur_ch_q];
   assign issue_now         = busy_q && !stop_now && any_issue;
   assign last_now          = issue_now && (any_dump || (left_q == VISIT_CNT_W'(1)));
+  assign end_fire          = end_q && (any_end_go || stop_now || last_now);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -355,7 +363,7 @@ module wb_sched_formal
       busy_q  <= 1'b0;
       end_q   <= 1'b0;
     end else begin
-      end_q <= 1'b0;
+      if (end_fire) end_q <= 1'b0;
 
       if (start_take) begin
         setup_q      <= 1'b1;
@@ -391,7 +399,7 @@ module wb_sched_formal
   assign visit.blk_valid      = issue_now;
   assign visit.blk_ch         = CH_W'(cur_ch_q);
   assign visit.blk_idx        = {any_row[BLK_IDX_W-1:TRACK_W], cur_pos_q};
-  assign visit.end_valid      = end_q;
+  assign visit.end_valid      = end_fire;
   assign visit.end_ch         = CH_W'(end_ch_q);
   assign visit.end_nblk       = end_nblk_q;
   assign visit.end_track_dump = end_dump_q;
@@ -415,7 +423,7 @@ module wb_sched_formal
       if (enable_valid && any_enable_ok) ref_pos[any_enable_ch] <= any_start;
       if (issue_now) ref_pos[cur_ch_q] <= ref_pos[cur_ch_q] + 1;
       if (start_take) open_q[visit.start_ch[IDX_W-1:0]] <= 1'b1;
-      if (end_q) open_q[end_ch_q] <= 1'b0;
+      if (end_fire) open_q[end_ch_q] <= 1'b0;
     end
   end
 
@@ -660,14 +668,15 @@ module wb_sched_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) visited_q <= '0;
-    else if (end_q) visited_q[end_ch_q] <= 1'b1;
+    else if (end_fire) visited_q[end_ch_q] <= 1'b1;
   end
 
   always_comb begin
     if (rst_n) begin
       cover (start_take && visited_q[visit.start_ch[IDX_W-1:0]]);
       cover (u_visit.rsp_q && u_visit.rsp_fwd_q);
-      cover (end_q && end_stop_q);
+      cover (end_fire && end_stop_q);
+      cover (end_fire && busy_q && (cur_pos_q != first_q));
       cover (land_valid && land_dump);
       cover (u_status.overrun_event);
       cover (wait_q[0] == 4'(SELECT_BOUND - 1));
