@@ -15,12 +15,11 @@ module tb_chan_regs;
   localparam int CORE_HALF_PS = 833;
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam int WORD_W = 32;
-  localparam int IDX_W = $clog2(NUM_CHANNELS);
 
   // fixed bank grant wait, so every repeat of an access decides in the same cycle
   localparam int ACK_WAIT = 2;
 
-  // step offsets from the check cycle; the spec allows a head up to two cycles old
+  // head step offsets from the check cycle, around the two cycles of head age
   localparam int STEP_FIRST = -3;
   localparam int STEP_LAST = 2;
 
@@ -142,9 +141,9 @@ module tb_chan_regs;
   // Time base
   // ---------------------------------------------------------------------------
   // The head takes its new value in cycle step_cycle, as a flop would.
-  int unsigned          step_cycle;
-  bit                   step_armed;
-  logic [BLK_IDX_W-1:0] head_set;
+  int unsigned                 step_cycle;
+  bit                          step_armed;
+  logic        [BLK_IDX_W-1:0] head_set;
 
   always @(posedge clk) begin
     if (step_armed && (cycle + 1 == step_cycle)) begin
@@ -223,8 +222,8 @@ module tb_chan_regs;
     regs.wdata = '0;
   end
 
-  task automatic access(input bit we, input logic [HADDR_W-1:0] addr, input logic [31:0] wdata,
-                        output logic [31:0] rdata, output bit err);
+  task automatic access (input bit we, input logic [HADDR_W-1:0] addr, input logic [31:0] wdata,
+                         output logic [31:0] rdata, output bit err);
     @(negedge clk);
     done_cycle  = 0;
     write_cycle = 0;
@@ -362,14 +361,14 @@ module tb_chan_regs;
       step_armed = 1'b1;
       head_set   = h0 + 1'b1;
     end
-    if (kind == KIND_TARGET) access(1'b1, page_addr(c, PAGE_COMMIT), 32'h1, rdata, err);
-    else access(1'b1, page_addr(c, PAGE_CMD), CMD_ENABLE, rdata, err);
+    if (kind == KIND_TARGET) access (1'b1, page_addr(c, PAGE_COMMIT), 32'h1, rdata, err);
+    else access (1'b1, page_addr(c, PAGE_CMD), CMD_ENABLE, rdata, err);
 
     if (kind == KIND_TARGET) begin
       ok = (commit_seen != commits_before);
       check_rel = ok ? int'(write_cycle - begin_cycle) - 1 : int'(done_cycle - begin_cycle) - 1;
-      expect_true(err == !ok, $sformatf("%s: commit response err %0b with commit_valid %0b",
-                                        kind_name(kind), err, ok));
+      expect_true(err == !ok, $sformatf(
+                  "%s: commit response err %0b with commit_valid %0b", kind_name(kind), err, ok));
       expect_true((bank_writes - writes_before) == (ok ? 1 : 0), $sformatf(
                   "%s: %0d shadow writes", kind_name(kind), bank_writes - writes_before));
     end else begin
@@ -410,9 +409,10 @@ module tb_chan_regs;
 
           // the check cycle of this access with a steady head
           run_command(kind, c, h0, v, NO_STEP, 0, ok, err, check_at);
-          expect_true(ok == accepted(kind, v, h0), $sformatf(
-                      "%s %0d from h0 %0d, steady head: accepted %0b", kind_name(kind),
-                      int'(v - h0), h0, ok));
+          expect_true(
+              ok == accepted(kind, v, h0), $sformatf(
+              "%s %0d from h0 %0d, steady head: accepted %0b", kind_name(kind), int'(v - h0), h0, ok
+              ));
 
           for (int step = STEP_FIRST; step <= STEP_LAST; step++) begin
             bit new_ok;
@@ -420,17 +420,36 @@ module tb_chan_regs;
             run_command(kind, c, h0, v, step, check_at, ok, err, check_rel);
             expect_true(check_rel == check_at, $sformatf(
                         "%s: check in cycle %0d of the access, %0d with a steady head",
-                        kind_name(kind), check_rel, check_at));
+                        kind_name(
+                            kind
+                        ),
+                        check_rel,
+                        check_at
+                        ));
             new_ok = accepted(kind, v, h0 + 1'b1);
             old_ok = accepted(kind, v, h0);
             if (step <= -2)
               expect_true(ok == new_ok, $sformatf(
                           "%s %0d from the new head, step at %0d: accepted %0b, expected %0b",
-                          kind_name(kind), int'(v - h0 - 1), step, ok, new_ok));
+                          kind_name(
+                              kind
+                          ),
+                          int'(v - h0 - 1),
+                          step,
+                          ok,
+                          new_ok
+                          ));
             else if (step >= 1)
               expect_true(ok == old_ok, $sformatf(
                           "%s %0d from the old head, step at %0d: accepted %0b, expected %0b",
-                          kind_name(kind), int'(v - h0), step, ok, old_ok));
+                          kind_name(
+                              kind
+                          ),
+                          int'(v - h0),
+                          step,
+                          ok,
+                          old_ok
+                          ));
             else
               expect_true(ok == new_ok || ok == old_ok, $sformatf(
                           "%s step at %0d: accepted %0b", kind_name(kind), step, ok));
@@ -465,10 +484,10 @@ module tb_chan_regs;
         strobes  = enable_seen + commit_seen + disable_seen;
         accesses = bank_reads + bank_writes;
         foreach (PAGE_WO[j]) begin
-          access(1'b0, page_addr(c, PAGE_WO[j]), $urandom, rdata, err);
+          access (1'b0, page_addr(c, PAGE_WO[j]), $urandom, rdata, err);
           expect_true(!err, $sformatf("ch %0d read of 0x%03x got ERROR", c, PAGE_WO[j]));
-          expect_true(rdata == '0, $sformatf("ch %0d read of 0x%03x returned %08x", c, PAGE_WO[j],
-                                             rdata));
+          expect_true(rdata == '0, $sformatf(
+                      "ch %0d read of 0x%03x returned %08x", c, PAGE_WO[j], rdata));
         end
         repeat (4) @(posedge clk);
         @(negedge clk);
@@ -487,9 +506,9 @@ module tb_chan_regs;
       foreach (PAGE_WO[j]) begin
         logic [31:0] rdata;
         bit          err;
-        access(1'b0, page_addr(NUM_CHANNELS, PAGE_WO[j]), '0, rdata, err);
-        expect_true(err, $sformatf("read of 0x%03x of channel %0d accepted", PAGE_WO[j],
-                                   NUM_CHANNELS));
+        access (1'b0, page_addr(NUM_CHANNELS, PAGE_WO[j]), '0, rdata, err);
+        expect_true(err, $sformatf(
+                    "read of 0x%03x of channel %0d accepted", PAGE_WO[j], NUM_CHANNELS));
       end
     end
   endtask
@@ -520,7 +539,7 @@ module tb_chan_regs;
     for (int k = 0; k < 3; k++) begin
       age_old_used[k] = 0;
       for (int s = 0; s <= STEP_LAST - STEP_FIRST; s++)
-        for (int d = 0; d < 3; d++) age_runs[k][s][d] = 0;
+      for (int d = 0; d < 3; d++) age_runs[k][s][d] = 0;
     end
 
     repeat (4) @(posedge clk);
@@ -538,9 +557,9 @@ module tb_chan_regs;
     test_head_age(NUM_CHANNELS - 1, BLK_IDX_W'(3));
     for (int k = 0; k < 3; k++) begin
       for (int s = 0; s <= STEP_LAST - STEP_FIRST; s++)
-        for (int d = 0; d < 3; d++)
-          expect_true(age_runs[k][s][d] > 0, $sformatf(
-                      "%s: no run with the step at %0d", kind_name(kind_e'(k)), s + STEP_FIRST));
+      for (int d = 0; d < 3; d++)
+      expect_true(age_runs[k][s][d] > 0, $sformatf(
+                  "%s: no run with the step at %0d", kind_name(kind_e'(k)), s + STEP_FIRST));
       $display("   %s: %0d runs took the older head", kind_name(kind_e'(k)), age_old_used[k]);
     end
     case_end();
