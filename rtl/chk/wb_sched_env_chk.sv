@@ -126,49 +126,58 @@ module wb_sched_env_chk
   // ---------------------------------------------------------------------------
   // The reference position is the next block of the channel: its start block,
   // then one past every block issued. A pending target counts the head steps
-  // past it in 33 bits, so a wrap of the block index cannot hide it.
+  // past it in 33 bits, so a wrap of the block index cannot hide it. A lag
+  // grows only when the head steps, so the channels are checked in those
+  // cycles alone, to keep the checker cheap.
   logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] ref_pos_q;
   logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] target_q;
   logic [NUM_CHANNELS-1:0][  BLK_IDX_W:0] past_q;
   logic [   NUM_BANDS-1:0][BLK_IDX_W-1:0] head_q;
+  logic [NUM_CHANNELS-1:0]                lag_over_q;
+  logic [NUM_CHANNELS-1:0]                past_over_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      past_q <= '0;
-      head_q <= head;
+      past_q      <= '0;
+      head_q      <= head;
+      lag_over_q  <= '0;
+      past_over_q <= '0;
     end else begin
       head_q <= head;
       if (enable_valid && enable_ok) ref_pos_q[enable_ch[IDX_W-1:0]] <= enable_start;
       if (blk_valid) ref_pos_q[blk_ch[IDX_W-1:0]] <= blk_idx + 1'b1;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        logic [BLK_IDX_W-1:0] past;
-        logic                 band_idx;
-        band_idx = (NUM_BANDS > 1) ? band[c] : 1'b0;
-        past     = head[band_idx] - target_q[c];
-        if (commit_valid && (commit_ch[IDX_W-1:0] == IDX_W'(c))) begin
-          target_q[c] <= commit_target;
-          past_q[c]   <= '0;
-        end else if (commit[c] && !past[BLK_IDX_W-1] && (head[band_idx] != head_q[band_idx])
-                     && (past_q[c] != '1)) begin
-          past_q[c] <= past_q[c] + 1'b1;
+      if (commit_valid) begin
+        target_q[commit_ch[IDX_W-1:0]] <= commit_target;
+        past_q[commit_ch[IDX_W-1:0]]   <= '0;
+      end
+
+      if (head != head_q) begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          logic                 band_idx;
+          logic [BLK_IDX_W-1:0] ref_next;
+          logic [BLK_IDX_W-1:0] behind;
+          logic [BLK_IDX_W-1:0] past;
+          band_idx = (NUM_BANDS > 1) ? band[c] : 1'b0;
+          ref_next = (blk_valid && (blk_ch[IDX_W-1:0] == IDX_W'(c))) ? blk_idx + 1'b1
+                                                                    : ref_pos_q[c];
+          behind = head[band_idx] - ref_next;
+          past = head[band_idx] - target_q[c];
+          lag_over_q[c] <= (own[c] != OWN_INACTIVE) && !behind[BLK_IDX_W-1]
+                           && (behind > BLK_IDX_W'(LAG_CAP));
+          past_over_q[c] <= commit[c] && (past_q[c] >= (BLK_IDX_W + 1)'(HALF_RANGE));
+          if (commit[c] && !past[BLK_IDX_W-1] && (past_q[c] != '1)
+              && !(commit_valid && (commit_ch[IDX_W-1:0] == IDX_W'(c))))
+            past_q[c] <= past_q[c] + 1'b1;
         end
       end
     end
   end
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel
-    logic [BLK_IDX_W-1:0] behind;
+  a_env_lag_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) lag_over_q == '0);
 
-    assign behind = head[(NUM_BANDS>1)?band[c] : 1'b0] - ref_pos_q[c];
-
-    a_env_lag_cap :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (own[c] != OWN_INACTIVE) && !behind[BLK_IDX_W-1] |-> behind <= BLK_IDX_W'(LAG_CAP));
-
-    a_env_target_past :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        commit[c] |-> past_q[c] < (BLK_IDX_W + 1)'(HALF_RANGE));
-  end
+  a_env_target_past :
+  assert property (@(posedge clk) disable iff (!rst_n) past_over_q == '0);
 
   // ---------------------------------------------------------------------------
   // Engine
