@@ -129,16 +129,16 @@ module wb_sched_env_chk
   // past it in 33 bits, so a wrap of the block index cannot hide it. A lag
   // grows only when the head steps, so the channels are checked in those
   // cycles alone, to keep the checker cheap.
-  logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] ref_pos_q;
-  logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] target_q;
-  logic [NUM_CHANNELS-1:0][  BLK_IDX_W:0] past_q;
+  logic [   BLK_IDX_W-1:0]                ref_pos_q   [NUM_CHANNELS];
+  logic [   BLK_IDX_W-1:0]                target_q    [NUM_CHANNELS];
+  logic [     BLK_IDX_W:0]                past_q      [NUM_CHANNELS];
   logic [   NUM_BANDS-1:0][BLK_IDX_W-1:0] head_q;
   logic [NUM_CHANNELS-1:0]                lag_over_q;
   logic [NUM_CHANNELS-1:0]                past_over_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      past_q      <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) past_q[c] <= '0;
       head_q      <= head;
       lag_over_q  <= '0;
       past_over_q <= '0;
@@ -187,35 +187,37 @@ module wb_sched_env_chk
   // issues the visits one after another and ends them in start order. It
   // issues only granted blocks, stops before the next block of a stopping
   // channel and ends a visit early only for a stop or a dump.
-  logic [NUM_CHANNELS-1:0]                  open_q;
-  logic [NUM_CHANNELS-1:0][VISIT_CNT_W-1:0] grant_q;
-  logic [NUM_CHANNELS-1:0][  VISIT_CNT_W:0] issued_q;
-  logic [NUM_CHANNELS-1:0][  BLK_IDX_W-1:0] last_blk_q;
-  logic [NUM_CHANNELS-1:0][    ORDER_W-1:0] order_q;
-  logic [     ORDER_W-1:0]                  starts_q;
-  logic [     ORDER_W-1:0]                  ends_q;
-  logic [     ORDER_W-1:0]                  issuing_q;
-  logic [      OPEN_W-1:0]                  waiting_count;
-  logic [     ORDER_W-1:0]                  issue_step;
-  logic                                     start_take;
+  logic [NUM_CHANNELS-1:0] open_q;
+  logic [ VISIT_CNT_W-1:0] grant_q    [NUM_CHANNELS];
+  logic [   VISIT_CNT_W:0] issued_q   [NUM_CHANNELS];
+  logic [   BLK_IDX_W-1:0] last_blk_q [NUM_CHANNELS];
+  logic [     ORDER_W-1:0] order_q    [NUM_CHANNELS];
+  logic [     ORDER_W-1:0] starts_q;
+  logic [     ORDER_W-1:0] ends_q;
+  logic [     ORDER_W-1:0] issuing_q;
+  logic [     ORDER_W-1:0] issue_step;
+  logic                    start_take;
+  logic                    first_blk;
+  logic                    empty_end;
+
+  // open visits that have issued no block yet
+  logic [      OPEN_W-1:0] waiting_q;
 
   assign start_take = start_valid && start_ready;
   assign issue_step = order_q[blk_ch[IDX_W-1:0]] - issuing_q;
-
-  always_comb begin
-    waiting_count = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++)
-    waiting_count = waiting_count + OPEN_W'(open_q[c] && (issued_q[c] == '0));
-  end
+  assign first_blk  = blk_valid && (issued_q[blk_ch[IDX_W-1:0]] == '0);
+  assign empty_end  = end_valid && (issued_q[end_ch[IDX_W-1:0]] == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q    <= '0;
-      issued_q  <= '0;
       starts_q  <= '0;
       ends_q    <= '0;
       issuing_q <= '0;
+      waiting_q <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) issued_q[c] <= '0;
     end else begin
+      waiting_q <= waiting_q + OPEN_W'(start_take) - OPEN_W'(first_blk) - OPEN_W'(empty_end);
       if (blk_valid) begin
         issued_q[blk_ch[IDX_W-1:0]]   <= issued_q[blk_ch[IDX_W-1:0]] + 1'b1;
         last_blk_q[blk_ch[IDX_W-1:0]] <= blk_idx;
@@ -237,7 +239,7 @@ module wb_sched_env_chk
 
   // a start finds at most one earlier visit that has not issued a block
   a_env_one_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> waiting_count <= OPEN_W'(1));
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> waiting_q <= OPEN_W'(1));
 
   // a block belongs to the visit of the last block or to a later one
   a_env_issue_order :
