@@ -391,7 +391,11 @@ asserted, and the harness was changed to the behaviour of the design.
   those four tests. The harness engine now holds an
   end report until a free input releases it, and at the latest until the
   next visit ends, and its cover task reaches an end reported after the next
-  visit has issued a block.
+  visit has issued a block. ``formal_sched_bound_prove`` keeps the prompt end
+  report (define ``PROMPT_END``), because with late end reports the same proof
+  took 500 s of processor time in one run and had not finished after 29
+  minutes in a second. That proof is the task ``bound_late_prove`` of
+  ``dv/formal/sched/sched.sby``, which ``make test`` does not run.
 * LAG_CAP was HALT_LAG + 4. In ``overrun`` (``adc_clk`` at half the ``clk``
   rate) the next block of a channel in flight was 504 blocks behind the
   head, and ``overrun_400`` also failed. The ring keeps the 508 blocks behind the

@@ -1,6 +1,7 @@
 [tasks]
 blocks_prove
 bound_prove
+bound_late_prove
 retire_prove
 reach_cover
 
@@ -9,6 +10,8 @@ blocks_prove: mode prove
 blocks_prove: depth 6
 bound_prove: mode prove
 bound_prove: depth 8
+bound_late_prove: mode prove
+bound_late_prove: depth 8
 retire_prove: mode prove
 retire_prove: depth 6
 reach_cover: mode cover
@@ -17,12 +20,14 @@ reach_cover: depth 24
 [engines]
 blocks_prove: smtbmc bitwuzla
 bound_prove: abc pdr
+bound_late_prove: abc pdr
 retire_prove: smtbmc bitwuzla
 reach_cover: smtbmc yices
 
 [script]
 blocks_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS --top wb_sched_formal -f files.f
-bound_prove: read_slang -U SYNTHESIS -D PROVE_BOUND --top wb_sched_formal -f files.f
+bound_prove: read_slang -U SYNTHESIS -D PROVE_BOUND -D PROMPT_END --top wb_sched_formal -f files.f
+bound_late_prove: read_slang -U SYNTHESIS -D PROVE_BOUND --top wb_sched_formal -f files.f
 retire_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS -D PROVE_RETIRE --top wb_sched_formal -f files.f
 reach_cover: read_slang -U SYNTHESIS -D COVER_SCHED --top wb_sched_formal -f files.f
 prep -top wb_sched_formal

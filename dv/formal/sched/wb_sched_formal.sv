@@ -355,7 +355,12 @@ module wb_sched_formal
   assign stop_now          = busy_q && visit.stop_mask[cur_ch_q];
   assign issue_now         = busy_q && !stop_now && any_issue;
   assign last_now          = issue_now && (any_dump || (left_q == VISIT_CNT_W'(1)));
-  assign end_fire          = end_q && (any_end_go || stop_now || last_now);
+`ifdef PROMPT_END
+  // end reported in the cycle after the last block, for the shorter bound proof
+  assign end_fire = end_q;
+`else
+  assign end_fire = end_q && (any_end_go || stop_now || last_now);
+`endif
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
