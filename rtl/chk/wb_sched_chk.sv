@@ -422,10 +422,12 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid && enable_ok |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);
 
+  // The check used a head up to two cycles old, so the present head may be
+  // one block further on and a start block exactly HALT_LAG behind it.
   a_enable_start_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid && enable_ok |-> (enable_ahead <= BLK_IDX_W'(AHEAD_MAX))
-      || (enable_ahead > BLK_IDX_W'(-HALT_LAG)));
+      || (enable_ahead >= BLK_IDX_W'(-HALT_LAG)));
 
   // ---------------------------------------------------------------------------
   // Selection
