@@ -190,6 +190,15 @@ bit. Each also reads every field of the final loop row.
                                           outside the head-age margins of the
                                           interface specification, the write
                                           timed to a ``HEAD_L1`` step
+   probe_7                          large random channel programming against the    pass
+                                          model (section 2.1), seed 7
+   probe_11_small                   small the same, seed 11                         pass
+   probe_early_run                  large RUN written 49 cycles after power-on,     fails,
+                                          inside the start-up handshake             known
+   secondary_short                  large secondary codes of two and three chips    pass
+   acq_l5_only                      large a search with L5 captured alone at the    pass
+                                          shortest coherent length, refused
+                                          ``ACQ_CMD`` and ``MEAS_CMD`` values
    ================================ ===== ========================================= ======
 
 The status is that of the last run of ``make test_top`` against the

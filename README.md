@@ -1,7 +1,8 @@
 # Whitebeam-GNSS
 
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
-baseband in SystemVerilog. One time-multiplexed correlator engine at 600 MHz serves every
+baseband in SystemVerilog. This is release 1.0, and its `ID` register reads
+0x5742_0100. One time-multiplexed correlator engine at 600 MHz serves every
 channel, eight samples of one channel per cycle, and every channel's state
 lives in SRAM banks between visits. The large build has 64 channels, six arms
 (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands. The small
@@ -82,16 +83,17 @@ These work in this release and are covered by the tests:
 ## Use
 
 ```
-make lint          # Verilator -Wall and slang on the large, large-32 and small builds and the block wrappers
+make lint          # Verilator -Wall and slang on every build, the block wrappers and the engine's lint tops; generated header and tables against their generator
 make elab          # Yosys elaboration: latches, loops, undriven and multiply driven nets
 make test          # every unit and top-level test and every proof, ending with 'N passed, M failed'
-make formal        # SymbiYosys proofs, one line each (also run by make test)
+make formal        # SymbiYosys proofs, one line each (also run by make test, one target per proof)
 make mutants       # the mutant table of deliberate test bugs
-make model         # Murphi models of the channel-state protocol (outside CI, apt package rumur)
+make model         # Murphi models of the channel-state protocol (outside CI, needs rumur and cpp)
 make synth         # ASAP7 synthesis and timing of the builds (outside CI)
 make pnr           # layout of the hardened blocks of the large build (outside CI), BLOCK=engine for one
 make gls           # synthesized large netlist in the top-level testbench and a reset from X in Icarus (outside CI, after make synth)
 make coverage      # line, branch, toggle and covergroup coverage of every test (outside CI)
+make probe SEEDS=N # random channel programming against the model, N seeds per build (outside CI)
 make loop_jitter   # PLL jitter of the bit-exact loop model at 45 dB-Hz, replayed on the RTL loop assist (outside CI)
 make acq_detect    # detection and false-alarm rates of the model's L1 C/A search (outside CI)
 make unit_acq_full # a full L1 C/A acquisition search on the unit (outside CI)
@@ -101,12 +103,15 @@ make pull_in       # a 300 ms pull-in from a 50 Hz offset with lock checks (outs
 
 CI runs `bash .ci/run`, which calls `make lint`, `make elab`, `make test` and
 the mutants of the units listed in `dv/mutants/ci_units.txt`. The file lists
-of the builds are `rtl/large.f`, `rtl/large32.f` and `rtl/small.f`, the bound
-checkers are in `rtl/chk.f`, and the layout wrappers in `rtl/blocks.f`. A
-test that fails and is listed in `dv/known_issues.txt` is reported as known
-and does not fail the run. The large build is laid out block by block
-(engine, scheduler and acquisition unit, each from its own configuration in
-`syn/blocks/`), as `doc/layout.rst` describes.
+of the builds are `rtl/large.f`, `rtl/large32.f` and `rtl/small.f`, each
+naming its configuration package and including `rtl/design.f`, the sources
+that every build shares. The bound checkers are in `rtl/chk.f` and the
+layout wrappers in `rtl/blocks.f`. A test that fails and is listed in
+`dv/known_issues.txt` is reported as known and does not fail the run. A
+top-level case is limited by processor time (`TB_TIMEOUT`, 240 s), with a
+wall-clock backstop of six times that. The large build is laid out block by
+block (engine, scheduler and acquisition unit, each from its own
+configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 
 ## Layout
 
@@ -125,21 +130,25 @@ and does not fail the run. The large build is laid out block by block
 
 ## Measured results
 
-A figure taken from the model rather than the RTL says so, and a figure that
-was measured before the last changes to the RTL says which.
+Every figure below was measured on the RTL of release 1.0. The runs outside
+CI (`make synth`, `make gls`, `make accept`, `make loop_jitter`, `make
+unit_acq_full`, `make coverage`) were made before the last RTL change, which
+moved the start block check of a refused ENABLE to its place in the cause
+order (a few cells of the channel registers), and they were not repeated
+after it. A figure taken from the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 660 passed, 0 failed, no known failures | all pass | `make test` |
+| Top-level and unit tests, proofs | @@TEST@@ | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
-| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot). Run before the row sizing, the shared helpers and the flip-flop stores were merged | worst lag under 2,048 samples, lock bounds of the test plan | `make accept` (outside CI, 51 minutes of processor time) |
-| Pull-in from a 50 Hz carrier offset on L1 C/A | frequency error below 2 Hz after 60 ms; after 300 ms 0.87 Hz, 3.9 degrees, 0.021 chips; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in` (outside CI), `make test` (`loop_pull_in_lock`) |
+| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept` (outside CI, about 49 minutes of processor time) |
+| Pull-in from a 50 Hz carrier offset on L1 C/A | frequency error below 2 Hz after 60 ms; after 300 ms 0.87 Hz, 3.9 degrees, 0.021 chips; the 20 ms short form passes its bounds. The 300 ms run was not repeated on release 1.0 | lock bounds of the test plan | `make pull_in` (outside CI), `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter` (outside CI) |
 | L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect` (outside CI) |
-| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes of 5,625 cycles; not repeated after the delay line of the replica streams was rebuilt | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |
+| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
 | Memory-code fill with the host and 8 memory-code channels on the code RAM | 747 cycles | at most 10,240 | `make test` (`acq_busy_fill`) |
@@ -147,73 +156,83 @@ was measured before the last changes to the RTL says which.
 | Measurement record word read wait states | 8 by design, at most 5 seen | a constant | `make test` (`unit_meas`, `meas_scan_margin`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +401 ps large, +384 ps large-32, +406 ps small, no endpoint under 250 ps | 250 ps or more | `make synth` |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +456 ps large, +497 ps large-32, +530 ps small, no endpoint under 250 ps | 250 ps or more | `make synth` |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core, +1,511 ps out of it, +1,863 ps inside the ADC domain, large build only | 0 ps or more | `syn/sta.tcl` on the large netlist of `make synth` |
 | Flip-flops per added channel | 31.3 (28,260 at 64 channels, 27,258 at 32) | at most 32 | `make synth` |
-| Cells and macros | 205,139 cells and 49 macros large, 156,731 cells and 37 macros small (the write-back buffer and accumulator start values are flip-flops again, 26 macros fewer) | | `make synth` |
-| Layout of the engine block after the clock tree (placed wires, with the register-file macros of the accumulator start values) | setup WNS -571 ps on paths through the block boundary, +351 ps register to register; hold WNS +0.006 ps at BC; skew 54 ps; 54,266 cells; not routed | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
-| Gate-level runs of the synthesized large netlist (with the register-file macros of the previous release) | `l1_ca` and `accept_gate` bit for bit against the model; reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, about 45 minutes) |
-| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached | proof | `make formal`, in `make test` |
-| Line and branch coverage per unit, after three written exclusions (measured before the last RTL merges) | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 119 of 128 bins | 90 % lines and branches | `make coverage` (outside CI) |
+| Cells and macros | 206,200 cells and 49 macros large, 189,847 and 49 large-32, 156,307 and 37 small | | `make synth` |
+| Layout of the engine block with the agreed port budgets | @@PNR@@ | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
+| Gate-level runs of the synthesized large netlist | `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks); reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, build 38 minutes and 4.4 GB) |
+| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
+| Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason | 90 % lines and branches | `make coverage` (outside CI) |
+| Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case kept as a known issue | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 3 waived as equivalent by reading (M09, M69, M84) | every row | `make mutants-ci` (in `.ci/run`) |
-| CI on 2 cores | 59.1 minutes: 27.1 for lint, elab and test and 32.1 for the mutants, measured side by side on two pairs of cores. A whole run before the acquisition watchdog was tightened took 63.9 minutes beside a layout run | within 60 minutes | `taskset -c 0,1 bash .ci/run` and its two parts |
+| CI on 2 cores | @@CI@@ | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
-These are the open items of this release, a line and a reason each.
+These are the open items of release 1.0, a line and a reason each.
 
-1. No block of the layout is routed yet. The engine block reached the clock
-   tree (`make pnr BLOCK=engine`), the scheduler and the acquisition unit
-   have not been laid out, the top is not assembled, and DRC, antenna and
-   routed timing at WC and BC are not shown. The routed netlist has not
-   been run in `make gls`.
-2. The scheduler's stop mask reaches the sample ring's read enable through
-   the engine in one cycle (`visit_stop_mask` to `ring_rd_en`), so no
-   boundary budget of the hardened blocks meets it: -571 ps in the engine
-   block after the clock tree. It meets the clock in the flat build.
-3. The FIFO data words cross from `adc_clk` to `clk` without a timed path,
-   because the clock group removes every path between the clocks, and the
-   constraints time the ADC domain at 45 MHz although the specification
-   allows half the core clock. The integration guide gives the constraint a
-   chip should add, and the block's flow has not been run with it.
-4. The acquisition unit (56,900 cells) is still larger than the tracking
-   engine (44,780), although the rebuilt delay line took 11,162 cells out.
+1. Layout: @@LAYOUT@@ The scheduler and the acquisition unit have not
+   been laid out, the top is not assembled from the blocks, and the routed
+   netlist has not been run in `make gls`.
+2. The agreed port budgets of `syn/blocks/block.sdc` (the stop mask from
+   the scheduler's register, the engine's ring and code RAM ports one level
+   of logic from their macros) hold only while the top keeps those far sides
+   as they are. The top has not been assembled to show it.
+3. The clock-crossing constraints and the ADC clock at half the core clock
+   were timed on the large netlist only, before placement. The large-32 and
+   small netlists were not timed with them.
+4. The acquisition unit is still larger than the tracking engine, although
+   the rebuilt delay line took 11,162 cells out.
 5. The code window budget of the engine against the host and fill slots at
    the code RAM leaves one cycle in 13 for the window's own read, and rests on
    the AHB slave taking a code RAM access at most once in five cycles. The
    worst alignment is shown by reasoning, and the stress run uses a fixed
    refusal pattern.
-6. Coverage was measured before the row sizing, the shared helpers and the
-   flip-flop stores were merged. Eighteen cover points of the test plan have
-   no covergroup yet, the top-level build has no toggle coverage, and two
-   reachable gaps have no test (a host read of the write-only CMD and COMMIT
-   words, and one line of the carrier NCO).
-7. The scheduler proofs keep a harness model of the channel registers and
-   the banks. The channel registers are proven alone. The harness's size
-   limits (8-bit block indices, windows of 16 and 32 blocks) are not checked
-   in simulation, and a commit stored after the head has passed its target
-   is not proven.
-8. `head_age` tests the ENABLE and COMMIT margins one block inside and
-   outside the values where the outcome depends on the head's age, not at
-   those values.
-9. In `accept_short` the L5 phase bound is 157 degrees and the 20 ms pull-in
-   checks no phase, so the short runs say little about carrier phase lock.
-10. The acquisition unit's split adds register their carry into the next
+6. Coverage was measured before the enable cause order fix and before the
+   unit test of the write-only `CMD` and `COMMIT` reads was added, so the
+   report still lists those reads as not covered. 21 covergroup bins are not
+   hit (test plan, section 6.6), among them an ENABLE or COMMIT to a stopping
+   channel, a commit target one block after the dump block and an ADC FIFO
+   overflow at the top level. The top-level build has no toggle coverage.
+7. The scheduler proofs run a harness of 4 channels, one band and 8-bit
+   block indices (test plan, section 2.2). Every harness assumption is
+   asserted in the top-level tests, but the proofs are not repeated at full
+   size. The bound proof with late visit end reports (`bound_late_prove`)
+   runs outside `make test`, because it took 500 s in one run and did not
+   finish in 29 minutes in another. `a_commit_target_ahead` and
+   `a_env_commit_target` are narrower than the specification when a commit
+   targets the head itself and the head steps before it is stored; no test
+   reaches that case.
+8. `probe_early_run` fails and is listed in `dv/known_issues.txt`. RUN
+   written 49 core cycles after power-on, inside the start-up handshake,
+   starts block 0 six samples after the latency of section 4.2. Section 3.4
+   of the specification bounds that start but does not make it exact, so the
+   case expects a latency that the specification does not promise. The probe
+   itself waits 400 cycles before RUN.
+9. The probe places a DISABLE only away from dumps, never uses the loop
+   assist, never runs a search to DONE and reads records only at the end of
+   a run (test plan, section 2.1).
+10. In `accept_short` the L5 phase bound is 157 degrees and the 20 ms
+    pull-in checks no phase, so the short runs say little about carrier
+    phase lock.
+11. The acquisition unit's split adds register their carry into the next
     cycle and are not carry-select adders, so they do not use the shared
     adder `wb_add_split`.
-11. Each band FIFO holds its eight words in flip-flops inside
+12. Each band FIFO holds its eight words in flip-flops inside
     `wb_async_fifo` rather than behind a RAM wrapper.
-12. The mutants M09, M69 and M84 survive and are waived, because none can
+13. The mutants M09, M69 and M84 survive and are waived, because none can
     change a result (`dv/mutants/waivers.txt`). CI does not run them again.
     That is one waiver above the limit of two. No eqy or mcy proof of M84
     was made, and its reason holds by reading only.
-13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
+14. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
-14. The re-enable refusal of a channel with a pending missed record
+15. The re-enable refusal of a channel with a pending missed record
     (`meas_enable_pending`) can be hit from the bus only for a channel that
     the scan has not yet reached, and the small build's scan ends too soon
     for it, so the small build is not covered at the top level.
-15. CI takes 59.1 of its 60 minutes on two cores, so the next addition
-    needs a cut elsewhere (for example fewer seeds of `unit_sched`).
-16. Not repeated on the final RTL: `make accept`, `make unit_acq_full`,
-    `make gls`, `make coverage` and the layout, as the table above says.
+16. The mutant runner checks that a mutated copy still elaborates with
+    slang, so a mutant that slang accepts and the unit's Verilator build
+    refuses is reported as not built rather than killed.
+17. `syn/run_synth.sh` and `syn/run_pnr.sh` repeat their flow function.
