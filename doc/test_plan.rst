@@ -224,6 +224,16 @@ first dump at or after the target, and the model's records and final rate
 row include its new carrier word from that dump on. The case runs 1,200
 blocks (about 300 us of simulated time, 8 s on one core).
 
+The exact margins are tested on the channel registers alone, in both builds,
+by ``chan_regs_head_age`` of ``unit_sched`` (``dv/unit/sched/tb_chan_regs.sv``).
+It places ENABLE start blocks at H + 2,048 and H - 496 and a COMMIT target at
+H, each one block inside, exactly at and one block outside the margin, and
+steps the head from three cycles before to two cycles after the check. A
+step two cycles before the check and a step one cycle after it must give the
+outcomes of the tables, and the steps between may give either. The same
+testbench's ``chan_regs_write_only_reads`` reads ``CMD`` and ``COMMIT`` of
+several channels in every ownership state and expects OKAY and zero.
+
 The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
 write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
 blocks. Each prints its own ``PASS`` or ``FAIL`` line, which
