@@ -165,73 +165,60 @@ the engine and the sample ring or code RAM macros, breaks the budget.
 4. Results
 ==========
 
-The engine is the only block that has been taken through placement and the
-clock tree so far. Its run of ``make pnr BLOCK=engine`` had not finished
-global routing when this release was made, so no routed figure, DRC count or
-antenna count is given for any block. The figures below are the flow's own
-metrics after the clock tree (``4_1_cts.json``), with parasitics estimated
-from placement, and the step logs of the same run.
+The engine has been laid out twice, and no block has been routed to the end.
+The first run used the general port share of section 3 on every port and the
+register-file macros of the accumulator start values. It reached the clock
+tree with a setup WNS of -571 ps on the feedthrough of section 3 and +351 ps
+register to register, and its detailed routing was stopped at its third
+iteration. The second run of ``make pnr BLOCK=engine`` used the agreed port
+budgets, no setup repair limit after the clock tree, the flip-flop start
+values of section 6 and five cores. The figures below are the flow's own
+metrics of that run (``4_1_cts.json`` and ``5_1_grt.json``), with parasitics
+estimated from placement after the clock tree and from the global routes
+after global routing. Its detailed routing had not finished when this
+release was made, so no routed figure, DRC count or antenna count is given.
 
-.. table:: Engine block after the clock tree
+.. table:: Engine block, second run
 
-   =============================== ============ ==================
-   Figure                          Engine       Target
-   =============================== ============ ==================
-   Cells                           54,266
-   Macros                          7
-   Cell and macro area (um2)       7,875.6
-   Core area (um2)                 18,466.4
-   Utilization                     42.6%
-   Setup WNS, worst corner         -571.2 ps    0 ps or more
-   Setup TNS, worst corner         -634,752 ps
-   Hold WNS, worst corner          +0.006 ps    0 ps or more
-   Hold TNS, worst corner          0 ps
-   Clock skew, setup               53.8 ps
-   Clock skew, hold                72.4 ps
-   Hold buffers inserted           632
-   =============================== ============ ==================
+   =============================== ============== ============== ==============
+   Figure                          After the      After global   Target
+                                   clock tree     routing
+   =============================== ============== ============== ==============
+   Cells                           57,021         57,021
+   Macros                          0              0
+   Core area (um2)                 18,378.4       18,378.4
+   Utilization                     42.2%          42.2%
+   Setup WNS                       -0.7 ps        -53.1 ps       0 ps or more
+   Setup TNS                       -0.7 ps        -486.8 ps
+   Endpoints failing setup         1              18
+   Hold WNS                        +13.1 ps       -9.1 ps        0 ps or more
+   Hold TNS                        0 ps           -1,029.3 ps
+   Endpoints failing hold          0              321
+   Clock skew, setup               43.4 ps        34.1 ps
+   Clock skew, hold                64.0 ps        41.5 ps
+   =============================== ============== ============== ==============
 
-The split of the setup figure below was read with OpenSTA from the same
-clock tree database outside ``make pnr``, by path class and corner.
+Global routing made the setup and hold figures worse by the wire parasitics
+that placement does not estimate, and the repair after global routing is
+skipped (section 2), so these misses reach detailed routing unrepaired.
 
-.. table:: Engine worst paths after the clock tree
+The step times and peak memory of the second run are listed below. The
+machine was shared with seven other jobs, at a load average of 24 to 35 on
+eight cores until detailed routing began.
 
-   ====================== ======== ==========================================
-   Class                  Slack    Path
-   ====================== ======== ==========================================
-   Register to register   +351 ps  correlator offset register
-   at WC                           (``b3_pe_ofs``) to a partial sum, 19
-                                   levels
-   Input to output at WC  -571 ps  ``visit_stop_mask`` to ``ring_rd_en``
-   Register to output at  -252 ps  to ``code_addr[12]``
-   WC
-   Input to register at   -262 ps  to the tracking code window
-   WC                              (``u_track_window``)
-   Hold at BC             +7 ps    accumulator start address to its register
-                                   file
-   ====================== ======== ==========================================
-
-The worst register-to-register path meets the clock with 351 ps to spare,
-and the worst failing paths of every class cross the block boundary, so
-they are budget misses (section 3). The clock tree's insertion delay is about
-400 ps at WC, above the 300 ps that the port delays assume.
-
-The step times and peak memory of the run are listed below. The clock tree
-step is the last of three runs (sections 2 and 3 give the reasons), and the
-floorplan the second of two. The machine was shared, with a load average of
-15 to 21 on eight cores during placement and routing.
-
-.. table:: Engine run time and memory by step
+.. table:: Engine run time and memory by step, second run
 
    ======================== ========== ============
    Step                     Time (s)   Peak memory
    ======================== ========== ============
-   Synthesis                261        0.40 GB
-   Floorplan and macros     286        0.52 GB
-   Global placement         650        0.98 GB
-   Resizing                 243        0.65 GB
-   Detailed placement       260        0.82 GB
-   Clock tree               282        0.93 GB
+   Synthesis                241        0.43 GB
+   Floorplan and macros     176        0.57 GB
+   Global placement         807        1.15 GB
+   Resizing                 379        0.72 GB
+   Detailed placement       624        0.89 GB
+   Clock tree               374        1.01 GB
+   Global routing           3,061      1.57 GB
+   Detailed routing         not ended  15.6 GB seen
    ======================== ========== ============
 
 5. Acquisition area by sub-unit
@@ -306,16 +293,16 @@ write-back buffer's macros (1,941 um2) would be the smaller of the two. Both
 stores are therefore built from flip-flops: the RAM wrapper ``wb_ram_1r1w``
 takes ``MACRO("flops")`` for a flip-flop array with the macro's one-cycle
 read, and ``rtl/sched/wb_sched_visit.sv`` and ``rtl/engine/wb_accum.sv`` use
-it. The engine block's layout figures in section 4 were taken with the
-macros, before this change.
+it. The first engine run of section 4 was taken with the macros, the second
+with the flip-flops.
 
 7. Not run
 ==========
 
 The following has not been run, and this document gives no figure for it:
 
-- global and detailed routing, the DRC and antenna checks, the routed
-  timing at WC and BC and the abstract of the engine
+- the end of detailed routing, the DRC and antenna checks, the routed timing
+  at WC and BC and the abstract of the engine
 - the layout of the scheduler and of the acquisition unit, whole or unit by
   unit
 - the assembly of the top from the block abstracts, which needs a top file

@@ -139,7 +139,7 @@ after it. A figure taken from the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | @@TEST@@ | all pass | `make test` |
+| Top-level and unit tests, proofs | 670 passed, 0 failed, 1 known failure (`probe_early_run`) | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -160,19 +160,24 @@ after it. A figure taken from the model rather than the RTL says so.
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core, +1,511 ps out of it, +1,863 ps inside the ADC domain, large build only | 0 ps or more | `syn/sta.tcl` on the large netlist of `make synth` |
 | Flip-flops per added channel | 31.3 (28,260 at 64 channels, 27,258 at 32) | at most 32 | `make synth` |
 | Cells and macros | 206,200 cells and 49 macros large, 189,847 and 49 large-32, 156,307 and 37 small | | `make synth` |
-| Layout of the engine block with the agreed port budgets | @@PNR@@ | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
+| Layout of the engine block with the agreed port budgets | after the clock tree: setup WNS -0.7 ps at one endpoint, hold WNS +13.1 ps, skew 43 ps, 57,021 cells and no macros, utilization 42.2 %; after global routing: setup WNS -53 ps at 18 endpoints, hold WNS -9.1 ps; detailed routing had not finished when this release was made, so no routed, DRC or antenna figure is given | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
 | Gate-level runs of the synthesized large netlist | `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks); reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, build 38 minutes and 4.4 GB) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason | 90 % lines and branches | `make coverage` (outside CI) |
 | Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case kept as a known issue | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 3 waived as equivalent by reading (M09, M69, M84) | every row | `make mutants-ci` (in `.ci/run`) |
-| CI on 2 cores | @@CI@@ | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI on 2 cores | 43.5 minutes on a clean clone with an empty HOME: lint 0.5, elab 0.3, test 29.9 and mutants 12.8, pinned to two cores beside a layout run on five others | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
 These are the open items of release 1.0, a line and a reason each.
 
-1. Layout: @@LAYOUT@@ The scheduler and the acquisition unit have not
+1. Layout: no block is routed. The engine block, laid out again with the
+   agreed budgets, missed setup by 53 ps at 18 endpoints and hold by 9 ps
+   after global routing (the flow's own figures, estimated parasitics), and
+   its detailed routing had not finished when this release was made, so
+   routed timing, DRC and antenna counts are not shown. This is the second
+   layout attempt; the first stopped at the clock tree with -571 ps. The scheduler and the acquisition unit have not
    been laid out, the top is not assembled from the blocks, and the routed
    netlist has not been run in `make gls`.
 2. The agreed port budgets of `syn/blocks/block.sdc` (the stop mask from
