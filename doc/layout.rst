@@ -79,7 +79,7 @@ addition to those of the synthesis flow (synthesis results, section 2).
                                 (``TNS_END_PERCENT = 5``), no last-gasp pass
    Incremental repair           skipped in global routing
                                 (``SKIP_INCREMENTAL_REPAIR = 1``)
-   Cores                        4 (``NUM_CORES``)
+   Cores                        4 (``NUM_CORES``), 5 in the second engine run
    ============================ =================================================
 
 The repair limits keep the run time bounded, because a boundary path that

@@ -553,15 +553,11 @@ the core under traffic, where the checker restarts with the design.
 3. Known issues
 ===============
 
-In the last run every test passed except ``meas_scan_arm`` and
-``meas_scan_arm_small``. They test the rule that an ARM during the scan of
-the previous ARM is refused, which the design does not have yet. The design
-accepts the ARM, increments GEN and restarts the scan, as section 10 of the
-interface specification still states. Four long tests (``l1_ca``,
-``multi64``, ``loop_sync64`` and ``sched_cx_disable_during_apply``) exceeded
-the limit of 240 s on a shared machine with a load average of about 30, and
-passed in 148 to 214 s when run again with a longer limit. The following
-limits of the suite are known.
+In the last run of ``.ci/run`` every test passed except ``probe_early_run``,
+which is listed in ``dv/known_issues.txt`` (section 2.1). A top-level case is
+limited to 240 s of processor time, with a wall-clock backstop of six times
+that, so a loaded machine does not fail a long case. The following limits of
+the suite are known.
 
 1. An ENABLE to a channel that is still stopping is not tested, because the
    window in which the channel is stopping but not yet inactive is too short
