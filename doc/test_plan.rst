@@ -417,10 +417,13 @@ offset matches, and a model run on the samples shifted by six matches all
 seven records. In the probe seed that the case was reduced from (1010, whose
 script had no rows to write before ``RUN``) the shift was four samples. The testbench holds ``adc_rst_n`` low for the first eight rising
 edges of ``adc_clk``. With ``halfclk=9`` a RUN write in core cycle 74 or
-earlier fails, and one in cycle 79 or later passes. Section 3.2 holds the
-FIFOs in reset until both domains are out of reset, but neither section says
-from when the start latency of section 4.2 holds, so the specification must
-settle which side is changed.
+earlier fails, and one in cycle 79 or later passes. Section 3.4 of the
+interface specification now states that the start latency of section 4.2
+holds only for a RUN written after the start-up handshake, and that a RUN
+written earlier takes effect when the handshake ends, within 12 ``adc_clk``
+cycles. The case therefore expects a latency that the specification does not
+promise. It stays listed, because the testbench cannot predict the exact
+start inside that bound.
 
 The probe leaves these parts alone:
 
