@@ -168,15 +168,15 @@ README.
          domain at 45 MHz although the                      clock (``syn/constraint.sdc``).          +1,511 ps out of it, +1,863 ps in the
          specification allows half the core                                                          ADC domain). No layout of the top has
          clock.                                                                                      been run with it.
-   CR-15 The scheduler's stop mask reaches the    moderate  Budgets agreed between the blocks in     Open. With these budgets the engine
-         sample ring's read enable through the              ``syn/blocks/block.sdc``. The stop mask  missed setup by 0.7 ps at one endpoint
-         engine in one cycle, which no boundary             leaves the scheduler straight from its   after the clock tree and by 53 ps after
-         budget of the hardened blocks meets.               stopping register, 300 ps after the      global routing (``make pnr
-                                                            clock, and the sample ring and code RAM  BLOCK=engine``, layout results section
-                                                            ports of the engine get 400 ps to their  4). Its routing has not finished, and
-                                                            macros.                                  the top has not been assembled to show
-                                                                                                     the far sides. Listed in the README's
-                                                                                                     known issues.
+   CR-15 The scheduler's stop mask reaches the    moderate  Budgets agreed between the blocks in     Closed for the engine: routed with
+         sample ring's read enable through the              ``syn/blocks/block.sdc``. The stop mask  these budgets, the feedthrough from
+         engine in one cycle, which no boundary             leaves the scheduler straight from its   ``visit_stop_mask`` to ``ring_rd_en``
+         budget of the hardened blocks meets.               stopping register, 300 ps after the      has +129 ps and ``code_addr`` +154 ps
+                                                            clock, and the sample ring and code RAM  (``make pnr BLOCK=engine``, layout
+                                                            ports of the engine get 400 ps to their  results section 4). The engine's other
+                                                            macros.                                  misses are on other inputs, and the top
+                                                                                                     has not been assembled to show the far
+                                                                                                     sides.
    CR-16 An ENABLE whose rows fail the start      minor     The channel registers keep the causes    Closed. ``enable_checks`` and
          block check and also the SEC_LEN check             before START_BLK ahead of the start      ``enable_checks_small`` enable rows
          (or CODE_RATE or BAND, reachable only              block check and the later ones behind    that fail the start block with SEC_LEN

@@ -165,60 +165,75 @@ the engine and the sample ring or code RAM macros, breaks the budget.
 4. Results
 ==========
 
-The engine has been laid out twice, and no block has been routed to the end.
-The first run used the general port share of section 3 on every port and the
-register-file macros of the accumulator start values. It reached the clock
-tree with a setup WNS of -571 ps on the feedthrough of section 3 and +351 ps
-register to register, and its detailed routing was stopped at its third
-iteration. The second run of ``make pnr BLOCK=engine`` used the agreed port
-budgets, no setup repair limit after the clock tree, the flip-flop start
-values of section 6 and five cores. The figures below are the flow's own
-metrics of that run (``4_1_cts.json`` and ``5_1_grt.json``), with parasitics
-estimated from placement after the clock tree and from the global routes
-after global routing. Its detailed routing had not finished when this
-release was made, so no routed figure, DRC count or antenna count is given.
+The engine has been laid out twice. The first run used the general port share
+of section 3 on every port and the register-file macros of the accumulator
+start values. It reached the clock tree with a setup WNS of -571 ps on the
+feedthrough of section 3 and +351 ps register to register, and its detailed
+routing was stopped at its third iteration. The second run of ``make pnr
+BLOCK=engine`` used the agreed port budgets, no setup repair limit after the
+clock tree, the flip-flop start values of section 6 and five cores, and it
+was routed to the end with no DRC or antenna violation. The scheduler and
+the acquisition unit have not been laid out. The figures below are those
+that ``make pnr`` printed for the routed engine, timed by OpenSTA on the
+routed netlist with its extracted parasitics.
 
-.. table:: Engine block, second run
+.. table:: Engine block, routed
 
-   =============================== ============== ============== ==============
-   Figure                          After the      After global   Target
-                                   clock tree     routing
-   =============================== ============== ============== ==============
-   Cells                           57,021         57,021
-   Macros                          0              0
-   Core area (um2)                 18,378.4       18,378.4
-   Utilization                     42.2%          42.2%
-   Setup WNS                       -0.7 ps        -53.1 ps       0 ps or more
-   Setup TNS                       -0.7 ps        -486.8 ps
-   Endpoints failing setup         1              18
-   Hold WNS                        +13.1 ps       -9.1 ps        0 ps or more
-   Hold TNS                        0 ps           -1,029.3 ps
-   Endpoints failing hold          0              321
-   Clock skew, setup               43.4 ps        34.1 ps
-   Clock skew, hold                64.0 ps        41.5 ps
-   =============================== ============== ============== ==============
+   =============================== ============== ==================
+   Figure                          Engine         Target
+   =============================== ============== ==================
+   Setup WNS at WC                 -87.4 ps       0 ps or more
+   Setup TNS at WC                 -1,114.7 ps
+   Setup WNS from registers        +99.2 ps
+   Setup WNS from inputs           -87.4 ps
+   Setup WNS to outputs            +99.2 ps
+   Endpoints failing setup         27
+   Hold WNS at BC                  -45.0 ps       0 ps or more
+   Hold TNS at BC                  -40,828.4 ps
+   Clock skew                      37.7 ps
+   Cells                           57,021
+   Macros                          0
+   Utilization                     42.2%
+   Core area (um2)                 18,378.4
+   DRC violations                  0              0
+   Antenna violations              0              0
+   =============================== ============== ==================
 
-Global routing made the setup and hold figures worse by the wire parasitics
-that placement does not estimate, and the repair after global routing is
-skipped (section 2), so these misses reach detailed routing unrepaired.
+Every path that misses setup starts at an input port on the general share
+of 933 ps: 16 from ``meas_sample`` into the measurement latch's code block
+register (``u_meas_latch.code_blk``, 18 levels) and 11 from
+``visit_start_rate`` into the visit setup's carrier register
+(``u_setup.carr_low``), worst -87.4 ps. Register-to-register and
+register-to-output paths meet the clock with 99 ps to spare. The hold misses
+at BC are on register-to-output paths such as ``dump_data_vals``, whose
+minimum output delay of -250 ps stands for the 300 ps clock insertion of the
+receiving block, so the port must hold its value for 250 ps after the clock.
+Both misses are budget misses at the boundary: the setup paths need a larger
+share than 734 ps inside the engine or a register at the port, and the hold
+paths need the top's clock insertion to be balanced as section 3 assumes, or
+hold buffers on the ports. After the clock tree the same run missed setup by
+0.7 ps at one endpoint and met hold with +13.1 ps.
 
-The step times and peak memory of the second run are listed below. The
+The step times and peak memory of the routed run are listed below. The
 machine was shared with seven other jobs, at a load average of 24 to 35 on
 eight cores until detailed routing began.
 
-.. table:: Engine run time and memory by step, second run
+.. table:: Engine run time and memory by step, routed run
 
    ======================== ========== ============
    Step                     Time (s)   Peak memory
    ======================== ========== ============
-   Synthesis                241        0.43 GB
-   Floorplan and macros     176        0.57 GB
-   Global placement         807        1.15 GB
-   Resizing                 379        0.72 GB
-   Detailed placement       624        0.89 GB
-   Clock tree               374        1.01 GB
-   Global routing           3,061      1.57 GB
-   Detailed routing         not ended  15.6 GB seen
+   Synthesis                241        0.4 GB
+   Floorplan and macros     176        0.5 GB
+   Global placement         807        1.1 GB
+   Resizing                 379        0.7 GB
+   Detailed placement       624        0.9 GB
+   Clock tree               374        1.0 GB
+   Global routing           3,061      1.5 GB
+   Detailed routing         5,637      17.0 GB
+   Fill, merge and report   433        1.9 GB
+   Abstract                 317        1.1 GB
+   Total                    12,049     17.0 GB
    ======================== ========== ============
 
 5. Acquisition area by sub-unit
@@ -301,8 +316,8 @@ with the flip-flops.
 
 The following has not been run, and this document gives no figure for it:
 
-- the end of detailed routing, the DRC and antenna checks, the routed timing
-  at WC and BC and the abstract of the engine
+- a second routed run of the engine with wider budgets on the failing
+  inputs or registers at those ports
 - the layout of the scheduler and of the acquisition unit, whole or unit by
   unit
 - the assembly of the top from the block abstracts, which needs a top file

@@ -124,9 +124,10 @@ def block_figures(work):
     names = sorted(set(STEPS) | {path.stem for path in logs.glob("*.log")
                                  if not path.stem.endswith(".tmp")})
     steps = [(name, *read_step(logs / f"{name}.log")) for name in names]
-    for suffix in ("lef", "lib"):
-        if not (results / f"{design}.{suffix}").is_file():
-            raise ReportError(f"{results / design}.{suffix} missing")
+    # the abstract is one LEF and a Liberty model per corner
+    for name in (f"{design}.lef", f"{design}_WC.lib", f"{design}_BC.lib"):
+        if not (results / name).is_file():
+            raise ReportError(f"{results / name} missing")
 
     figures = [
         ("Setup WNS at WC (ps)", setup["worst_setup_slack_all_clocks_ps"], ">= 0"),

@@ -160,7 +160,7 @@ after it. A figure taken from the model rather than the RTL says so.
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core, +1,511 ps out of it, +1,863 ps inside the ADC domain, large build only | 0 ps or more | `syn/sta.tcl` on the large netlist of `make synth` |
 | Flip-flops per added channel | 31.3 (28,260 at 64 channels, 27,258 at 32) | at most 32 | `make synth` |
 | Cells and macros | 206,200 cells and 49 macros large, 189,847 and 49 large-32, 156,307 and 37 small | | `make synth` |
-| Layout of the engine block with the agreed port budgets | after the clock tree: setup WNS -0.7 ps at one endpoint, hold WNS +13.1 ps, skew 43 ps, 57,021 cells and no macros, utilization 42.2 %; after global routing: setup WNS -53 ps at 18 endpoints, hold WNS -9.1 ps; detailed routing had not finished when this release was made, so no routed, DRC or antenna figure is given | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
+| Layout of the engine block with the agreed port budgets, routed | setup WNS -87.4 ps at WC (27 endpoints, all from the `meas_sample` and `visit_start_rate` inputs; +99.2 ps register to register), hold WNS -45.0 ps at BC on register-to-output paths, 0 DRC and 0 antenna violations, skew 38 ps, 57,021 cells, no macros, 17.0 GB peak, 3.3 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
 | Gate-level runs of the synthesized large netlist | `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks); reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, build 38 minutes and 4.4 GB) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason | 90 % lines and branches | `make coverage` (outside CI) |
@@ -172,14 +172,16 @@ after it. A figure taken from the model rather than the RTL says so.
 
 These are the open items of release 1.0, a line and a reason each.
 
-1. Layout: no block is routed. The engine block, laid out again with the
-   agreed budgets, missed setup by 53 ps at 18 endpoints and hold by 9 ps
-   after global routing (the flow's own figures, estimated parasitics), and
-   its detailed routing had not finished when this release was made, so
-   routed timing, DRC and antenna counts are not shown. This is the second
-   layout attempt; the first stopped at the clock tree with -571 ps. The scheduler and the acquisition unit have not
-   been laid out, the top is not assembled from the blocks, and the routed
-   netlist has not been run in `make gls`.
+1. Layout: only the engine block is routed, and it misses its targets.
+   Its second attempt, with the agreed budgets, routed with 0 DRC and 0
+   antenna violations but missed setup by 87.4 ps at WC on 27 paths from
+   the `meas_sample` and `visit_start_rate` inputs (the general 933 ps port
+   share), and hold by 45.0 ps at BC on register-to-output paths whose
+   budget assumes a balanced 300 ps clock insertion (layout results,
+   section 4). The first attempt stopped at the clock tree with -571 ps. The
+   scheduler and the acquisition unit have not been laid out, the top is
+   not assembled from the blocks, and the routed netlist has not been run
+   in `make gls`.
 2. The agreed port budgets of `syn/blocks/block.sdc` (the stop mask from
    the scheduler's register, the engine's ring and code RAM ports one level
    of logic from their macros) hold only while the top keeps those far sides
