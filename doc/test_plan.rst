@@ -306,12 +306,11 @@ in every top-level test, and the harness limits against the builds.
 
 A COMMIT whose target equals the head may be accepted (section 5.5), and with
 ``adc_clk`` near half of ``clk`` the head can pass that target before the
-commit is stored, so ``a_commit_target_ahead`` and ``a_env_commit_target``
-can fail although the commit still applies at exactly one dump. The task
-``stored_bmc`` of ``dv/formal/chan_regs/chan_regs.sby``, which is not part of
+commit is stored, so ``a_commit_target_ahead`` can fail although the commit
+still applies at exactly one dump. The task ``stored_bmc`` of ``dv/formal/chan_regs/chan_regs.sby``, which is not part of
 ``make formal``, finds such a trace at step 33 of 48 with bank grants of up
-to 14 cycles. No top-level test reaches it, and the two assertions are
-narrower than the specification there.
+to 14 cycles. No top-level test reaches it, and the assertion is narrower
+than the specification there.
 
 2.1 Channel programming probe
 -----------------------------
@@ -446,7 +445,7 @@ Every assumption of the scheduler and shadow harnesses
 (``dv/formal/sched/wb_sched_formal.sv``) is asserted on the real environment
 of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
 binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
-test of both builds runs it. Three assumptions were already asserted by
+test of both builds runs it. Five assumptions were already asserted by
 ``wb_sched_chk`` and keep their assertions there. The table below gives each
 assumption with its assertion.
 
@@ -464,11 +463,11 @@ assumption with its assertion.
    (``head_may_step``)
    ENABLE, accepted or refused, only for an        ``a_env_enable_inactive``
    INACTIVE channel
-   an accepted start block at most AHEAD_MAX       ``a_env_enable_start``
-   ahead of the head or at most HALT_LAG behind
-   a COMMIT only with no commit pending            ``a_env_commit_free``
-   a COMMIT target at or ahead of the head, at     ``a_env_commit_target``
-   most TARGET_AHEAD blocks (``commit_ahead``)
+   an accepted start block at most AHEAD_MAX       ``a_enable_start_limits``
+   ahead of the head or at most HALT_LAG behind    (``wb_sched_chk``)
+   a COMMIT only with no commit pending, its       ``a_commit_target_ahead``
+   target at or ahead of the head, at most         (``wb_sched_chk``)
+   TARGET_AHEAD blocks (``commit_ahead``)
    the head passes a pending target by fewer than  ``a_env_target_past``
    TARGET_PAST blocks (``target_may_pass``)
    the shadow row read at an apply holds the       ``a_shadow_target_kept``
@@ -515,8 +514,8 @@ asserted, and the harness was changed to the behaviour of the design.
   channel page compares the start block with a head up to two cycles old,
   so an ENABLE that it accepts can find the present head HALT_LAG blocks
   ahead (section 5.2). The harness now accepts a start block up to HALT_LAG
-  behind. ``a_enable_start_limits`` of ``wb_sched_chk`` still requires less
-  than HALT_LAG.
+  behind, and ``a_enable_start_limits`` of ``wb_sched_chk`` was widened to
+  the same limit.
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
@@ -537,12 +536,12 @@ in simulation.
                                                  ``a_env_block_granted``
    halt lag                 12      496          ``HALT_LAG``
    LAG_CAP                  24      508          ``a_env_lag_cap``
-   start block ahead        8       2,048        ``AHEAD_MAX``, ``a_env_enable_start``
+   start block ahead        8       2,048        ``AHEAD_MAX``, ``a_enable_start_limits``
    position bits            6       13           ``POS_BITS``
    write-back buffer        2       4            ``WB_DEPTH``; one end report waits in
                                                  the harness, two were seen in the builds
    ``THRESHOLD``            1 to 3  1 to 64      ``a_env_threshold``
-   TARGET_AHEAD             8       2^31 - 1     ``a_env_commit_target``
+   TARGET_AHEAD             8       2^31 - 1     ``a_commit_target_ahead``
    TARGET_PAST              32      2^31         ``a_env_target_past``
    ======================== ======= ============ ==========================================
 

@@ -3,9 +3,7 @@
 // =============================================================================
 bind wb_sched wb_sched_env_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
-    .NUM_BANDS   (NUM_BANDS),
-    .HALT_LAG    (HALT_LAG),
-    .AHEAD_MAX   (AHEAD_MAX)
+    .NUM_BANDS   (NUM_BANDS)
 ) u_env_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -17,7 +15,6 @@ bind wb_sched wb_sched_env_chk #(
     .enable_valid(enable_valid),
     .enable_ch(enable_ch),
     .enable_ok(enable_ok),
-    .enable_band(enable_band),
     .enable_start(u_regs.start_cap_q),
     .commit_valid(commit_valid),
     .commit_ch(commit_ch),

@@ -6,8 +6,6 @@ module wb_sched_env_chk
 #(
     parameter  int NUM_CHANNELS = 64,
     parameter  int NUM_BANDS    = 2,
-    parameter  int HALT_LAG     = wb_pkg::OVERRUN_LAG,
-    parameter  int AHEAD_MAX    = wb_pkg::FUTURE_LIMIT,
     // the ring keeps the blocks up to this far behind the head readable
     parameter  int LAG_CAP      = RING_BLOCKS - 4,
     localparam int IDX_W        = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
@@ -28,14 +26,13 @@ module wb_sched_env_chk
     input band_e      [NUM_CHANNELS-1:0] band,
 
     // host commands after the channel page checks
-    input logic                  enable_valid,
-    input logic  [     CH_W-1:0] enable_ch,
-    input logic                  enable_ok,
-    input band_e                 enable_band,
-    input logic  [BLK_IDX_W-1:0] enable_start,
-    input logic                  commit_valid,
-    input logic  [     CH_W-1:0] commit_ch,
-    input logic  [BLK_IDX_W-1:0] commit_target,
+    input logic                 enable_valid,
+    input logic [     CH_W-1:0] enable_ch,
+    input logic                 enable_ok,
+    input logic [BLK_IDX_W-1:0] enable_start,
+    input logic                 commit_valid,
+    input logic [     CH_W-1:0] commit_ch,
+    input logic [BLK_IDX_W-1:0] commit_target,
 
     // engine side of the visit interface
     input logic                    start_valid,
@@ -91,35 +88,13 @@ module wb_sched_env_chk
       (threshold >= THRESH_W'(1)) && (threshold <= THRESH_W'(VISIT_MAX)));
 
   // ---------------------------------------------------------------------------
-  // Enables and commits as the channel page passes them on
+  // Enables as the channel page passes them on
   // ---------------------------------------------------------------------------
-  logic [BLK_IDX_W-1:0] enable_ahead;
-  logic [BLK_IDX_W-1:0] enable_behind;
-  logic [BLK_IDX_W-1:0] commit_ahead;
-
-  assign enable_ahead  = enable_start - head[(NUM_BANDS>1)?enable_band : 1'b0];
-  assign enable_behind = -enable_ahead;
-  assign commit_ahead  = commit_target - head[(NUM_BANDS>1)?band[commit_ch[IDX_W-1:0]] : 1'b0];
-
+  // The start block and commit target limits are asserted by wb_sched_chk
+  // (a_enable_start_limits, a_commit_target_ahead).
   a_env_enable_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);
-
-  // The check uses a head up to two cycles old, which is at most one block
-  // behind, so a start block HALT_LAG behind the present head is legal.
-  a_env_enable_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enable_valid && enable_ok |-> (enable_ahead <= BLK_IDX_W'(AHEAD_MAX))
-      || (enable_behind <= BLK_IDX_W'(HALT_LAG)));
-
-  a_env_commit_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> !commit[commit_ch[IDX_W-1:0]]);
-
-  // The target check uses a head up to two cycles old, and the commit is
-  // stored within eight cycles of it, less than one block later.
-  a_env_commit_target :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_ahead[BLK_IDX_W-1]);
 
   // ---------------------------------------------------------------------------
   // Head against every active channel and every pending target

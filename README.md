@@ -207,8 +207,8 @@ These are the open items of release 1.0, a line and a reason each.
    asserted in the top-level tests, but the proofs are not repeated at full
    size. The bound proof with late visit end reports (`bound_late_prove`)
    runs outside `make test`, because it took 500 s in one run and did not
-   finish in 29 minutes in another. `a_commit_target_ahead` and
-   `a_env_commit_target` are narrower than the specification when a commit
+   finish in 29 minutes in another. `a_commit_target_ahead` is narrower
+   than the specification when a commit
    targets the head itself and the head steps before it is stored; no test
    reaches that case.
 8. `probe_early_run` fails and is listed in `dv/known_issues.txt`. RUN
