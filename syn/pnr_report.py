@@ -107,6 +107,7 @@ def block_figures(work):
         "worst_slack_from_registers_ps",
         "worst_slack_from_inputs_ps",
         "worst_slack_to_outputs_ps",
+        "clock_insertion_ps",
     ])
     hold = read_summary(work / "sta_BC" / "summary.txt",
                         ["worst_hold_slack_ps", "total_negative_hold_slack_ps"])
@@ -138,6 +139,7 @@ def block_figures(work):
         ("Hold WNS at BC (ps)", hold["worst_hold_slack_ps"], ">= 0"),
         ("Hold TNS at BC (ps)", hold["total_negative_hold_slack_ps"], None),
         ("Clock skew (ps)", final["finish__clock__skew__setup"], None),
+        ("Clock insertion at WC (ps)", setup["clock_insertion_ps"], None),
         ("Cells", final["finish__design__instance__count"], None),
         ("Macros", final["finish__design__instance__count__macros"], None),
         ("Utilization (%)", 100 * final["finish__design__instance__utilization"], None),

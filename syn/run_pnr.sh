@@ -71,7 +71,7 @@ for block in "${blocks[@]}"; do
     [ -n "$libs" ] || { echo "run_pnr: no $corner libraries from the flow" >&2; exit 1; }
 
     echo "== sta $block $corner"
-    WB_NETLIST="$results/6_final.v" WB_SDC="$results/6_final.sdc" \
+    WB_BLOCK_PORTS=1 WB_NETLIST="$results/6_final.v" WB_SDC="$results/6_final.sdc" \
       WB_SPEF="$results/6_final.spef" WB_TOP="$design" WB_LIBS="$libs" \
       WB_OUT="$work/sta_$corner" sta -no_splash -exit "$root/syn/sta.tcl" \
       > "$work/sta_$corner.log" 2>&1 \

@@ -21,6 +21,15 @@ if {[info exists ::env(WB_SPEF)]} {
   read_spef $::env(WB_SPEF)
 }
 
+# A hardened block's ports follow its own routed tree, as in the flow after
+# the clock tree step (syn/blocks/block_ports.tcl).
+set clock_insertion none
+if {[info exists ::env(WB_BLOCK_PORTS)]} {
+  source $::env(WB_ROOT)/syn/blocks/block_ports.tcl
+  set clock_insertion [wb_clock_insertion]
+  wb_block_ports $clock_insertion
+}
+
 # paths with less slack than this before placement are listed one by one
 set near_margin_ps 250
 
@@ -131,6 +140,7 @@ puts $channel "worst_slack_from_inputs_ps $from_inputs"
 puts $channel "worst_slack_to_outputs_ps $to_outputs"
 puts $channel "worst_hold_slack_ps [format %.1f [worst_slack -min]]"
 puts $channel "total_negative_hold_slack_ps [format %.1f [total_negative_slack -min]]"
+puts $channel "clock_insertion_ps $clock_insertion"
 puts $channel "flip_flops $flops"
 puts $channel "latches [llength [all_registers -level_sensitive]]"
 puts $channel "near_margin_ps $near_margin_ps"
