@@ -13,6 +13,10 @@ FLOPS_PER_CHANNEL_MAX = 32
 CLOCK_PERIOD_PS = 1667
 BANK_DEPTH = 64
 
+# worst setup slack of the clock crossings and of the ADC domain
+CROSSING_KEYS = ("crossing_into_core_slack_ps", "crossing_out_of_core_slack_ps",
+                 "adc_domain_slack_ps")
+
 # Per-channel banks by the hierarchy of their RAM wrapper. The data-prompt
 # results stream exists only in builds with six arms.
 PER_CHANNEL_BANKS = [
@@ -193,7 +197,7 @@ def read_summary(path):
             raise ReportError(f"{path}: unparsed line '{line}'")
         summary[fields[0]] = fields[1]
     for key in ("clock_period_ps", "worst_setup_slack_ps", "failing_endpoints", "flip_flops",
-                "latches", "near_margin_ps", "near_endpoints"):
+                "latches", "near_margin_ps", "near_endpoints", *CROSSING_KEYS):
         if key not in summary:
             raise ReportError(f"{path}: no {key}")
     if float(summary["clock_period_ps"]) != CLOCK_PERIOD_PS:
@@ -340,6 +344,19 @@ def main(argv):
     table("Synthesis and timing at WC",
           ["build", "cells", "flops", "latches", "macros", "WNS ps", "WNS reg ps",
            "failing", "TNS ps"], rows)
+
+    # clock crossings
+    rows = []
+    for figures in results:
+        values = [figures["summary"][key] for key in CROSSING_KEYS]
+        rows.append([figures["build"], *values])
+        for key, value in zip(CROSSING_KEYS, values):
+            if value == "none":
+                misses.append(f"{figures['build']}: {key} not timed")
+            elif float(value) < 0:
+                misses.append(f"{figures['build']}: {key} {value}")
+    table("Clock crossings and ADC domain at WC, worst setup slack",
+          ["build", "adc_clk to clk ps", "clk to adc_clk ps", "adc_clk ps"], rows)
 
     # cells and flops of every instance of the top
     for figures in results:
