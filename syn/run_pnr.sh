@@ -25,14 +25,19 @@ done
 cores=${NUM_CORES:-4}
 export TMPDIR=/tmp
 export WB_ROOT="$root"
-export WB_BUILD=large
 
-files=$(bash "$root/syn/list_files.sh" "$root/rtl/blocks.f" | tr '\n' ' ')
-
+# A block named *_small is the small build's unit, for blocks that are laid
+# out at the small build's size.
 flow() {
   local block=$1
   shift
-  WB_VERILOG_FILES="$files" make -C "$root/build/pnr_$block" -f "$FLOW_HOME/Makefile" \
+  local build=large list=blocks.f
+  case "$block" in
+    *_small) build=small list=blocks_small.f ;;
+  esac
+  local files
+  files=$(bash "$root/syn/list_files.sh" "$root/rtl/$list" | tr '\n' ' ')
+  WB_BUILD="$build" WB_VERILOG_FILES="$files" make -C "$root/build/pnr_$block" -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/blocks/$block/config.mk" WORK_HOME="$root/build/pnr_$block" \
     NUM_CORES="$cores" "$@"
 }
