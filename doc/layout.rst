@@ -110,57 +110,89 @@ cycle, as listed below.
    Inside the receiving block     734 ps
    ============================== ========
 
-Port delays are given from the clock at the flops of the neighbouring
-block, which the top must balance to the same insertion delay as the block's
-own tree. This insertion delay is set to 300 ps in ``syn/blocks/block.sdc``.
-The delays on every port are listed below.
+The top balances every flop of the chip to one insertion delay. Each
+block's abstract carries its own clock tree delay, which the top's timing
+adds at the block's clock pin, so the flops of a neighbouring block see the
+clock when this block's own flops do. A block's port delays are therefore
+given from its own mean clock arrival at its flops, the insertion delay
+*T* below. Before the clock tree the clock is ideal and *T* is 0. The flow
+reads ``syn/blocks/cts_ports.tcl`` before its clock tree step, which sets
+the port delays again from the tree's mean insertion delay just before the
+step's timing repair, so the repair and every later step time the ports as
+the top will. The sign-off timing of ``make pnr`` measures *T* again on the
+routed netlist with its parasitics and sets the port delays from it
+(``syn/blocks/block_ports.tcl``, used by both). The delays on every port
+are listed below.
 
 .. table:: Port delays of a block
 
    ============ ================================ ================================
    Port         Maximum delay                    Minimum delay
    ============ ================================ ================================
-   Input        933 + 300 = 1,233 ps             50 + 300 = 350 ps
-   Output       933 - 300 = 633 ps               50 - 300 = -250 ps
+   Input        933 + *T*                        50 + *T*
+   Output       933 - *T*                        50 - *T*
    ============ ================================ ================================
 
-The ports are not registered, because the wrappers must keep the cycle
-timing of the shipped units. Without the insertion delay in the port delays
-the engine's first clock tree run found hold violations at 2,098 endpoints,
-worst at the data inputs of the accumulator start values, which are fed
-straight from ``visit_start_acc`` (-342 ps). Its hold repair stopped at the
-buffer limit after 10,745 buffers with -187 ps left.
+With this model an input keeps 734 ps inside the block and an output 733 ps
+from the clock at its flops, whatever the block's own tree. The earlier
+model took a fixed 300 ps for *T*. On the routed engine it held outputs to
+their own hold time plus 300 ps less the tree, and it failed hold at BC by
+45 ps on register-to-output paths, although the path to a neighbour's flop
+had its full 50 ps margin.
 
 Some ports have a known far side, so they get that side's own delay in place
-of the 933 ps share, as listed below. The stop mask (``visit_stop_mask``)
-leaves the scheduler straight from its stopping register, and the sample
-ring read and code RAM ports of the engine reach a RAM macro through one
-level of the top's select logic. These budgets are written at the end of
-``syn/blocks/block.sdc`` and apply to every block that has such a port.
+of the 933 ps share, as listed below. These budgets are set in
+``syn/blocks/block_ports.tcl`` and apply to every block that has such a port.
+A block that drives a register-driven port gets the matching output budget,
+so the scheduler is held to its side of the budget when it is laid out.
 
 .. table:: Agreed port budgets
 
-   =============================================== ============ ===================================
-   Ports                                           Far side     External delay (max)
-   =============================================== ============ ===================================
-   ``visit_stop_mask`` (input)                     scheduler    100 ps clock to output and 200 ps
-                                                   register     of wire, 300 + 300 = 600 ps
-   ``ring_rd_en``, ``ring_rd_band``,               RAM macro    200 ps of wire, 150 ps of select
-   ``ring_rd_addr``, ``code_req``, ``code_we``,                 and 50 ps of setup,
-   ``code_addr``, ``code_wdata`` (outputs)                      400 - 300 = 100 ps
-   =============================================== ============ ===================================
+   ======================= =========== ============================= ==============================
+   Ports                   Far side    Budget                        External delay (max)
+   ======================= =========== ============================= ==============================
+   ``visit_stop_mask``     scheduler   100 ps clock to output and    input 300 + *T*, output on
+                           stopping    200 ps of wire                the scheduler 1,567 - *T*
+                           register
+   ``visit_start_rate``    scheduler   as above                      as above
+                           visit
+                           context
+                           register
+                           (``ctx_rate_q``)
+   ``meas_sample``         measurement as above                      input 300 + *T*
+                           unit's
+                           ``arm_sample_q``
+   ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 - *T*
+   ``ring_rd_band``,                   select and 50 ps of setup
+   ``ring_rd_addr``,
+   ``code_req``,
+   ``code_we``,
+   ``code_addr``,
+   ``code_wdata``
+   (outputs)
+   ======================= =========== ============================= ==============================
 
-With the general share, the engine needed 784 ps from ``visit_stop_mask`` to
-the tracking code window, 914 ps to ``code_addr`` and 497 ps on the
-feedthrough from ``visit_stop_mask`` to ``ring_rd_en``, which missed by 571 ps
-after the clock tree. The feedthrough runs from the scheduler's register
-through the engine's channel select into the sample ring's macro enable, so
-with the agreed budgets it has 767 ps inside the engine. Timed again on the
-clock tree database of that run, the engine met every setup path with the
-agreed budgets (worst +25 ps, at ``visit_end_dyn``, estimated from placement).
-The top must keep these far sides as they are: a register or a second level
-of logic between the scheduler's stopping register and the engine, or between
-the engine and the sample ring or code RAM macros, breaks the budget.
+The stop mask and the start rate leave the scheduler straight from their
+registers, and the sample and code RAM ports of the engine reach a RAM macro
+through one level of the top's select logic. The measurement unit is not
+hardened, so its side of ``meas_sample`` is shown only when the top is
+assembled. The top must keep these far sides as they are: a register or a
+second level of logic between one of these registers and the engine, or
+between the engine and the sample ring or code RAM macros, breaks the
+budget.
+
+With the general share, the second engine run needed 784 ps from
+``visit_stop_mask`` to the tracking code window, 914 ps to ``code_addr`` and
+497 ps on the feedthrough from ``visit_stop_mask`` to ``ring_rd_en``. The
+feedthrough runs from the scheduler's register through the engine's channel
+select into the sample ring's macro enable, so with the agreed budgets it
+has 967 ps inside the engine.
+
+The flow's timing repair aims at a margin of 20 ps for setup
+(``SETUP_SLACK_MARGIN``) and 60 ps for hold (``HOLD_SLACK_MARGIN``), because
+the repair after global routing is skipped and the routed parasitics move
+the slack. The second engine run lost 58 ps of hold slack between the clock
+tree step and the routed netlist.
 
 4. Results
 ==========
