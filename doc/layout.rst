@@ -113,32 +113,32 @@ cycle, as listed below.
 The top balances every flop of the chip to one insertion delay. Each
 block's abstract carries its own clock tree delay, which the top's timing
 adds at the block's clock pin, so the flops of a neighbouring block see the
-clock when this block's own flops do. A block's port delays are therefore
-given from its own mean clock arrival at its flops, the insertion delay
-*T* below. Before the clock tree the clock is ideal and *T* is 0. The flow
-reads ``syn/blocks/cts_ports.tcl`` before its clock tree step, which sets
-the port delays again from the tree's mean insertion delay just before the
-step's timing repair, so the repair and every later step time the ports as
-the top will. The sign-off timing of ``make pnr`` measures *T* again on the
-routed netlist with its parasitics and sets the port delays from it
-(``syn/blocks/block_ports.tcl``, used by both). The delays on every port
-are listed below.
+clock when this block's own flops do, at every corner. A block's port
+delays are therefore given from the clock at one of its own flops. Before
+the clock tree the clock is ideal and the delays are given from the clock
+port. The flow reads ``syn/blocks/cts_ports.tcl`` before its clock tree
+step, which gives every port delay again from the clock pin of the flop
+whose arrival is nearest the tree's mean insertion delay
+(``set_input_delay -reference_pin``), just before the step's timing repair.
+The repair, every later step and the sign-off timing of ``make pnr`` then
+time the ports as the top will, with the tree's own delay at WC and at BC.
+The delays on every port are listed below.
 
-.. table:: Port delays of a block
+.. table:: Port delays of a block, from the clock at its flops
 
    ============ ================================ ================================
    Port         Maximum delay                    Minimum delay
    ============ ================================ ================================
-   Input        933 + *T*                        50 + *T*
-   Output       933 - *T*                        50 - *T*
+   Input        933 ps                           50 ps
+   Output       933 ps                           50 ps
    ============ ================================ ================================
 
-With this model an input keeps 734 ps inside the block and an output 733 ps
-from the clock at its flops, whatever the block's own tree. The earlier
-model took a fixed 300 ps for *T*. On the routed engine it held outputs to
-their own hold time plus 300 ps less the tree, and it failed hold at BC by
-45 ps on register-to-output paths, although the path to a neighbour's flop
-had its full 50 ps margin.
+An input thus keeps 734 ps inside the block and an output 733 ps from the
+clock at its flops, whatever the block's own tree. The earlier model added
+a fixed 300 ps for the neighbour's insertion to every delay. The second
+engine run's tree had 367.5 ps of insertion at WC and less at BC, so that
+model held register-to-output paths at BC to a hold time the neighbour does
+not need, and they failed it by 45 ps.
 
 Some ports have a known far side, so they get that side's own delay in place
 of the 933 ps share, as listed below. These budgets are set in
@@ -151,18 +151,18 @@ so the scheduler is held to its side of the budget when it is laid out.
    ======================= =========== ============================= ==============================
    Ports                   Far side    Budget                        External delay (max)
    ======================= =========== ============================= ==============================
-   ``visit_stop_mask``     scheduler   100 ps clock to output and    input 300 + *T*, output on
-                           stopping    200 ps of wire                the scheduler 1,567 - *T*
+   ``visit_stop_mask``     scheduler   100 ps clock to output and    input 300 ps, output on the
+                           stopping    200 ps of wire                scheduler 1,567 ps
                            register
    ``visit_start_rate``    scheduler   as above                      as above
                            visit
                            context
                            register
                            (``ctx_rate_q``)
-   ``meas_sample``         measurement as above                      input 300 + *T*
+   ``meas_sample``         measurement as above                      input 300 ps
                            unit's
                            ``arm_sample_q``
-   ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 - *T*
+   ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 ps
    ``ring_rd_band``,                   select and 50 ps of setup
    ``ring_rd_addr``,
    ``code_req``,

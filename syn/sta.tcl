@@ -21,13 +21,12 @@ if {[info exists ::env(WB_SPEF)]} {
   read_spef $::env(WB_SPEF)
 }
 
-# A hardened block's ports follow its own routed tree, as in the flow after
-# the clock tree step (syn/blocks/block_ports.tcl).
+# mean insertion delay of a hardened block's own tree, whose flop clock pin
+# the block's port delays are given from (syn/blocks/block_ports.tcl)
 set clock_insertion none
 if {[info exists ::env(WB_BLOCK_PORTS)]} {
   source $::env(WB_ROOT)/syn/blocks/block_ports.tcl
-  set clock_insertion [wb_clock_insertion]
-  wb_block_ports $clock_insertion
+  set clock_insertion [lindex [wb_clock_insertion] 0]
 }
 
 # paths with less slack than this before placement are listed one by one

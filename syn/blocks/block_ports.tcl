@@ -4,8 +4,9 @@
 # Times are in ps. Every port is timed against the clock at the flops of the
 # neighbouring block. The top balances every flop of the chip to one insertion
 # delay, so the neighbour's flops see the clock when this block's own flops
-# do: `insertion` is the mean clock arrival at this block's flops, 0 with an
-# ideal clock and the block's own tree once it has one.
+# do. Once the block has its tree, each delay is given from the clock pin of
+# one of its own flops (-reference_pin), which carries that arrival at every
+# corner; with an ideal clock the delays are given from the clock port.
 
 # A path between two blocks gets 733 ps inside the driving block, 200 ps of
 # top-level wire and 734 ps inside the receiving block, so each port sees the
@@ -27,17 +28,28 @@ proc wb_ports_named {names} {
   return $ports
 }
 
-proc wb_block_ports {insertion} {
+proc wb_port_delay {command limit delay ports reference} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set reference_args {}
+  if {$reference ne ""} {
+    set reference_args [list -reference_pin $reference]
+  }
+  $command -clock clk $limit $delay {*}$reference_args $ports
+}
+
+proc wb_block_ports {{reference ""}} {
   global wb_wire_budget wb_block_budget wb_hold_delay
   set period     [get_property [get_clocks clk] period]
   set port_delay [expr {$wb_wire_budget + $wb_block_budget}]
 
   set inputs  [delete_from_list [all_inputs] [get_ports clk]]
   set outputs [all_outputs]
-  set_input_delay  -clock clk -max [expr {$port_delay + $insertion}] $inputs
-  set_input_delay  -clock clk -min [expr {$wb_hold_delay + $insertion}] $inputs
-  set_output_delay -clock clk -max [expr {$port_delay - $insertion}] $outputs
-  set_output_delay -clock clk -min [expr {$wb_hold_delay - $insertion}] $outputs
+  wb_port_delay set_input_delay  -max $port_delay    $inputs  $reference
+  wb_port_delay set_input_delay  -min $wb_hold_delay $inputs  $reference
+  wb_port_delay set_output_delay -max $port_delay    $outputs $reference
+  wb_port_delay set_output_delay -min $wb_hold_delay $outputs $reference
 
   # ---------------------------------------------------------------------------
   # Agreed budgets (layout document, section 3)
@@ -49,10 +61,10 @@ proc wb_block_ports {insertion} {
   #   meas_sample      : the measurement unit's arm_sample_q
   foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample}] {
     if {[get_property $port direction] eq "input"} {
-      set_input_delay -clock clk -max [expr {300 + $insertion}] $port
+      wb_port_delay set_input_delay -max 300 $port $reference
     } else {
       # this block is the far side: the port leaves within 100 ps of the clock
-      set_output_delay -clock clk -max [expr {$period - 100 - $insertion}] $port
+      wb_port_delay set_output_delay -max [expr {$period - 100}] $port $reference
     }
   }
 
@@ -60,24 +72,32 @@ proc wb_block_ports {insertion} {
   # top's select logic: 200 ps of wire, 150 ps of select and 50 ps of setup.
   set macro_outputs [wb_ports_named {ring_rd_en ring_rd_band ring_rd_addr \
     code_req code_we code_addr code_wdata}]
-  if {[llength $macro_outputs] > 0} {
-    set_output_delay -clock clk -max [expr {400 - $insertion}] $macro_outputs
-  }
+  wb_port_delay set_output_delay -max 400 $macro_outputs $reference
 }
 
-# Mean clock arrival at the flops of the block, from the propagated clock.
+# Mean clock arrival at the flops of the block, and the flop clock pin whose
+# arrival is nearest to it, from the propagated clock.
 proc wb_clock_insertion {} {
-  set sum 0.0
-  set count 0
+  set arrivals {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
     set arrival [get_property $pin arrival_max_rise]
-    if {$arrival ne "" && $arrival ne "INF" && $arrival ne "-INF"} {
-      set sum [expr {$sum + $arrival}]
-      incr count
+    if {[string is double -strict $arrival]} {
+      lappend arrivals [list $pin $arrival]
     }
   }
-  if {$count == 0} {
+  if {[llength $arrivals] == 0} {
     error "wb_clock_insertion: no clocked register pin"
   }
-  return [format "%.1f" [expr {$sum / $count}]]
+  set sum 0.0
+  foreach entry $arrivals {
+    set sum [expr {$sum + [lindex $entry 1]}]
+  }
+  set mean [expr {$sum / [llength $arrivals]}]
+  set nearest [lindex $arrivals 0]
+  foreach entry $arrivals {
+    if {abs([lindex $entry 1] - $mean) < abs([lindex $nearest 1] - $mean)} {
+      set nearest $entry
+    }
+  }
+  return [list [format "%.1f" $mean] [lindex $nearest 0]]
 }
