@@ -162,6 +162,13 @@ buffer and the engine's accumulator start values are flip-flop arrays behind
 the same wrapper (``MACRO("flops")``), because they take less placed area
 that way than as register files with their halos.
 
+The eight 16-bit words of each band FIFO
+(``u_ingest.g_fifo[b].u_fifo.u_regfile``) are held in ``wb_regfile_2clk``, a
+two-clock register-file wrapper with its write port on ``adc_clk`` and its
+read port on ``clk``. Its read is combinational from the read address, which
+the register-file macros of the platform do not offer, and their smallest
+shape holds 32 words, so the wrapper is built from flip-flops in every build.
+
 Every macro is read in one cycle. A chip that replaces the fakeram shapes with
 its own SRAMs does so inside the two wrappers, which hold the only macro
 instances of the block.
@@ -454,17 +461,17 @@ merge them. Instance names are given before flattening, with b the band.
 
 .. table:: Crossings
 
-   ======================================================= ============== ==== =========================================
-   Synchronizer or path                                    Direction      Bits Signal
-   ======================================================= ============== ==== =========================================
-   ``u_ingest.u_capture.u_sync_run``                       clk to adc_clk 1    ``CTRL.RUN``, a level
-   ``u_ingest.u_rst_sync.u_sync_wr``                       clk to adc_clk 1    FIFO clear request of the reset handshake
-   ``u_ingest.u_rst_sync.u_sync_rd``                       adc_clk to clk 2    clear acknowledge and ADC-side reset
-   ``u_ingest.g_fifo[b].u_fifo.u_sync_rd_ptr``             clk to adc_clk 4    FIFO read pointer, Gray coded
-   ``u_ingest.g_fifo[b].u_fifo.u_sync_wr_ptr``             adc_clk to clk 4    FIFO write pointer, Gray coded
-   ``u_ingest.u_sync_overflow``                            adc_clk to clk 1    overflow toggle
-   ``u_ingest.g_fifo[b].u_fifo.mem`` to ``u_ingest.raw_q`` adc_clk to clk 16   FIFO word, read without a synchronizer
-   ======================================================= ============== ==== =========================================
+   ================================================================= ============== ==== =========================================
+   Synchronizer or path                                              Direction      Bits Signal
+   ================================================================= ============== ==== =========================================
+   ``u_ingest.u_capture.u_sync_run``                                 clk to adc_clk 1    ``CTRL.RUN``, a level
+   ``u_ingest.u_rst_sync.u_sync_wr``                                 clk to adc_clk 1    FIFO clear request of the reset handshake
+   ``u_ingest.u_rst_sync.u_sync_rd``                                 adc_clk to clk 2    clear acknowledge and ADC-side reset
+   ``u_ingest.g_fifo[b].u_fifo.u_sync_rd_ptr``                       clk to adc_clk 4    FIFO read pointer, Gray coded
+   ``u_ingest.g_fifo[b].u_fifo.u_sync_wr_ptr``                       adc_clk to clk 4    FIFO write pointer, Gray coded
+   ``u_ingest.u_sync_overflow``                                      adc_clk to clk 1    overflow toggle
+   ``u_ingest.g_fifo[b].u_fifo.u_regfile.mem`` to ``u_ingest.raw_q`` adc_clk to clk 16   FIFO word, read without a synchronizer
+   ================================================================= ============== ==== =========================================
 
 The FIFO word is read on ``clk`` straight from the storage flip-flops written
 on ``adc_clk``. It is safe because the word is written at least two ``clk``

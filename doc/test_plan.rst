@@ -904,10 +904,10 @@ The bound checkers (``rtl/chk``), the testbenches and their RAM macro models
 (``dv/``) and the Verilator library are left out. ``wb_gnss_top`` holds only
 instances and connections, and the packages hold declarations and one
 constant function, so neither has a line or branch point. The interfaces
-(``rtl/if``) hold no statements and show toggles only. The RAM wrappers,
-synchronizers and reset handshake of ``rtl/common`` are reported as the unit
-common. The target is 90 % of the lines and 90 % of the branches of every
-unit.
+(``rtl/if``) hold no statements and show toggles only. The RAM and
+register-file wrappers, synchronizers and reset handshake of ``rtl/common``
+are reported as the unit common. The target is 90 % of the lines and 90 % of
+the branches of every unit.
 
 6.2 Exclusions
 --------------
@@ -948,7 +948,10 @@ The figures below were measured with ``make coverage`` (``COV_JOBS=2``) over
 the unit tests of ``make test`` (both builds, every seed) and the 76
 top-level tests of ``dv/tests/top_tests.txt``, all of which passed. The net
 columns leave out the lines of 6.2. Every unit meets the target after the
-exclusions. The toggle figures come from the unit tests only.
+exclusions. The toggle figures come from the unit tests only. The figures
+were taken before the words of the band FIFOs moved from ``wb_async_fifo``
+into the register-file wrapper ``wb_regfile_2clk``, which moves their lines
+from ingest to common, and they have not been measured again since.
 
 .. table:: Coverage per unit
 

@@ -28,6 +28,7 @@ rtl/if/wb_snap_if.sv
 rtl/if/wb_visit_if.sv
 rtl/common/wb_ram_1r1w.sv
 rtl/common/wb_ram_sp.sv
+rtl/common/wb_regfile_2clk.sv
 rtl/common/wb_rst_sync.sv
 rtl/common/wb_sync_2ff.sv
 rtl/common/wb_add_split.sv

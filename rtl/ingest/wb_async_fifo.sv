@@ -39,8 +39,6 @@ module wb_async_fifo #(
   logic [PTR_W-1:0] wr_gray_sync;
   logic             rd_accept;
 
-  logic [WIDTH-1:0] mem          [DEPTH];
-
   // ---------------------------------------------------------------------------
   // Write side
   // ---------------------------------------------------------------------------
@@ -66,10 +64,6 @@ module wb_async_fifo #(
       wr_bin  <= wr_bin_next;
       wr_gray <= wr_gray_next;
     end
-  end
-
-  always_ff @(posedge wr_clk) begin
-    if (wr_accept) mem[wr_bin[ADDR_W-1:0]] <= wr_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -99,8 +93,22 @@ module wb_async_fifo #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
   // Read across the domains: the word was written at least two read-side
   // edges before its pointer update can be seen here.
-  assign rd_data = mem[rd_bin[ADDR_W-1:0]];
+  wb_regfile_2clk #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_regfile (
+      .wr_clk (wr_clk),
+      .wr_en  (wr_accept),
+      .wr_addr(wr_bin[ADDR_W-1:0]),
+      .wr_data(wr_data),
+      .rd_clk (rd_clk),
+      .rd_addr(rd_bin[ADDR_W-1:0]),
+      .rd_data(rd_data)
+  );
 
 endmodule

@@ -132,10 +132,13 @@ configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 
 Every figure below was measured on the RTL of release 1.0. The runs outside
 CI (`make synth`, `make gls`, `make accept`, `make loop_jitter`, `make
-unit_acq_full`, `make coverage`) were made before the last RTL change, which
-moved the start block check of a refused ENABLE to its place in the cause
-order (a few cells of the channel registers), and they were not repeated
-after it. A figure taken from the model rather than the RTL says so.
+unit_acq_full`, `make coverage`) were made before the last two RTL changes,
+which moved the start block check of a refused ENABLE to its place in the
+cause order (a few cells of the channel registers) and put the words of each
+band FIFO behind the register-file wrapper `wb_regfile_2clk` (the same
+flip-flops under a new instance, with their lines counted in the unit common
+rather than ingest), and they were not repeated after them. A figure taken
+from the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -226,20 +229,18 @@ These are the open items of release 1.0, a line and a reason each.
 11. The acquisition unit's split adds register their carry into the next
     cycle and are not carry-select adders, so they do not use the shared
     adder `wb_add_split`.
-12. Each band FIFO holds its eight words in flip-flops inside
-    `wb_async_fifo` rather than behind a RAM wrapper.
-13. The mutants M09, M69 and M84 survive and are waived, because none can
+12. The mutants M09, M69 and M84 survive and are waived, because none can
     change a result (`dv/mutants/waivers.txt`). CI does not run them again.
     That is one waiver above the limit of two. No eqy or mcy proof of M84
     was made, and its reason holds by reading only.
-14. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
+13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
-15. The re-enable refusal of a channel with a pending missed record
+14. The re-enable refusal of a channel with a pending missed record
     (`meas_enable_pending`) can be hit from the bus only for a channel that
     the scan has not yet reached, and the small build's scan ends too soon
     for it, so the small build is not covered at the top level.
-16. The mutant runner checks that a mutated copy still elaborates with
+15. The mutant runner checks that a mutated copy still elaborates with
     slang, so a mutant that slang accepts and the unit's Verilator build
     refuses is reported as not built rather than killed.
-17. `syn/run_synth.sh` and `syn/run_pnr.sh` repeat their flow function.
+16. `syn/run_synth.sh` and `syn/run_pnr.sh` repeat their flow function.
