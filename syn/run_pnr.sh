@@ -27,28 +27,24 @@ export TMPDIR=/tmp
 export WB_ROOT="$root"
 export WB_BUILD=large
 
-files=$(bash "$root/syn/list_files.sh" "$root/rtl/blocks.f" | tr '\n' ' ')
+WB_VERILOG_FILES=$(bash "$root/syn/list_files.sh" "$root/rtl/blocks.f" | tr '\n' ' ')
+export WB_VERILOG_FILES
 
-flow() {
-  local block=$1
-  shift
-  WB_VERILOG_FILES="$files" make -C "$root/build/pnr_$block" -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/blocks/$block/config.mk" WORK_HOME="$root/build/pnr_$block" \
-    NUM_CORES="$cores" "$@"
-}
+source "$root/syn/flow.sh"
 
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 for block in "${blocks[@]}"; do
-  [ -f "$root/syn/blocks/$block/config.mk" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
+  config="$root/syn/blocks/$block/config.mk"
+  [ -f "$config" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
   [ "$layout" -eq 1 ] || continue
   work="$root/build/pnr_$block"
   rm -rf "$work"
   mkdir -p "$work"
 
   echo "== pnr $block ($(date -u +%H:%M) UTC)"
-  if ! flow "$block" finish generate_abstract > "$work/flow.log" 2>&1; then
+  if ! flow "$work" "$config" finish generate_abstract > "$work/flow.log" 2>&1; then
     tail -n 30 "$work/flow.log" >&2
     echo "run_pnr: layout of $block failed" >&2
     exit 1
@@ -60,14 +56,16 @@ done
 # -----------------------------------------------------------------------------
 for block in "${blocks[@]}"; do
   work="$root/build/pnr_$block"
-  design=$(flow "$block" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+  config="$root/syn/blocks/$block/config.mk"
+  design=$(flow "$work" "$config" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
   results="$work/results/asap7/$design/base"
   for file in 6_final.v 6_final.sdc 6_final.spef; do
     [ -s "$results/$file" ] || { echo "run_pnr: $results/$file missing" >&2; exit 1; }
   done
 
   for corner in WC BC; do
-    libs=$(flow "$block" -s "print-${corner}_LIB_FILES" | sed -n "s/^${corner}_LIB_FILES: //p")
+    libs=$(flow "$work" "$config" -s "print-${corner}_LIB_FILES" \
+      | sed -n "s/^${corner}_LIB_FILES: //p")
     [ -n "$libs" ] || { echo "run_pnr: no $corner libraries from the flow" >&2; exit 1; }
 
     echo "== sta $block $corner"

@@ -26,14 +26,9 @@ fi
 
 export TMPDIR=/tmp
 export WB_ROOT="$root"
+config="$root/syn/config.mk"
 
-flow() {
-  local build=$1
-  shift
-  WB_BUILD="$build" make -C "$root/build/syn_$build" -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$root/build/syn_$build" \
-    NUM_CORES="$cores" "$@"
-}
+source "$root/syn/flow.sh"
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -47,7 +42,8 @@ for build in "${builds[@]}"; do
   files=$(bash "$root/syn/list_files.sh" "$root/rtl/$build.f" | tr '\n' ' ')
 
   echo "== synth $build"
-  WB_VERILOG_FILES="$files" flow "$build" synth > "$work/flow.log" 2>&1 &
+  WB_BUILD="$build" WB_VERILOG_FILES="$files" flow "$work" "$config" synth \
+    > "$work/flow.log" 2>&1 &
   pids+=($!)
 done
 
@@ -71,7 +67,8 @@ for build in "${builds[@]}"; do
     [ -s "$file" ] || { echo "run_synth: $file missing" >&2; exit 1; }
   done
 
-  libs=$(flow "$build" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  libs=$(WB_BUILD="$build" flow "$work" "$config" -s print-WC_LIB_FILES \
+    | sed -n 's/^WC_LIB_FILES: //p')
   [ -n "$libs" ] || { echo "run_synth: no WC libraries from the flow" >&2; exit 1; }
 
   echo "== sta $build"

@@ -243,4 +243,3 @@ These are the open items of release 1.0, a line and a reason each.
 15. The mutant runner checks that a mutated copy still elaborates with
     slang, so a mutant that slang accepts and the unit's Verilator build
     refuses is reported as not built rather than killed.
-16. `syn/run_synth.sh` and `syn/run_pnr.sh` repeat their flow function.
