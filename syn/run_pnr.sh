@@ -25,35 +25,34 @@ done
 cores=${NUM_CORES:-4}
 export TMPDIR=/tmp
 export WB_ROOT="$root"
+source "$root/syn/flow.sh"
 
-# A block named *_small is the small build's unit, for blocks that are laid
-# out at the small build's size.
-flow() {
-  local block=$1
-  shift
+# A block named *_small is the small build's unit, laid out at the small
+# build's size.
+block_env() {
   local build=large list=blocks.f
-  case "$block" in
+  case "$1" in
     *_small) build=small list=blocks_small.f ;;
   esac
-  local files
-  files=$(bash "$root/syn/list_files.sh" "$root/rtl/$list" | tr '\n' ' ')
-  WB_BUILD="$build" WB_VERILOG_FILES="$files" make -C "$root/build/pnr_$block" -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/blocks/$block/config.mk" WORK_HOME="$root/build/pnr_$block" \
-    NUM_CORES="$cores" "$@"
+  export WB_BUILD=$build
+  WB_VERILOG_FILES=$(bash "$root/syn/list_files.sh" "$root/rtl/$list" | tr '\n' ' ')
+  export WB_VERILOG_FILES
 }
 
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 for block in "${blocks[@]}"; do
-  [ -f "$root/syn/blocks/$block/config.mk" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
+  block_env "$block"
+  config="$root/syn/blocks/$block/config.mk"
+  [ -f "$config" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
   [ "$layout" -eq 1 ] || continue
   work="$root/build/pnr_$block"
   rm -rf "$work"
   mkdir -p "$work"
 
   echo "== pnr $block ($(date -u +%H:%M) UTC)"
-  if ! flow "$block" finish generate_abstract > "$work/flow.log" 2>&1; then
+  if ! flow "$work" "$config" finish generate_abstract > "$work/flow.log" 2>&1; then
     tail -n 30 "$work/flow.log" >&2
     echo "run_pnr: layout of $block failed" >&2
     exit 1
@@ -64,15 +63,18 @@ done
 # Timing, setup at WC and hold at BC
 # -----------------------------------------------------------------------------
 for block in "${blocks[@]}"; do
+  block_env "$block"
   work="$root/build/pnr_$block"
-  design=$(flow "$block" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
+  config="$root/syn/blocks/$block/config.mk"
+  design=$(flow "$work" "$config" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')
   results="$work/results/asap7/$design/base"
   for file in 6_final.v 6_final.sdc 6_final.spef; do
     [ -s "$results/$file" ] || { echo "run_pnr: $results/$file missing" >&2; exit 1; }
   done
 
   for corner in WC BC; do
-    libs=$(flow "$block" -s "print-${corner}_LIB_FILES" | sed -n "s/^${corner}_LIB_FILES: //p")
+    libs=$(flow "$work" "$config" -s "print-${corner}_LIB_FILES" \
+      | sed -n "s/^${corner}_LIB_FILES: //p")
     [ -n "$libs" ] || { echo "run_pnr: no $corner libraries from the flow" >&2; exit 1; }
 
     echo "== sta $block $corner"
