@@ -11,9 +11,9 @@
 # A path between two blocks gets 733 ps inside the driving block, 200 ps of
 # top-level wire and 734 ps inside the receiving block, so each port sees the
 # other side's share as its external delay.
-set wb_wire_budget  200
-set wb_block_budget 733
-set wb_hold_delay   50
+set ::wb_wire_budget  200
+set ::wb_block_budget 733
+set ::wb_hold_delay   50
 
 # Ports whose bus or bit name is one of `names`. A bus pattern such as
 # name[*] fails when the block has no such bus, so names are compared here.
