@@ -54,7 +54,9 @@ depend on the schedule. The table below lists the settings in use.
    ================ ============ ==========================================
 
 The setting is the ``adc_clk`` period in half periods of ``clk``. Every
-``adc_clk`` edge falls midway between two ``clk`` edges.
+``adc_clk`` edge falls midway between two ``clk`` edges. The AHB master can
+also hold ``clk`` low for a whole number of periods while ``adc_clk`` runs,
+which only the test ``overflow`` does.
 
 The ADC model holds ``adc_clk`` low from the address phase of a ``CTRL``
 write until four ``clk`` cycles after its data phase, so that no ``adc_clk``
@@ -199,11 +201,32 @@ bit. Each also reads every field of the final loop row.
    acq_l5_only                      large a search with L5 captured alone at the    pass
                                           shortest coherent length, refused
                                           ``ACQ_CMD`` and ``MEAS_CMD`` values
+   loop_stopping                    large ENABLE and COMMIT of channel 63 while it  pass
+                                          is stopping in APPLY behind the loop
+                                          work of 63 dumps: ERROR, ``STATUS`` and
+                                          shadow row unchanged, between two
+                                          ``STATUS`` reads that show ``STOPPING``
+   commit_edges                     large carrier commits with their targets one    pass
+                                          block after and one block before a dump
+                                          block, BAND alone, all five groups
+   secondary_offsets                large secondary-code wraps on every sample of   pass
+                                          a block
+   meas_boundary_near               large index on the first block of a visit at    pass
+                                          samples 1, 2, 7 and 0, prompt delay 1
+   meas_boundary_far                large the same at samples 0, 2, 5 and 7,        pass
+                                          prompt delay 6
+   overflow                         large ADC FIFO overflow with ``clk`` held four  fails,
+                                          times: both bands and ``irq_error``       known
+                                          flagged at every hold, heads aligned,
+                                          words dropped, records before the first
+                                          hold against the model and after it
+                                          identical on both bands
    ================================ ===== ========================================= ======
 
 The status is that of the last run of ``make test_top`` against the
-assembled top level. A failing test stays in the suite until the design or
-the specification is fixed.
+assembled top level, except for the last six tests, whose status is that of
+their own runs on the large testbench build. A failing test stays in the
+suite until the design or the specification is fixed.
 
 The case ``head_age`` checks ENABLE and COMMIT one block inside and one
 block outside the margin that the head age of sections 5.2 and 5.5 of the
@@ -233,6 +256,29 @@ step two cycles before the check and a step one cycle after it must give the
 outcomes of the tables, and the steps between may give either. The same
 testbench's ``chan_regs_write_only_reads`` reads ``CMD`` and ``COMMIT`` of
 several channels in every ownership state and expects OKAY and zero.
+
+The case ``loop_stopping`` is ``loop_dr1`` with another noise seed. Its 64
+hardware-loop channels dump in one block, so channel 63 waits in APPLY
+behind the loop work of the other dumps. The script writes DISABLE as soon as
+``STATUS`` shows APPLY, reads ``STATUS``, writes ENABLE and a COMMIT with
+the CARR_FREQ group, and reads ``STATUS`` again. ``STOPPING`` clears only when
+the channel becomes INACTIVE, so when both reads show it, both writes met a
+stopping channel and must get ERROR. The shadow row was written before
+playback with a target 4,000 blocks past the end of the file and must read
+back unchanged, so the stop is the only reason for the refusal. In the last
+run the channel stayed stopping for about 530 cycles after the DISABLE, and
+the second ``STATUS`` read completed 33 cycles after it.
+
+The test ``overflow`` plays ``l1_l5_mirror`` at ``halfclk=5`` and holds
+``clk`` low four times, for 4,000, 4,010, 4,020 and 4,030 periods, about 800
+blocks apart, while ``adc_clk`` runs. The master sets and clears the hold at
+whole periods and stops its own cycle count meanwhile. After each hold both
+overflow bits of ``BAND_STATUS``, ``IRQ_STATUS.ERROR`` and ``irq_error`` must
+be set and no gap bit, and the heads of both bands must agree. At the end the
+head must fall short of the blocks played by at least one and by no more than
+the blocks of the holds. Records of blocks before the first hold are
+compared with the model, and later ones between the two bands, as in
+``reset_adc``.
 
 The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
 write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
@@ -556,14 +602,16 @@ the core under traffic, where the checker restarts with the design.
 ===============
 
 In the last run of ``.ci/run`` every test passed except ``probe_early_run``,
-which is listed in ``dv/known_issues.txt`` (section 2.1). A top-level case is
-limited to 240 s of processor time, with a wall-clock backstop of six times
-that, so a loaded machine does not fail a long case. The following limits of
-the suite are known.
+which is listed in ``dv/known_issues.txt`` (section 2.1). The test
+``overflow``, added after that run, fails and is listed there too (item 10).
+A top-level case is limited to 240 s of processor time, with a wall-clock
+backstop of six times that, so a loaded machine does not fail a long case.
+The following limits of the suite are known.
 
-1. An ENABLE to a channel that is still stopping is not tested, because the
-   window in which the channel is stopping but not yet inactive is too short
-   to hit reliably from the bus.
+1. An ENABLE or COMMIT to a stopping channel is tested only in APPLY, where
+   the loop work of other channels keeps the channel stopping
+   (``loop_stopping``). A channel disabled while IDLE or INFLIGHT is stopping
+   for too short a time to hit reliably from the bus.
 2. A write-one-to-clear that lands in the same cycle as the event that sets
    the bit is not tested at the top level.
 3. In the ADC reset test the first bus access after the reset ends lands one
@@ -599,6 +647,17 @@ the suite are known.
    code RAM in about five cycles, which is as often as the script can issue
    them, and with the engine fetches of eight memory-code channels. How often
    the engine fetches cannot be seen at the ports.
+10. An ADC FIFO overflow can be reached at the top level only by holding
+    ``clk`` while ``adc_clk`` runs, which is outside the clock ratio of
+    section 2 of the interface specification, so the FIFO checker's
+    ``a_rd_wr_ptr_step`` fires at every hold of ``overflow``. In the last run
+    every hold dropped words in both bands and the bands stayed aligned, but
+    only the hold of 4,010 periods set the overflow bits of ``BAND_STATUS``
+    and ``IRQ_STATUS.ERROR``. In earlier runs of the test with other holds, a
+    hold that dropped 193 words set them and holds that dropped 12, 192 and
+    194 words did not, so an even number of words dropped between two ``clk``
+    edges is not reported, against section 4.4 of the interface
+    specification. The test is listed in ``dv/known_issues.txt``.
 
 4. Measurement and acquisition tests
 ====================================
@@ -1137,9 +1196,17 @@ sections 5 and 8 to 14 of the interface specification, as listed below.
 
 The runs of 6.3 hit 303 of the 325 bins. One of the bins not hit is the
 ``cg_error_unknown`` bin, which must stay empty, so 303 of the 324 bins that
-should be hit were hit. The table below gives the bins hit per group and the
-reason for every bin not hit. Every bin not hit can be reached unless its
-reason says otherwise.
+should be hit were hit. The table below gives the bins hit per group in those
+runs and the reason for every bin not hit. Every bin not hit can be reached
+unless its reason says otherwise.
+
+The tests ``loop_stopping``, ``commit_edges``, ``secondary_offsets``,
+``meas_boundary_near``, ``meas_boundary_far`` and ``overflow`` were written
+after the runs of 6.3 for the bins that a user can reach. Each was run alone
+on the coverage build of the large testbench, with its own data folder, and
+the table names the bins that it hit there. They are not yet in the figures
+of 6.3 or in the column of bins hit, which ``make coverage`` gives on its next
+run.
 
 .. table:: Covergroup bins hit
 
@@ -1148,18 +1215,23 @@ reason says otherwise.
    ==================== ======== ==============================================
    ``cg_error``         20 of 20
    ``cg_error_cause``   29 of 32 ``enable_stopping`` and ``commit_stopping``:
-                                 no test writes ENABLE or COMMIT while a
-                                 channel is stopping (known issue 1 of
-                                 section 3). ``code_word``: cannot be reached,
+                                 no test of 6.3 wrote ENABLE or COMMIT while a
+                                 channel was stopping. ``loop_stopping`` hits
+                                 both. ``code_word``: cannot be reached,
                                  because the host decode refuses every code RAM
                                  word that the code RAM would refuse, and
                                  ``addr_code`` counts those
    ``cg_error_unknown`` 0 of 1   empty, as it must be
    ``cg_irq``           4 of 4
    ``cg_irq_error``     2 of 2
-   ``cg_irq_error_l1``, 2 of 4   the overflow of either band: no top-level test
-   ``cg_irq_error_l5``           overflows the ADC FIFO, which only the ingest
-                                 unit tests do
+   ``cg_irq_error_l1``, 2 of 4   the overflow of either band: no test of 6.3
+   ``cg_irq_error_l5``           overflowed the ADC FIFO. At the top level it
+                                 can be reached only by holding ``clk``,
+                                 outside the clock ratio of section 2 of the
+                                 interface specification. ``overflow`` hits
+                                 both bins once, at the one hold of four that
+                                 raised the flags (known issue 10 of
+                                 section 3)
    ``cg_fmt_l1``        3 of 3
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23
@@ -1171,10 +1243,12 @@ reason says otherwise.
                                  level can reach it has not been decided
    ``cg_commit_target`` 8 of 11  ``block_after`` and its cross with the carrier
                                  group, and the carrier group with a target
-                                 one block before the dump block: no test
-                                 sets such a target
+                                 one block before the dump block: no test of
+                                 6.3 set such a target. ``commit_edges`` hits
+                                 all three
    ``cg_commit_groups`` 9 of 11  BAND alone and all five groups in one commit:
-                                 no test commits such a mask
+                                 no test of 6.3 committed such a mask.
+                                 ``commit_edges`` hits both
    ``cg_epoch``         8 of 8
    ``cg_epoch_arm``     62 of 62
    ``cg_track_dump``    8 of 8
@@ -1182,13 +1256,24 @@ reason says otherwise.
    ``cg_dump_kind``     32 of 35 a secondary-code boundary on samples 0, 5 and
                                  6: the wraps of ``secondary_short`` come
                                  every two or three code periods of 558.7
-                                 samples, which repeat a few positions only
+                                 samples, which repeat a few positions only.
+                                 ``secondary_offsets`` hits the boundary on
+                                 all eight samples
    ``cg_dump_period``   3 of 3
    ``cg_meas``          8 of 8
    ``cg_meas_cross``    28 of 35 a record block on the first block of a visit
                                  at samples 0, 1, 2 and 7, and a code part
                                  from an earlier visit at samples 0, 2 and 5:
-                                 no test places a measurement there
+                                 no test of 6.3 placed a measurement there.
+                                 ``meas_boundary_near`` hits the first at
+                                 samples 1, 2 and 7, and
+                                 ``meas_boundary_far`` the second at samples
+                                 0, 2 and 5. The first at sample 0 cannot be
+                                 reached, because the prompt delay is at least
+                                 one sample in both builds, so m - d_P of an
+                                 index on sample 0 lies in an earlier visit
+                                 and the bin of a code part from an earlier
+                                 visit counts it
    ``cg_loop``          15 of 15
    ``cg_loop_mode``     2 of 2
    ``cg_sat_read``      3 of 3
@@ -1209,8 +1294,10 @@ alone is hit by ``acq_l5_only``.
 Every cover point of the plan has a covergroup (6.5). Several of them are
 also the subject of a directed top-level test (``corner_epoch_first``,
 ``corner_epoch_last``, ``corner_stretch``, ``shadow_commit``, ``loop_shadow``,
-``meas_visit``, ``secondary_short``, ``acq_l5_only``). Some bins record a
-narrower event than the words of the plan, as follows.
+``meas_visit``, ``secondary_short``, ``acq_l5_only``, ``loop_stopping``,
+``commit_edges``, ``secondary_offsets``, ``meas_boundary_near``,
+``meas_boundary_far``, ``overflow``). Some bins record a narrower event than
+the words of the plan, as follows.
 
 * The epoch of an arm is worked out from the leading epochs of the code NCO
   and the arm's delay, so ``cg_epoch_arm`` shows where each arm's replica

@@ -10,10 +10,12 @@ module tb_top;
 
   logic clk = 1'b0;
 
-  // 600 MHz, edges on multiples of 833 ps
-  always #833 clk = ~clk;
-
   wb_tb_ahb_if ahb (.clk(clk));
+
+  // 600 MHz, edges on multiples of 833 ps. The level is taken from the time,
+  // so a hold keeps the clock low and a release keeps its phase.
+  always #833 clk = !ahb.clk_hold && ($time % 1666 != 0);
+
   wb_tb_adc_if adc ();
 
   assign ahb.HREADY = ahb.HREADYOUT;
@@ -75,6 +77,7 @@ module tb_top;
       "case":          test = wb_test_case::new(env);
       "reset_core":    test = wb_test_reset_core::new(env);
       "reset_adc":     test = wb_test_reset_adc::new(env);
+      "overflow":      test = wb_test_overflow::new(env);
       "disable":       test = wb_test_disable::new(env);
       "overrun":       test = wb_test_overrun::new(env);
       "wait_states":   test = wb_test_wait_states::new(env);

@@ -1,5 +1,5 @@
 // =============================================================================
-// wb_tb_ahb_if.sv : AHB-Lite bus and core reset of the testbench
+// wb_tb_ahb_if.sv : AHB-Lite bus, core reset and core clock hold
 // =============================================================================
 interface wb_tb_ahb_if (
     input logic clk
@@ -21,4 +21,5 @@ interface wb_tb_ahb_if (
   logic        irq_meas;
   logic        irq_acq;
   logic        irq_error;
+  logic        clk_hold = 1'b0;
 endinterface

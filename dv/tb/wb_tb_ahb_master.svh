@@ -12,6 +12,9 @@ class wb_tb_ahb_master;
   int                         idle_max               = 3;
   longint                     cycle;
 
+  // core clock periods to hold clk low, taken at the next bus cycle
+  int                         hold_cycles;
+
   // last CTRL value that the slave accepted, to spot a RUN rising edge
   bit                  [31:0] ctrl_value;
 
@@ -188,6 +191,14 @@ class wb_tb_ahb_master;
     #(CLK_PS);
     #1;
     forever begin
+      // A hold of whole periods from this step skips exactly that many
+      // rising edges, so the cycle count stays that of the design.
+      if (hold_cycles > 0) begin
+        vif.clk_hold = 1'b1;
+        #(hold_cycles * CLK_PS);
+        vif.clk_hold = 1'b0;
+        hold_cycles  = 0;
+      end
       ready = vif.HREADYOUT;
       resp  = vif.HRESP;
       rdata = vif.HRDATA;

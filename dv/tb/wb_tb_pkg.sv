@@ -194,6 +194,7 @@ package wb_tb_pkg;
   `include "wb_test_case.svh"
   `include "wb_test_reset_core.svh"
   `include "wb_test_reset_adc.svh"
+  `include "wb_test_overflow.svh"
   `include "wb_test_disable.svh"
   `include "wb_test_overrun.svh"
   `include "wb_test_wait_states.svh"

@@ -296,6 +296,71 @@ def shadow_commit():
     return case
 
 
+
+def commit_edges():
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-700.0,
+                       code_phase=55.5, cn0_dbhz=55.0, carrier_phase=0.35)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=1300.0,
+                       code_phase=81.2, cn0_dbhz=55.0, carrier_phase=0.8)
+    scenario = Scenario(samples=8 * 2400, satellites=[sat_l1, sat_l5], seed=48)
+    setups = [ChannelSetup(0, sat_l1, code=M7, track_len=1),
+              ChannelSetup(1, sat_l1, code=M7, track_len=2, el_spacing=3, vv_spacing=7),
+              ChannelSetup(2, sat_l1, code=M7, track_len=1, el_spacing=5, vv_spacing=9),
+              ChannelSetup(3, sat_l5, code=M7, track_len=1, el_spacing=2, vv_spacing=6)]
+    case = Case("commit_edges", "commit targets next to a dump block, BAND alone, every group",
+                tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_TWOS_COMP), 2400, scenario,
+                setups)
+    dumps = {}
+    for record in model_records(case):
+        if record.stream == "T":
+            dumps.setdefault(record.channel, []).append(record.blk)
+    carr_l1, code_l1 = program.rate_words(setups[0], scenario.intermediate_hz[BAND_L1])
+    carr_l5, code_l5 = program.rate_words(setups[3], scenario.intermediate_hz[BAND_L5])
+
+    # carrier word with its target one block after a dump block, so the next
+    # dump applies it
+    after = dumps[0][4] + 1
+    setups[0].commits = [tlm.Commit(after, tlm.GRP_CARR_FREQ,
+                                    {"carr_freq": (carr_l1 + 6000) % (1 << 32)})]
+
+    # carrier word with its target one block before a dump block
+    before = dumps[1][3] - 1
+    setups[1].commits = [tlm.Commit(before, tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE,
+                                    {"carr_freq": (carr_l1 - 4000) % (1 << 32),
+                                     "code_rate": code_l1 - 2})]
+
+    # band alone, so the channel runs its L1 words on band L5
+    setups[2].commits = [tlm.Commit(dumps[2][6], tlm.GRP_BAND, {"band": BAND_L5})]
+
+    # every group at once, moving the L5 channel to band L1 in the software loop
+    setups[3].commits = [tlm.Commit(dumps[3][5] + 2, 0x1F,
+                                    {"carr_freq": carr_l1, "code_rate": code_l1 + 3,
+                                     "band": BAND_L1, "epoch_adj": 0x0005,
+                                     "coef_pll_k1": 0x0210, "coef_dll_k2": 0x7ABC,
+                                     "coef_aid_s": 0x2A, "coef_mode": 0x2C})]
+    for index, setup in enumerate(setups):
+        target = setup.commits[0].target
+        if index in (0, 1) and target in dumps[index]:
+            raise AssertionError(f"commit_edges: target {target} of channel {index} is a dump block")
+        if not any(block >= target for block in dumps[index][:-2]):
+            raise AssertionError(f"commit_edges: channel {index} has no dump after its target")
+    return case
+
+
+def secondary_offsets():
+    # a two-chip secondary code on a code period of 508.5 samples wraps every
+    # 1,017 samples, one sample later in the block each time
+    short = np.array([1, 0], dtype=np.uint8)
+    chip_rate = M7.length * signal.SAMPLE_RATE / 508.5
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, chip_rate, secondary=short), doppler_hz=0.0,
+                    code_phase=11.7, cn0_dbhz=55.0, carrier_phase=0.25)
+    scenario = Scenario(samples=8 * 2400, satellites=[sat], seed=49)
+    setups = [ChannelSetup(0, sat, code=M7, secondary=short, track_len=2),
+              ChannelSetup(1, sat, code=M7, secondary=short, track_len=1, el_spacing=6,
+                           vv_spacing=13, code_offset=0.4)]
+    return Case("secondary_offsets", "two-chip secondary code wrapping on every sample of a block",
+                tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_OFFSET_BIN), 2400, scenario, setups)
+
 def enable_checks():
     sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=0.0,
                     code_phase=60.0, cn0_dbhz=55.0)
@@ -353,6 +418,8 @@ CASES = {
     "future_start": future_start,
     "l1_l5_mirror": l1_l5_mirror,
     "shadow_commit": shadow_commit,
+    "commit_edges": commit_edges,
+    "secondary_offsets": secondary_offsets,
     "enable_checks": enable_checks,
 }
 

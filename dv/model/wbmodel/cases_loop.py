@@ -38,6 +38,7 @@ class Restart:
     dump: int
     setup: ChannelSetup = None
     start_after: int = 1200
+    refusals: bool = False
 
 
 @dataclass
@@ -367,6 +368,17 @@ def loop_dr1():
     return case
 
 
+def loop_stopping():
+    # as loop_dr1, so that channel 63 waits behind the loop work of the other
+    # dumps of its block and stays stopping for hundreds of cycles
+    case = loop_dr1()
+    case.name = "loop_stopping"
+    case.description = "ENABLE and COMMIT refused while a channel is stopping in APPLY"
+    case.scenario = dataclasses.replace(case.scenario, seed=70)
+    case.restarts[0].refusals = True
+    return case
+
+
 
 def loop_clamps():
     """Gains and seeded integrators that drive the filters into their clamps."""
@@ -431,6 +443,7 @@ CASES = {
     "loop_l5": loop_l5,
     "loop_mix": loop_mix,
     "loop_dr1": loop_dr1,
+    "loop_stopping": loop_stopping,
     "loop_dr2": loop_dr2,
     "loop_dr9": loop_dr9,
     "loop_r2_1": loop_r2_1,
@@ -481,6 +494,8 @@ class Stop:
     rows_before: tuple
     rows_after: tuple
     second: tlm.Channel = None
+    refusals: bool = False
+    shadow: dict = None
 
 
 def run_model(case, levels, ram):
@@ -514,7 +529,7 @@ def run_model(case, levels, ram):
             (dict(channel.rate), tlm.full_loop(channel.loop))
         rows_after = (after[0][1], after[0][2]) if after else rows_before
         stop = Stop(channel.index, block, first_final[channel.index]["dyn"], rows_before,
-                    rows_after)
+                    rows_after, refusals=restart.refusals)
         if restart.setup is not None:
             restart.setup.start_block = block + restart.start_after
             band = restart.setup.satellite.signal.band
@@ -792,6 +807,8 @@ def stop_lines(script, case, stop):
     script.command("WAIT_BLOCK", stop.block + 1)
     script.poll(status, STATE_APPLY, 0x3, APPLY_POLL)
     script.write(regs.page(stop.channel, "CMD"), regs.CMD_DISABLE)
+    if stop.refusals:
+        refusal_lines(script, stop)
     # still stopping in APPLY, or already done with its loop work
     script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000007")
     script.poll(status, cases.STATE_INACTIVE, cases.STATUS_STATE | cases.STATUS_STOPPING,
@@ -803,6 +820,23 @@ def stop_lines(script, case, stop):
     if stop.second is not None:
         cases.enable_channel(script, case, stop.second, cases.STATE_IDLE | cases.STATUS_WAITING,
                              cases.STATUS_CAUSE | cases.STATUS_STATE | cases.STATUS_WAITING)
+
+
+def refusal_lines(script, stop):
+    """ENABLE and COMMIT of a stopping channel, bracketed by STATUS reads.
+
+    STOPPING clears only when the channel becomes INACTIVE, so a second read
+    that still shows it proves that both writes met a stopping channel.
+    """
+    page = regs.page
+    status = page(stop.channel, "STATUS")
+    check = cases.STATUS_STOPPING | cases.STATUS_COMMIT | cases.STATUS_WAITING | cases.STATUS_CAUSE
+    script.comment("ENABLE and COMMIT of the stopping channel are refused and change nothing")
+    script.read(status, cases.STATUS_STOPPING, check)
+    script.write(page(stop.channel, "CMD"), regs.CMD_ENABLE, error=True)
+    script.write(page(stop.channel, "COMMIT"), tlm.GRP_CARR_FREQ, error=True)
+    script.read(status, cases.STATUS_STOPPING, check)
+    script.read_row(stop.channel, "SHADOW", stop.shadow, list(regs.LAYOUTS["SHADOW"][1]))
 
 
 def final_dyn_names(case, dyn, channel):
@@ -851,6 +885,13 @@ def loop_script(case, model_channels, records, final, stops):
             script.write_row(channel.index, "SHADOW", shadow)
             script.write(page(channel.index, "COMMIT"), commit.mask)
             script.read(page(channel.index, "STATUS"), cases.STATUS_COMMIT, cases.STATUS_COMMIT)
+
+    for stop in stops:
+        if stop.refusals:
+            script.comment(f"channel {stop.channel}: shadow row for the refused commit")
+            stop.shadow = {name: 0 for name in regs.LAYOUTS["SHADOW"][1]}
+            stop.shadow.update(carr_freq=0x0BAD_F00D, commit_target=case.blocks + 4000)
+            script.write_row(stop.channel, "SHADOW", stop.shadow)
 
     if case.threshold:
         script.write(regs.THRESHOLD, case.threshold)

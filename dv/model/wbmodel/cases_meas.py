@@ -301,12 +301,15 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
                 alone = meas.Arm(arm.block, arm.sample, arm.gen, armed=[index])
                 meas.measure(case.build, [by_index[index]], levels, ram, [alone])
                 record = alone.records[index]
-            latched = bound > arm.block
-            values = {"meas_code_valid": int(not latched),
-                      "meas_chip": 0 if latched else record.chip,
-                      "meas_frac": 0 if latched else record.frac,
-                      "meas_sec_idx": 0 if latched else record.sec}
-            names = ["meas_code_valid"] if latched else list(MEAS_FIELDS)
+            # the code part waits in the row when m - d_P lies before the bound
+            cfg = by_index[index].cfg
+            prompt = tlm.arm_delays(case.build, cfg["el_spacing"], cfg["vv_spacing"])["p"]
+            waiting = bound <= arm.block and 8 * arm.block + arm.sample - prompt < 8 * bound
+            values = {"meas_code_valid": int(waiting),
+                      "meas_chip": record.chip if waiting else 0,
+                      "meas_frac": record.frac if waiting else 0,
+                      "meas_sec_idx": record.sec if waiting else 0}
+            names = list(MEAS_FIELDS) if waiting else ["meas_code_valid"]
             script.read_row(index, "DYN", values, names, case.build.arms)
             if number == 0 and index in plan.latched_disable:
                 script.comment(f"disable channel {index} with its code part latched")
@@ -447,6 +450,38 @@ def visit_script(threshold, latched_disable, case, directory, model_channels, re
     if latched_disable:
         plan = Plan([(first, sample)], threshold=threshold, visit_ends={0: (0, first)},
                     latched_disable=(0,))
+    return meas_script(plan, case, directory, model_channels, records, final, levels, ram)
+
+
+def meas_boundary(name, el_spacing, vv_spacing, offsets):
+    """One index per offset, each on the first block of a visit of a lone channel."""
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=800.0,
+                    code_phase=71.3, cn0_dbhz=55.0, carrier_phase=0.85)
+    blocks = 120 + 64 * len(offsets)
+    threshold = 16
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=66 + vv_spacing)
+    setups = [ChannelSetup(0, sat, code=M7, track_len=1, el_spacing=el_spacing,
+                           vv_spacing=vv_spacing)]
+    case = cases.Case(name, f"index on the first block of a visit, prompt delay {vv_spacing}",
+                      tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_SIGN_MAG), blocks, scenario,
+                      setups)
+    case.script = functools.partial(boundary_script, threshold, offsets)
+    return case
+
+
+def boundary_script(threshold, offsets, case, directory, model_channels, records, final, levels,
+                    ram):
+    dumps = [record.blk for record in records if record.stream == "T"]
+    bounds = visit_bounds(0, threshold, dumps, case.blocks)
+    arms = []
+    ends = {}
+    block = 40
+    for number, sample in enumerate(offsets):
+        first = next(bound for bound in bounds if bound >= block and bound - 1 not in dumps)
+        arms.append((first, sample))
+        ends[number] = (0, first)
+        block = first + 48
+    plan = Plan(arms, threshold=threshold, visit_ends=ends)
     return meas_script(plan, case, directory, model_channels, records, final, levels, ram)
 
 
@@ -951,6 +986,8 @@ def margin_script(head, sample, case, directory, model_channels, records, final,
 CASES = {
     "meas_samples": meas_samples,
     "meas_visit": meas_visit,
+    "meas_boundary_near": lambda: meas_boundary("meas_boundary_near", 1, 1, (1, 2, 7, 0)),
+    "meas_boundary_far": lambda: meas_boundary("meas_boundary_far", 3, 6, (0, 2, 5, 7)),
     "meas_visit_disable": lambda: meas_visit(latched_disable=True),
     "meas_rate_change": meas_rate_change,
     "meas_future_start": meas_future_start,

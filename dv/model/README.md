@@ -138,6 +138,8 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `future_start` | yes | channels enabled with start blocks 100 and 1,700 ahead of the head |
 | `l1_l5_mirror` | no | one C/A signal on both pins, one channel per band with identical rows |
 | `shadow_commit` | yes | rate words committed on a dump block, epoch adjust with loop fields, band change of a running channel |
+| `commit_edges` | no | carrier commits with their targets one block after and one block before a dump block, a commit of BAND alone and one of all five groups |
+| `secondary_offsets` | no | two-chip secondary code on a code period of 508.5 samples, so that its wraps fall on every sample of a block |
 | `enable_checks` | yes | one refused ENABLE per cause that a host can reach, refused rate and shadow writes of a code rate above the limit, then one channel that runs |
 | `loop_pull_in` | no | L1 C/A with a 50 Hz carrier error and a quarter-chip code error, FLL-assisted Costas PLL, aided DLL, 3.4 ms |
 | `loop_pull_in_20ms`, `loop_pull_in_300ms` | no | `loop_pull_in` run for 20 ms and 300 ms with `lock.txt`, the second written and run by `make pull_in` outside CI |
@@ -151,6 +153,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `loop_shadow`, `loop_shadow_busy` | no | carrier, code rate, and band with loop commits meeting loop updates; the second with `THRESHOLD` 1 |
 | `loop_sync64` | no | four C/A and four L5 channels whose tracking dumps fall in one block, run eight times over by the testbench |
 | `loop_dr1` | no | 64 channels dumping in one block, channel 63 disabled in APPLY after its second dump and enabled again with another configuration |
+| `loop_stopping` | no | as `loop_dr1` with another noise seed, with an ENABLE and a COMMIT of channel 63 while it is stopping in APPLY, between two `STATUS` reads that show `STOPPING` |
 | `loop_disable_service` | no | one hardware-loop channel disabled in APPLY while the loop serves it |
 | `loop_visit_apply` | no | hardware loop with `THRESHOLD` 1, so the channel is eligible again at once |
 | `loop_mode_switch` | no | loop-group commits from the hardware to the software loop and back |
@@ -159,6 +162,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, five channels with prompt delays 1 to 16, one with a negative carrier word |
 | `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
 | `meas_visit_disable` | no | as `meas_visit`, with the channel disabled after the visit that latched the code part and before the index |
+| `meas_boundary_near`, `meas_boundary_far` | no | THRESHOLD 16 and one channel with prompt delays 1 and 6, four indices each on the first block of a visit, at samples 1, 2, 7 and 0 and at 0, 2, 5 and 7 |
 | `meas_rate_change` | no | code and carrier rate commit, and a code rate and epoch adjust commit, at the dump just before the index, VE/VL spacing 16 and 2 |
 | `meas_future_start` | no | start blocks at the last block that can latch, one block later and after the index, a channel enabled after ARM |
 | `meas_refusals` | no | refused ARM and register writes, 257 ARMs with no channel so that GEN wraps, then the nearest legal index at head zero and a later one |
