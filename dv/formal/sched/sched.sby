@@ -27,7 +27,7 @@ reach_cover: smtbmc yices
 [script]
 blocks_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS --top wb_sched_formal -f files.f
 bound_prove: read_slang -U SYNTHESIS -D PROVE_BOUND -D PROMPT_END --top wb_sched_formal -f files.f
-bound_late_prove: read_slang -U SYNTHESIS -D PROVE_BOUND --top wb_sched_formal -f files.f
+bound_late_prove: read_slang -U SYNTHESIS -D PROVE_BOUND -D PROVE_BLOCKS -D ASSUME_BLOCKS --top wb_sched_formal -f files.f
 retire_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS -D PROVE_RETIRE --top wb_sched_formal -f files.f
 reach_cover: read_slang -U SYNTHESIS -D COVER_SCHED --top wb_sched_formal -f files.f
 prep -top wb_sched_formal

@@ -448,17 +448,25 @@ module wb_sched_formal
   end
 
 `ifdef PROVE_BLOCKS
+  // The bound proofs take these facts as assumptions, which is sound because
+  // blocks_prove proves them on the same harness without them.
+`ifdef ASSUME_BLOCKS
+`define BLOCKS_FACT assume
+`else
+`define BLOCKS_FACT assert
+`endif
+
   always_comb begin
     if (rst_n && start_take) begin
-      assert (visit.start_dyn.blk_pos[TRACK_W-1:0] == ref_pos[visit.start_ch[IDX_W-1:0]]);
-      assert (visit.start_dyn.blk_pos[POS_BITS-1:0] == pos[visit.start_ch[IDX_W-1:0]]);
-      assert (!open_q[visit.start_ch[IDX_W-1:0]]);
-      assert (!((head - visit.start_dyn.blk_pos[TRACK_W-1:0] - TRACK_W'(visit.start_nblk))
-                >> (TRACK_W - 1)));
+      `BLOCKS_FACT (visit.start_dyn.blk_pos[TRACK_W-1:0] == ref_pos[visit.start_ch[IDX_W-1:0]]);
+      `BLOCKS_FACT (visit.start_dyn.blk_pos[POS_BITS-1:0] == pos[visit.start_ch[IDX_W-1:0]]);
+      `BLOCKS_FACT (!open_q[visit.start_ch[IDX_W-1:0]]);
+      `BLOCKS_FACT (!((head - visit.start_dyn.blk_pos[TRACK_W-1:0] - TRACK_W'(visit.start_nblk))
+                      >> (TRACK_W - 1)));
     end
     if (rst_n && issue_now) begin
-      assert (cur_pos_q == ref_pos[cur_ch_q]);
-      assert ((cur_pos_q - head) >> (TRACK_W - 1));
+      `BLOCKS_FACT (cur_pos_q == ref_pos[cur_ch_q]);
+      `BLOCKS_FACT ((cur_pos_q - head) >> (TRACK_W - 1));
     end
   end
 
@@ -513,88 +521,92 @@ module wb_sched_formal
 
   always_comb begin
     if (rst_n) begin
-      assert (8'(u_visit.owed_q) == inflight_count + 8'(u_visit.count_q));
-      assert (32'(u_visit.count_q) <= WB_DEPTH);
-      assert (PTR_W'(u_visit.rd_ptr_q + PTR_W'(u_visit.count_q)) == u_visit.wr_ptr_q);
-      assert (32'(u_visit.owed_q) <= WB_DEPTH);
-      assert (!(u_visit.rsp_q && u_visit.ctx_valid_q));
-      assert (!(u_visit.issue_q && (u_visit.rsp_q || u_visit.ctx_valid_q)));
-      assert (!u_visit.head_ok_q || ((u_visit.count_q != '0) && (buf_rd_pos == head_row_pos)));
-      assert (!(u_visit.rsp_q && u_visit.rsp_fwd_q && u_visit.head_ok_q));
-      assert (!u_visit.issue_q || ((u_visit.issue_nblk_q != '0)
-                                   && (u_visit.issue_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
-      assert (!u_visit.issue_q || (u_visit.issue_ch_q < CH_W'(NUM_CHANNELS)));
-      assert (u_status.head_q[0] == head_prev[POS_BITS-1:0]);
-      assert ((head - head_prev) <= TRACK_W'(1));
-      assert (!(busy_q && (left_q == '0)));
-      assert (!u_visit.rsp_q || ((u_visit.rsp_nblk_q != '0)
-                                 && (u_visit.rsp_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
-      assert (!u_visit.ctx_valid_q || ((u_visit.ctx_nblk_q != '0)
-                                       && (u_visit.ctx_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
-      assert (!setup_q || ((setup_nblk_q != '0) && (setup_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
-      assert (!busy_q || (left_q <= VISIT_CNT_W'(VISIT_LEN)));
-      assert (!end_q || (end_nblk_q <= VISIT_CNT_W'(VISIT_LEN)));
-      assert (!u_visit.rsp_q || (u_visit.rsp_ch_q < CH_W'(NUM_CHANNELS)));
-      assert (!u_visit.ctx_valid_q || (u_visit.ctx_ch_q < CH_W'(NUM_CHANNELS)));
+      `BLOCKS_FACT (8'(u_visit.owed_q) == inflight_count + 8'(u_visit.count_q));
+      `BLOCKS_FACT (32'(u_visit.count_q) <= WB_DEPTH);
+      `BLOCKS_FACT (PTR_W'(u_visit.rd_ptr_q + PTR_W'(u_visit.count_q)) == u_visit.wr_ptr_q);
+      `BLOCKS_FACT (32'(u_visit.owed_q) <= WB_DEPTH);
+      `BLOCKS_FACT (!(u_visit.rsp_q && u_visit.ctx_valid_q));
+      `BLOCKS_FACT (!(u_visit.issue_q && (u_visit.rsp_q || u_visit.ctx_valid_q)));
+      `BLOCKS_FACT (!u_visit.head_ok_q
+                    || ((u_visit.count_q != '0) && (buf_rd_pos == head_row_pos)));
+      `BLOCKS_FACT (!(u_visit.rsp_q && u_visit.rsp_fwd_q && u_visit.head_ok_q));
+      `BLOCKS_FACT (!u_visit.issue_q || ((u_visit.issue_nblk_q != '0)
+                                         && (u_visit.issue_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      `BLOCKS_FACT (!u_visit.issue_q || (u_visit.issue_ch_q < CH_W'(NUM_CHANNELS)));
+      `BLOCKS_FACT (u_status.head_q[0] == head_prev[POS_BITS-1:0]);
+      `BLOCKS_FACT ((head - head_prev) <= TRACK_W'(1));
+      `BLOCKS_FACT (!(busy_q && (left_q == '0)));
+      `BLOCKS_FACT (!u_visit.rsp_q || ((u_visit.rsp_nblk_q != '0)
+                                       && (u_visit.rsp_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      `BLOCKS_FACT (!u_visit.ctx_valid_q || ((u_visit.ctx_nblk_q != '0)
+                                             && (u_visit.ctx_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      `BLOCKS_FACT (!setup_q
+                    || ((setup_nblk_q != '0) && (setup_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
+      `BLOCKS_FACT (!busy_q || (left_q <= VISIT_CNT_W'(VISIT_LEN)));
+      `BLOCKS_FACT (!end_q || (end_nblk_q <= VISIT_CNT_W'(VISIT_LEN)));
+      `BLOCKS_FACT (!u_visit.rsp_q || (u_visit.rsp_ch_q < CH_W'(NUM_CHANNELS)));
+      `BLOCKS_FACT (!u_visit.ctx_valid_q || (u_visit.ctx_ch_q < CH_W'(NUM_CHANNELS)));
       for (int i = 0; i < WB_DEPTH; i++) begin
-        if (u_visit.slot_valid[i]) assert (u_visit.buf_tag[i].ch < CH_W'(NUM_CHANNELS));
+        if (u_visit.slot_valid[i]) `BLOCKS_FACT (u_visit.buf_tag[i].ch < CH_W'(NUM_CHANNELS));
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         logic [TRACK_W-1:0] behind;
         behind = head - ref_pos[c];
         if (own[c] == OWN_INFLIGHT)
-          assert (3'(at_rsp[c]) + 3'(at_ctx[c]) + 3'(at_setup[c]) + 3'(at_busy[c])
+          `BLOCKS_FACT (3'(at_rsp[c]) + 3'(at_ctx[c]) + 3'(at_setup[c]) + 3'(at_busy[c])
                   + 3'(at_end[c]) == 3'd1);
-          else assert ({at_rsp[c], at_ctx[c], at_setup[c], at_busy[c], at_end[c]} == '0);
-        assert (open_q[c] == (at_setup[c] || at_busy[c] || at_end[c]));
-        if (own[c] == OWN_INACTIVE) assert (!young_valid[c]);
+          else `BLOCKS_FACT ({at_rsp[c], at_ctx[c], at_setup[c], at_busy[c], at_end[c]} == '0);
+        `BLOCKS_FACT (open_q[c] == (at_setup[c] || at_busy[c] || at_end[c]));
+        if (own[c] == OWN_INACTIVE) `BLOCKS_FACT (!young_valid[c]);
         if (u_visit.cand_q && (u_visit.cand_ch_q == CH_W'(c)) && (own[c] == OWN_IDLE))
-          assert (u_visit.cand_pos_q == pos[c]);
+          `BLOCKS_FACT (u_visit.cand_pos_q == pos[c]);
         if (at_issue[c]) begin
-          assert (own[c] == OWN_IDLE);
-          assert (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.issue_nblk_q)) >> (TRACK_W - 1)));
+          `BLOCKS_FACT (own[c] == OWN_IDLE);
+          `BLOCKS_FACT (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.issue_nblk_q))
+                          >> (TRACK_W - 1)));
           if (u_visit.issue_fwd_q)
-            assert (fwd_pos == ref_pos[c]);
-            else assert (!young_valid[c]);
+            `BLOCKS_FACT (fwd_pos == ref_pos[c]);
+            else `BLOCKS_FACT (!young_valid[c]);
         end
         if (own[c] != OWN_INACTIVE)
-          assert (behind + TRACK_W'(AHEAD_MAX) <= TRACK_W'(AHEAD_MAX + LAG_CAP));
+          `BLOCKS_FACT (behind + TRACK_W'(AHEAD_MAX) <= TRACK_W'(AHEAD_MAX + LAG_CAP));
         if ((own[c] == OWN_IDLE) || (own[c] == OWN_APPLY)) begin
-          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          `BLOCKS_FACT (pos[c] == ref_pos[c][POS_BITS-1:0]);
           if (young_valid[c])
-            assert (young_pos[c] == ref_pos[c]);
-            else assert (bank_pos[c] == ref_pos[c]);
+            `BLOCKS_FACT (young_pos[c] == ref_pos[c]);
+            else `BLOCKS_FACT (bank_pos[c] == ref_pos[c]);
         end
         if (at_rsp[c]) begin
-          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
-          assert (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.rsp_nblk_q)) >> (TRACK_W - 1)));
+          `BLOCKS_FACT (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          `BLOCKS_FACT (!((head_prev - ref_pos[c] - TRACK_W'(u_visit.rsp_nblk_q))
+                          >> (TRACK_W - 1)));
           if (u_visit.rsp_fwd_q) begin
-            assert (buf_rd_pos == ref_pos[c]);
+            `BLOCKS_FACT (buf_rd_pos == ref_pos[c]);
           end else begin
-            assert (!young_valid[c]);
-            assert (bank_rd_pos == ref_pos[c]);
+            `BLOCKS_FACT (!young_valid[c]);
+            `BLOCKS_FACT (bank_rd_pos == ref_pos[c]);
           end
         end
         if (at_ctx[c]) begin
-          assert (u_visit.ctx_dyn_q[TRACK_W-1:0] == ref_pos[c]);
-          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
-          assert (!((head - ref_pos[c] - TRACK_W'(u_visit.ctx_nblk_q)) >> (TRACK_W - 1)));
+          `BLOCKS_FACT (u_visit.ctx_dyn_q[TRACK_W-1:0] == ref_pos[c]);
+          `BLOCKS_FACT (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          `BLOCKS_FACT (!((head - ref_pos[c] - TRACK_W'(u_visit.ctx_nblk_q)) >> (TRACK_W - 1)));
         end
         if (at_setup[c]) begin
-          assert (setup_pos_q == ref_pos[c]);
-          assert (pos[c] == ref_pos[c][POS_BITS-1:0]);
-          assert (!((head - ref_pos[c] - TRACK_W'(setup_nblk_q)) >> (TRACK_W - 1)));
+          `BLOCKS_FACT (setup_pos_q == ref_pos[c]);
+          `BLOCKS_FACT (pos[c] == ref_pos[c][POS_BITS-1:0]);
+          `BLOCKS_FACT (!((head - ref_pos[c] - TRACK_W'(setup_nblk_q)) >> (TRACK_W - 1)));
         end
         if (at_busy[c]) begin
-          assert (cur_pos_q == ref_pos[c]);
-          assert (pos[c] == first_q[POS_BITS-1:0]);
-          assert (!((head - cur_pos_q - TRACK_W'(left_q)) >> (TRACK_W - 1)));
-          assert (TRACK_W'(cur_pos_q - first_q) < TRACK_W'(VISIT_LEN));
-          assert (TRACK_W'(cur_pos_q - first_q) + TRACK_W'(left_q) <= TRACK_W'(VISIT_LEN));
+          `BLOCKS_FACT (cur_pos_q == ref_pos[c]);
+          `BLOCKS_FACT (pos[c] == first_q[POS_BITS-1:0]);
+          `BLOCKS_FACT (!((head - cur_pos_q - TRACK_W'(left_q)) >> (TRACK_W - 1)));
+          `BLOCKS_FACT (TRACK_W'(cur_pos_q - first_q) < TRACK_W'(VISIT_LEN));
+          `BLOCKS_FACT (TRACK_W'(cur_pos_q - first_q) + TRACK_W'(left_q) <= TRACK_W'(VISIT_LEN));
         end
         if (at_end[c]) begin
-          assert (end_pos_q == ref_pos[c]);
-          assert (POS_BITS'(pos[c] + POS_BITS'(end_nblk_q)) == ref_pos[c][POS_BITS-1:0]);
+          `BLOCKS_FACT (end_pos_q == ref_pos[c]);
+          `BLOCKS_FACT (POS_BITS'(pos[c] + POS_BITS'(end_nblk_q)) == ref_pos[c][POS_BITS-1:0]);
         end
       end
     end
@@ -694,10 +706,9 @@ module wb_sched_formal
   // ---------------------------------------------------------------------------
 `ifdef PROVE_SHADOW
   // A commit passes the target check of the channel page: no commit pending,
-  // and a target at or ahead of the head. The check uses a head up to two
-  // cycles old, which the head passes by at most one block, so a target equal
-  // to the head is taken here. A channel that stops between the check and the
-  // commit ignores it.
+  // and a target at or ahead of the head. The design can store a target that
+  // the head passed after the check, which this harness does not take. A
+  // channel that stops between the check and the commit ignores it.
   localparam int TARGET_AHEAD = 8;
   localparam int TARGET_PAST = 32;
   localparam int SHADOW_PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
