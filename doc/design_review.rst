@@ -184,4 +184,11 @@ README.
          reports the later cause, although                  is reported.                             as well (CODE_SLOT expected). The large
          section 5.2 reports the first cause in                                                      case fails on the RTL before the fix.
          table order, START_BLK.
+   CR-17 A COMMIT target 2^31 - 1 blocks ahead    minor     Open. The design is unchanged, and the   ``unit_sched`` (case
+         of the head of the check cycle is                  channel register proof asserts the       ``chan_regs_target_far_edge``, both
+         refused when the head stepped one cycle            accepted range only up to 2^31 - 2       builds) fails and is listed in
+         before or in the check cycle, although             blocks ahead.                            ``dv/known_issues.txt``.
+         section 5.5 accepts every target up to
+         2^31 - 1 blocks ahead. The target is
+         compared with the older head alone.
    ===== ======================================== ========= ======================================== ========================================

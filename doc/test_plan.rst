@@ -234,6 +234,32 @@ outcomes of the tables, and the steps between may give either. The same
 testbench's ``chan_regs_write_only_reads`` reads ``CMD`` and ``COMMIT`` of
 several channels in every ownership state and expects OKAY and zero.
 
+The far end of the target range is run on its own by
+``chan_regs_target_far_edge``. With the head stepping from h0 to H = h0 + 1
+one cycle before or in the check cycle, and with it stepping one cycle after
+the check (H = h0), targets at H + 2^31 - 2 and H + 2^31 - 1 must be
+accepted. The channel registers refuse H + 2^31 - 1 when the head stepped
+before the check, because they compare the target with h0 alone, which puts
+it 2^31 blocks ahead. The case fails in both builds and is listed in
+``dv/known_issues.txt`` (section 3).
+
+``sched_cx_commit_at_head`` of ``tb_sched`` runs the scheduler with its
+channel registers and ``wb_sched_chk`` bound, the head stepping every other
+cycle and a channel dumping every 200 blocks. It writes a target 200 blocks
+ahead and issues a COMMIT when the head is 0 to 12 blocks short of it, four
+times over. A check against the head of two cycles before then sees H - 1,
+so a target equal to H is accepted, and the head steps again before the
+mask write is granted. The case counts the commits stored with their target
+equal to the head of the check cycle and those stored with their target
+behind the head, and fails if either count or the number of refused commits
+is zero. Every accepted commit must apply at the first dump at or after its
+target, which the testbench computes from the channel's dump period and
+phase. In a run of the 12-channel build (seed 1) 16 commits were accepted and
+36 refused, 4 were stored at the head of their check and 12 behind the
+present head. The same build with the previous ``a_commit_target_ahead``,
+which compared the target with the present head, stops on that assertion in
+this case.
+
 The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
 write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
 blocks. Each prints its own ``PASS`` or ``FAIL`` line, which
@@ -252,6 +278,9 @@ time-out is a failure. The proofs are listed in the table below.
                                                  unbounded          in order, from its start block
    formal_sched_bound_prove      abc pdr         unbounded   452 s  the oldest eligible channel is
                                                                     selected within L + 2 ready cycles
+   formal_sched_bound_late_prove abc pdr         unbounded   63 s   the same with late visit end
+                                                                    reports, assuming the facts of
+                                                                    ``blocks_prove``
    formal_sched_retire_prove     smtbmc yices    6           5 s    an INACTIVE channel holds no stop
                                                                     request and no commit (fails, see
                                                                     below)
@@ -271,7 +300,11 @@ That run took 730 s of processor time and 754 s of wall time. The proofs
 added with the shadow proof (shadow, retire and channel register tasks) took
 91 s of it. ``formal_sched_bound_prove`` varies most: it took 225 s in an
 earlier run, and the proofs before these additions took 430 s of processor
-time in a run at a load average of about 4.
+time in a run at a load average of about 4. The time of
+``formal_sched_bound_late_prove`` comes from a later run of ``make
+formal_sched`` on the same shared machine, in which
+``formal_sched_bound_prove`` took 764 s and the whole target 15 minutes of
+wall time.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
@@ -283,6 +316,18 @@ A disable or an overrun cancels the commit, and no apply may follow. The
 cover task reaches an apply on the target block itself, an apply after it, a
 dump before the target, a dump at the target whose commit a disable
 cancelled during the merge, and a loop done after an apply.
+
+``formal_sched_bound_late_prove`` proves the visit bound on the harness with
+late visit end reports, the harness of ``formal_sched_blocks_prove``. It
+reads the harness with ``PROVE_BLOCKS`` and ``ASSUME_BLOCKS``, which turn the
+position and pipeline facts of ``blocks_prove`` (the induction strengthening
+included) into assumptions. This is sound because ``blocks_prove`` proves
+those facts on the same harness, with the same assumptions, without them,
+and ``formal_sched`` reports the bound task as failed when ``blocks_prove``
+has not passed. Without the facts the proof took 500 s of processor time in
+one run and had not finished after 29 minutes in a second. A k-induction of
+depth 10 with the facts (smtbmc bitwuzla) fails its induction step on the
+bound assertion, so the task keeps abc pdr.
 
 ``formal_sched_retire_prove`` shows that a second DISABLE reaching a stopping
 channel in the cycle in which it retires leaves the channel INACTIVE with
@@ -302,15 +347,23 @@ The scheduler and shadow harnesses replace the channel registers, the state
 banks, the engine and the loop assist. Joining the channel registers and the
 shadow and rate banks to the scheduler harness has not been tried. Section
 2.2 lists every assumption of the harnesses with the assertion that checks it
-in every top-level test, and the harness limits against the builds.
+in every top-level test, where there is one, and the harness limits against
+the builds.
 
-A COMMIT whose target equals the head may be accepted (section 5.5), and with
-``adc_clk`` near half of ``clk`` the head can pass that target before the
-commit is stored, so ``a_commit_target_ahead`` can fail although the commit
-still applies at exactly one dump. The task ``stored_bmc`` of ``dv/formal/chan_regs/chan_regs.sby``, which is not part of
-``make formal``, finds such a trace at step 33 of 48 with bank grants of up
-to 14 cycles. No top-level test reaches it, and the assertion is narrower
-than the specification there.
+A COMMIT whose target equals the head may be accepted (section 5.5), and
+with ``adc_clk`` near half of ``clk`` the head can pass that target before
+the commit is stored. ``a_commit_target_ahead`` of ``wb_sched_chk`` therefore
+keeps the head of the check cycle (``REG_CMT_CHECK`` of the channel
+registers) and asserts at the store that the target is at or ahead of that
+head, by less than 2^31 blocks, and that no commit was pending.
+``a_commit_target_taken`` asserts the converse at the check. A target from
+one block to less than 2^31 blocks ahead of the head of the check cycle, on a
+channel that is active, not stopping and without a pending commit, must be
+followed by the mask write. The task ``stored_bmc`` of
+``dv/formal/chan_regs/chan_regs.sby``, which is not part of ``make formal``,
+finds a store behind the head at step 33 of 48 with bank grants of up to 14
+cycles, and ``sched_cx_commit_at_head`` of ``unit_sched`` reaches it in
+simulation.
 
 2.1 Channel programming probe
 -----------------------------
@@ -445,9 +498,10 @@ Every assumption of the scheduler and shadow harnesses
 (``dv/formal/sched/wb_sched_formal.sv``) is asserted on the real environment
 of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
 binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
-test of both builds runs it. Five assumptions were already asserted by
-``wb_sched_chk`` and keep their assertions there. The table below gives each
-assumption with its assertion.
+test of both builds runs it. Four assumptions were already asserted by
+``wb_sched_chk`` and keep their assertions there. The commit target
+assumption is narrower than the design and is not asserted (see below). The
+table below gives each assumption with its assertion.
 
 .. table:: Harness assumptions and their assertions
 
@@ -465,9 +519,11 @@ assumption with its assertion.
    INACTIVE channel
    an accepted start block at most AHEAD_MAX       ``a_enable_start_limits``
    ahead of the head or at most HALT_LAG behind    (``wb_sched_chk``)
-   a COMMIT only with no commit pending, its       ``a_commit_target_ahead``
-   target at or ahead of the head, at most         (``wb_sched_chk``)
-   TARGET_AHEAD blocks (``commit_ahead``)
+   a COMMIT only with no commit pending, its       not asserted, because the head can
+   target at or ahead of the head, at most         pass the target before the store
+   TARGET_AHEAD blocks (``commit_ahead``)          (``a_commit_target_ahead`` of
+                                                   ``wb_sched_chk`` compares it with
+                                                   the head of the check)
    the head passes a pending target by fewer than  ``a_env_target_past``
    TARGET_PAST blocks (``target_may_pass``)
    the shadow row read at an apply holds the       ``a_shadow_target_kept``
@@ -500,10 +556,8 @@ asserted, and the harness was changed to the behaviour of the design.
   end report until a free input releases it, and at the latest until the
   next visit ends, and its cover task reaches an end reported after the next
   visit has issued a block. ``formal_sched_bound_prove`` keeps the prompt end
-  report (define ``PROMPT_END``), because with late end reports the same proof
-  took 500 s of processor time in one run and had not finished after 29
-  minutes in a second. That proof is the task ``bound_late_prove`` of
-  ``dv/formal/sched/sched.sby``, which ``make test`` does not run.
+  report (define ``PROMPT_END``), and ``formal_sched_bound_late_prove``
+  proves the same bound with late end reports (section 2).
 * LAG_CAP was HALT_LAG + 4. In ``overrun`` (``adc_clk`` at half the ``clk``
   rate) the next block of a channel in flight was 504 blocks behind the
   head, and ``overrun_400`` also failed. The ring keeps the 508 blocks behind the
@@ -516,6 +570,15 @@ asserted, and the harness was changed to the behaviour of the design.
   ahead (section 5.2). The harness now accepts a start block up to HALT_LAG
   behind, and ``a_enable_start_limits`` of ``wb_sched_chk`` was widened to
   the same limit.
+
+The commit target assumption was not changed. The harness takes a COMMIT
+only with its target at or ahead of the head of the cycle in which the
+commit is stored, while the design can store a target equal to the head of
+its check behind the present head (section 2). The shadow proof
+therefore does not cover a commit stored behind the head. The harness would
+have to hold the channel from the check to the store, as the channel
+registers do, for that case to be proved, and this has not been done. The
+case is covered in simulation by ``sched_cx_commit_at_head``.
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
@@ -541,7 +604,8 @@ in simulation.
    write-back buffer        2       4            ``WB_DEPTH``; one end report waits in
                                                  the harness, two were seen in the builds
    ``THRESHOLD``            1 to 3  1 to 64      ``a_env_threshold``
-   TARGET_AHEAD             8       2^31 - 1     ``a_commit_target_ahead``
+   TARGET_AHEAD             8       2^31 - 1     ``a_commit_target_ahead`` (from the head
+                                                 of the check)
    TARGET_PAST              32      2^31         ``a_env_target_past``
    ======================== ======= ============ ==========================================
 
@@ -556,7 +620,9 @@ the core under traffic, where the checker restarts with the design.
 ===============
 
 In the last run of ``.ci/run`` every test passed except ``probe_early_run``,
-which is listed in ``dv/known_issues.txt`` (section 2.1). A top-level case is
+which is listed in ``dv/known_issues.txt`` (section 2.1). The unit case
+``chan_regs_target_far_edge``, added after that run, fails in both builds
+and is listed there too (section 2). A top-level case is
 limited to 240 s of processor time, with a wall-clock backstop of six times
 that, so a loaded machine does not fail a long case. The following limits of
 the suite are known.

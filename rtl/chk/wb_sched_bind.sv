@@ -69,6 +69,7 @@ bind wb_sched wb_sched_chk #(
     .enable_ok(enable_ok),
     .enable_band(enable_band),
     .enable_start(u_regs.start_cap_q),
+    .commit_check(u_regs.state_q.name() == "REG_CMT_CHECK"),
     .commit_valid(commit_valid),
     .commit_ch(commit_ch),
     .commit_target(u_regs.target),

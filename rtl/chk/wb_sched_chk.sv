@@ -85,6 +85,7 @@ module wb_sched_chk
     input logic                                    enable_ok,
     input band_e                                   enable_band,
     input logic  [   BLK_IDX_W-1:0]                enable_start,
+    input logic                                    commit_check,
     input logic                                    commit_valid,
     input logic  [        CH_W-1:0]                commit_ch,
     input logic  [   BLK_IDX_W-1:0]                commit_target,
@@ -373,26 +374,22 @@ module wb_sched_chk
   // Shadow apply at its target
   // ---------------------------------------------------------------------------
   // Twins of the shadow proof, and the checks of what its harness assumes:
-  // a commit target at or ahead of the head, a shadow row that still holds
-  // the committed target at the apply, and enables of inactive channels only
-  // with a start block that the harness allows.
+  // a commit target that the target rule accepts, a shadow row that still
+  // holds the committed target at the apply, and enables of inactive channels
+  // only with a start block that the harness allows.
   logic [NUM_CHANNELS-1:0][BLK_IDX_W-1:0] target_q;
   logic [   BLK_IDX_W-1:0]                land_behind;
   logic                                   land_at_target;
-  logic [   BLK_IDX_W-1:0]                commit_ahead;
   logic [   BLK_IDX_W-1:0]                enable_ahead;
-  logic                                   commit_band_idx;
   logic                                   enable_band_idx;
 
   always_ff @(posedge clk) begin
     if (commit_valid) target_q[commit_ch[IDX_W-1:0]] <= commit_target;
   end
 
-  assign commit_band_idx = (NUM_BANDS > 1) ? band[commit_ch[IDX_W-1:0]] : 1'b0;
   assign enable_band_idx = (NUM_BANDS > 1) ? enable_band : 1'b0;
   assign land_behind     = land_dump_blk - target_q[land_ch[IDX_W-1:0]];
   assign land_at_target  = !land_behind[BLK_IDX_W-1];
-  assign commit_ahead    = commit_target - head[commit_band_idx];
   assign enable_ahead    = enable_start - head[enable_band_idx];
 
   a_apply_at_target :
@@ -410,9 +407,45 @@ module wb_sched_chk
   a_rate_write_at_apply :
   assert property (@(posedge clk) disable iff (!rst_n) rate_write |-> land_valid && land_applied);
 
+  // Target rule of the COMMIT check, against the head of the check cycle. The
+  // head may step between the check and the store, so a target equal to the
+  // head of the check can be behind the head when it is stored.
+  logic [BLK_IDX_W-1:0] check_head_q;
+  logic                 checked_q;
+  logic                 check_band_idx;
+  logic                 check_live;
+  logic [BLK_IDX_W-1:0] check_ahead;
+  logic [BLK_IDX_W-1:0] stored_ahead;
+
+  assign check_band_idx = (NUM_BANDS > 1) ? band[hold_ch[IDX_W-1:0]] : 1'b0;
+  assign check_live     = (own[hold_ch[IDX_W-1:0]] != OWN_INACTIVE)
+                          && !stopping[hold_ch[IDX_W-1:0]] && !commit[hold_ch[IDX_W-1:0]];
+  assign check_ahead = commit_target - head[check_band_idx];
+  assign stored_ahead = commit_target - check_head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked_q <= 1'b0;
+    end else if (commit_check) begin
+      checked_q    <= 1'b1;
+      check_head_q <= head[check_band_idx];
+    end else if (commit_valid) begin
+      checked_q <= 1'b0;
+    end
+  end
+
+  // an accepted target is at or ahead of the head of its check, by less than
+  // half the block range
   a_commit_target_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> !commit_ahead[BLK_IDX_W-1] && !commit[commit_ch[IDX_W-1:0]]);
+      commit_valid |-> checked_q && !stored_ahead[BLK_IDX_W-1] && !commit[commit_ch[IDX_W-1:0]]);
+
+  // a target from one block ahead of the head to less than half the range
+  // ahead is accepted, and the mask write follows the check
+  a_commit_target_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_check && check_live && (check_ahead != '0) && !check_ahead[BLK_IDX_W-1] |=>
+      hold_valid);
 
   a_shadow_target_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -90,8 +90,10 @@ module wb_sched_env_chk
   // ---------------------------------------------------------------------------
   // Enables as the channel page passes them on
   // ---------------------------------------------------------------------------
-  // The start block and commit target limits are asserted by wb_sched_chk
-  // (a_enable_start_limits, a_commit_target_ahead).
+  // The start block limits and the commit target rule are asserted by
+  // wb_sched_chk (a_enable_start_limits, a_commit_target_ahead). The harness
+  // takes a commit target at or ahead of the head of the store, which the
+  // design does not keep, so that assumption is not asserted here.
   a_env_enable_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);

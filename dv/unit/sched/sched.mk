@@ -68,6 +68,12 @@ unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched) \
 	  sed -n "s#^CASE \([a-z_]*\) \(PASS\|FAIL\)#\2 \1/$$n#p" $$log; \
 	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_chan_regs" $$log; then \
 	    status=1; echo "FAIL chan_regs_$$n"; else echo "PASS chan_regs_$$n"; fi; \
+	  log=$(SCHED_BUILD)/chan_regs_$$n/far_edge.log; echo "== tb_chan_regs $$n far edge"; \
+	  $(SCHED_BUILD)/chan_regs_$$n/Vtb_chan_regs +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
+	    +far_edge >$$log 2>&1; rc=$$?; grep "^   \|^ERROR" $$log | head -20; \
+	  if [ $$rc -eq 0 ] && grep -q "^CASE chan_regs_target_far_edge PASS" $$log; then \
+	    echo "PASS chan_regs_target_far_edge/$$n"; \
+	  else status=1; echo "FAIL chan_regs_target_far_edge/$$n"; fi; \
 	done; \
 	for n in $(SCHED_RUNS); do for seed in $(SCHED_SEEDS); do \
 	  echo "== tb_sched $$n channels seed $$seed"; \

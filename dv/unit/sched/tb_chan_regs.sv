@@ -462,6 +462,38 @@ module tb_chan_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Commit target at the far end of the accepted range
+  // ---------------------------------------------------------------------------
+  // A target from H + 1 to H + 2^31 - 1 is accepted, H being the head of the
+  // check cycle, whichever older head the check uses. The head steps from h0
+  // to h0 + 1 at offsets -1 and 0, where the check may still see h0, and at
+  // +1, where H is h0.
+  localparam logic [BLK_IDX_W-1:0] FAR_AHEAD = BLK_IDX_W'(32'h7FFF_FFFF);
+
+  task automatic test_target_far_edge(int c, logic [BLK_IDX_W-1:0] h0);
+    int check_at;
+    int check_rel;
+    bit ok;
+    bit err;
+    run_command(KIND_TARGET, c, h0, h0 + FAR_AHEAD, NO_STEP, 0, ok, err, check_at);
+    expect_true(ok, $sformatf("target h0 + 0x%08x with a steady head refused", FAR_AHEAD));
+    for (int step = -1; step <= 1; step++) begin
+      logic [BLK_IDX_W-1:0] h_check;
+      logic [BLK_IDX_W-1:0] v;
+      h_check = (step <= 0) ? h0 + 1'b1 : h0;
+      for (int d = 0; d < 2; d++) begin
+        v = h_check + FAR_AHEAD - BLK_IDX_W'(d);
+        run_command(KIND_TARGET, c, h0, v, step, check_at, ok, err, check_rel);
+        expect_true(check_rel == check_at, $sformatf(
+                    "check in cycle %0d of the access, %0d with a steady head", check_rel, check_at
+                    ));
+        expect_true(ok, $sformatf(
+                    "target H + 0x%08x with the head stepping at %0d refused", v - h_check, step));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reads of the write-only words
   // ---------------------------------------------------------------------------
   // A read of CMD or COMMIT completes with OKAY, returns zero and starts no
@@ -546,23 +578,30 @@ module tb_chan_regs;
     @(negedge clk);
     rst_n = 1'b1;
 
-    case_begin("chan_regs_write_only_reads");
-    head_set = BLK_IDX_W'($urandom);
-    test_write_only_reads();
-    case_end();
+    // the far end of the target range runs on its own, as a known issue
+    if ($test$plusargs("far_edge")) begin
+      case_begin("chan_regs_target_far_edge");
+      test_target_far_edge($urandom_range(0, NUM_CHANNELS - 1), BLK_IDX_W'($urandom));
+      case_end();
+    end else begin
+      case_begin("chan_regs_write_only_reads");
+      head_set = BLK_IDX_W'($urandom);
+      test_write_only_reads();
+      case_end();
 
-    // a random head, then one whose margins wrap through zero
-    case_begin("chan_regs_head_age");
-    test_head_age($urandom_range(0, NUM_CHANNELS - 1), BLK_IDX_W'($urandom));
-    test_head_age(NUM_CHANNELS - 1, BLK_IDX_W'(3));
-    for (int k = 0; k < 3; k++) begin
-      for (int s = 0; s <= STEP_LAST - STEP_FIRST; s++)
-      for (int d = 0; d < 3; d++)
-      expect_true(age_runs[k][s][d] > 0, $sformatf(
-                  "%s: no run with the step at %0d", kind_name(kind_e'(k)), s + STEP_FIRST));
-      $display("   %s: %0d runs took the older head", kind_name(kind_e'(k)), age_old_used[k]);
+      // a random head, then one whose margins wrap through zero
+      case_begin("chan_regs_head_age");
+      test_head_age($urandom_range(0, NUM_CHANNELS - 1), BLK_IDX_W'($urandom));
+      test_head_age(NUM_CHANNELS - 1, BLK_IDX_W'(3));
+      for (int k = 0; k < 3; k++) begin
+        for (int s = 0; s <= STEP_LAST - STEP_FIRST; s++)
+        for (int d = 0; d < 3; d++)
+        expect_true(age_runs[k][s][d] > 0, $sformatf(
+                    "%s: no run with the step at %0d", kind_name(kind_e'(k)), s + STEP_FIRST));
+        $display("   %s: %0d runs took the older head", kind_name(kind_e'(k)), age_old_used[k]);
+      end
+      case_end();
     end
-    case_end();
 
     $display("   %0d checks", checks);
     if (errors == 0) begin

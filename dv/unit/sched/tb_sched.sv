@@ -1006,6 +1006,32 @@ module tb_sched;
   end
 
   // ---------------------------------------------------------------------------
+  // Commit check and store
+  // ---------------------------------------------------------------------------
+  // Counts the stores of a commit whose target was the head of its check
+  // cycle, and those whose target the head had passed by the store.
+  logic        [BLK_IDX_W-1:0] check_head;
+  logic        [BLK_IDX_W-1:0] check_target;
+  int unsigned                 commits_at_head;
+  int unsigned                 commits_behind_head;
+
+  initial begin
+    commits_at_head     = 0;
+    commits_behind_head = 0;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && (u_dut.u_regs.state_q.name() == "REG_CMT_CHECK")) begin
+      check_head   = head;
+      check_target = u_dut.u_regs.target;
+    end
+    if (rst_n && u_dut.u_regs.commit_valid) begin
+      if (check_target == check_head) commits_at_head++;
+      if (u_dut.u_regs.target - head >= 32'h8000_0000) commits_behind_head++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Directed: enable checks and refusals
   // ---------------------------------------------------------------------------
   task automatic backdoor_rate(int c, rate_row_t rate);
@@ -1503,6 +1529,75 @@ module tb_sched;
     case_end();
   endtask
 
+  // The check may use the head of two cycles before, so with the head
+  // stepping every other cycle a target equal to the head of the check is
+  // accepted, and the head passes it before the store. COMMITs are issued at a
+  // range of distances from one target until such a store is seen, and every
+  // accepted commit must apply at the first dump at or after its target.
+  task automatic cx_commit_at_head(int c);
+    localparam int LEAD_MAX = 12;
+    localparam int ROUNDS = 4;
+    logic [BLK_IDX_W-1:0] target;
+    logic [         31:0] data;
+    bit                   err;
+    int                   waited;
+    int                   applies_before;
+    int                   at_head_before;
+    int                   behind_before;
+    int                   taken;
+    int                   refused;
+    case_begin("sched_cx_commit_at_head");
+    head_run      = 1'b0;
+    threshold     = 1;
+    eng_ready_pct = 100;
+    fresh_channel(c, head - 10, 200, 7);
+    at_head_before = commits_at_head;
+    behind_before  = commits_behind_head;
+    taken          = 0;
+    refused        = 0;
+    head_period    = 2;
+    head_run       = 1'b1;
+    for (int round = 0; round < ROUNDS; round++) begin
+      for (int lead = 0; lead <= LEAD_MAX; lead++) begin
+        target = head + 200;
+        m_shadow[c] = random_shadow();
+        m_shadow[c].commit_target = target;
+        write_row(c, BANK_SHADOW, (DYN_ACC_W + 32)'(m_shadow[c]), SHADOW_WORDS);
+        while (head - (target - BLK_IDX_W'(lead)) >= 32'h8000_0000) @(negedge clk);
+        applies_before = m_applies[c];
+        m_mask_req[c]  = 5'h1F;
+        reg_access(1'b1, page_addr(c, PAGE_COMMIT), 32'h1F, data, err, waited);
+        if (err) begin
+          refused++;
+          expect_true(!u_dut.commit[c], "refused commit is pending");
+          continue;
+        end
+        taken++;
+        m_shadow[c].commit_mask = 5'h1F;
+        if (waited > max_commit_wait) max_commit_wait = waited;
+        for (int t = 0; t < 20000 && m_applies[c] == applies_before; t++) @(negedge clk);
+        expect_true(m_applies[c] == applies_before + 1, $sformatf(
+                    "commit at lead %0d not applied", lead));
+        expect_true(m_apply_blk[c] == next_dump(c, target), $sformatf(
+                    "commit at lead %0d applied at dump %0d, first dump at or after %0d is %0d",
+                    lead,
+                    m_apply_blk[c],
+                    target,
+                    next_dump(
+                        c, target
+                    )
+                    ));
+      end
+    end
+    head_run = 1'b0;
+    $display("   %0d commits taken, %0d refused, %0d at the head, %0d stored behind it", taken,
+             refused, commits_at_head - at_head_before, commits_behind_head - behind_before);
+    expect_true(commits_at_head > at_head_before, "no commit accepted at the head of its check");
+    expect_true(commits_behind_head > behind_before, "no commit stored behind the head");
+    expect_true(refused > 0, "no commit refused at the short leads");
+    case_end();
+  endtask
+
   // An ENABLE of an inactive channel whose measurement flag is still pending
   // is refused and changes nothing. The flag of another channel does not
   // matter, and the ENABLE is accepted once the flag has cleared.
@@ -1549,6 +1644,7 @@ module tb_sched;
     cx_commit_while_stopping(c);
     cx_commit_exactly_once(c);
     cx_commit_before_future_start(c);
+    cx_commit_at_head(c);
     cx_enable_while_pending(c);
     eng_bubble_max = 2;
     eng_ready_pct  = 70;
