@@ -313,21 +313,25 @@ that the first dump at or after the target applies the commit, that the
 scheduler writes the rate row only in an apply, and that no apply lands while
 the loop assist still owes the rate write of an earlier dump of the channel.
 A disable or an overrun cancels the commit, and no apply may follow. The
-cover task reaches an apply on the target block itself, an apply after it, a
-dump before the target, a dump at the target whose commit a disable
-cancelled during the merge, and a loop done after an apply.
+cover task reaches an apply on the target block itself, an apply after it, an
+apply of a commit stored one block behind the head, a dump before the target,
+a dump at the target whose commit a disable cancelled during the merge, and a
+loop done after an apply.
 
 ``formal_sched_bound_late_prove`` proves the visit bound on the harness with
 late visit end reports, the harness of ``formal_sched_blocks_prove``. It
 reads the harness with ``PROVE_BLOCKS`` and ``ASSUME_BLOCKS``, which turn the
 position and pipeline facts of ``blocks_prove`` (the induction strengthening
-included) into assumptions. This is sound because ``blocks_prove`` proves
-those facts on the same harness, with the same assumptions, without them,
-and ``formal_sched`` reports the bound task as failed when ``blocks_prove``
-has not passed. Without the facts the proof took 500 s of processor time in
-one run and had not finished after 29 minutes in a second. A k-induction of
-depth 10 with the facts (smtbmc bitwuzla) fails its induction step on the
-bound assertion, so the task keeps abc pdr.
+included, 152 checks after elaboration) into assumptions and leave the six
+bound checks to prove. This is sound because ``blocks_prove`` proves those
+facts on the same harness, with the same assumptions, without them, and
+``formal_sched`` reports the bound task as failed when ``blocks_prove`` has
+not passed. It took from 63 s to 107 s of processor time in three runs.
+Without the facts the proof took 500 s of processor time in one run and had
+not finished after 29 minutes in a second. A k-induction of depth 10 with the
+facts (smtbmc bitwuzla) fails its induction step on the bound assertion, so
+the task keeps abc pdr. The late harness can also release every end report
+at once, so its traces include those of ``formal_sched_bound_prove``.
 
 ``formal_sched_retire_prove`` shows that a second DISABLE reaching a stopping
 channel in the cycle in which it retires leaves the channel INACTIVE with
@@ -347,8 +351,7 @@ The scheduler and shadow harnesses replace the channel registers, the state
 banks, the engine and the loop assist. Joining the channel registers and the
 shadow and rate banks to the scheduler harness has not been tried. Section
 2.2 lists every assumption of the harnesses with the assertion that checks it
-in every top-level test, where there is one, and the harness limits against
-the builds.
+in every top-level test, and the harness limits against the builds.
 
 A COMMIT whose target equals the head may be accepted (section 5.5), and
 with ``adc_clk`` near half of ``clk`` the head can pass that target before
@@ -499,9 +502,8 @@ Every assumption of the scheduler and shadow harnesses
 of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
 binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
 test of both builds runs it. Four assumptions were already asserted by
-``wb_sched_chk`` and keep their assertions there. The commit target
-assumption is narrower than the design and is not asserted (see below). The
-table below gives each assumption with its assertion.
+``wb_sched_chk`` and keep their assertions there. The table below gives each
+assumption with its assertion.
 
 .. table:: Harness assumptions and their assertions
 
@@ -519,11 +521,10 @@ table below gives each assumption with its assertion.
    INACTIVE channel
    an accepted start block at most AHEAD_MAX       ``a_enable_start_limits``
    ahead of the head or at most HALT_LAG behind    (``wb_sched_chk``)
-   a COMMIT only with no commit pending, its       not asserted, because the head can
-   target at or ahead of the head, at most         pass the target before the store
-   TARGET_AHEAD blocks (``commit_ahead``)          (``a_commit_target_ahead`` of
-                                                   ``wb_sched_chk`` compares it with
-                                                   the head of the check)
+   a COMMIT only with no commit pending, its       ``a_env_commit_target``, and
+   target from one block behind the head to        ``a_commit_target_ahead``
+   TARGET_AHEAD blocks ahead (``commit_ahead``)    (``wb_sched_chk``) for the pending
+                                                   commit
    the head passes a pending target by fewer than  ``a_env_target_past``
    TARGET_PAST blocks (``target_may_pass``)
    the shadow row read at an apply holds the       ``a_shadow_target_kept``
@@ -544,7 +545,8 @@ table below gives each assumption with its assertion.
    =============================================== ===================================
 
 Three assumptions failed in the top-level tests when they were first
-asserted, and the harness was changed to the behaviour of the design.
+asserted, and a fourth was found narrower than the design by a proof and a
+unit case. The harness was changed to the behaviour of the design.
 
 * A visit end was reported in the cycle after the last block. The engine
   reports it through its end pipeline, after the next visit has started
@@ -571,14 +573,20 @@ asserted, and the harness was changed to the behaviour of the design.
   behind, and ``a_enable_start_limits`` of ``wb_sched_chk`` was widened to
   the same limit.
 
-The commit target assumption was not changed. The harness takes a COMMIT
-only with its target at or ahead of the head of the cycle in which the
-commit is stored, while the design can store a target equal to the head of
-its check behind the present head (section 2). The shadow proof
-therefore does not cover a commit stored behind the head. The harness would
-have to hold the channel from the check to the store, as the channel
-registers do, for that case to be proved, and this has not been done. The
-case is covered in simulation by ``sched_cx_commit_at_head``.
+* A COMMIT target was at or ahead of the head when the commit was stored.
+  The design stores a target equal to the head of its check after the head
+  has stepped again, one block behind it (``stored_bmc`` and
+  ``sched_cx_commit_at_head``, section 2). The harness now takes a target
+  from one block behind the head, and ``a_env_commit_target`` asserts that
+  the head has passed a stored target by at most one block. The shadow
+  cover task reaches an apply of such a commit.
+
+The harness does not hold the channel from the check to the store, as the
+channel registers do. The shadow proof therefore does not show that no dump
+at or after the target lands before the commit is stored, which the hold and
+the target rule give. ``sched_cx_commit_at_head`` checks this in simulation,
+because every accepted commit there must apply at the first dump at or after
+its target.
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
@@ -604,8 +612,7 @@ in simulation.
    write-back buffer        2       4            ``WB_DEPTH``; one end report waits in
                                                  the harness, two were seen in the builds
    ``THRESHOLD``            1 to 3  1 to 64      ``a_env_threshold``
-   TARGET_AHEAD             8       2^31 - 1     ``a_commit_target_ahead`` (from the head
-                                                 of the check)
+   TARGET_AHEAD             8       2^31 - 1     ``a_env_commit_target``
    TARGET_PAST              32      2^31         ``a_env_target_past``
    ======================== ======= ============ ==========================================
 

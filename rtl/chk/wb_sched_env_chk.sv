@@ -91,12 +91,22 @@ module wb_sched_env_chk
   // Enables as the channel page passes them on
   // ---------------------------------------------------------------------------
   // The start block limits and the commit target rule are asserted by
-  // wb_sched_chk (a_enable_start_limits, a_commit_target_ahead). The harness
-  // takes a commit target at or ahead of the head of the store, which the
-  // design does not keep, so that assumption is not asserted here.
+  // wb_sched_chk (a_enable_start_limits, a_commit_target_ahead).
   a_env_enable_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);
+
+  // The harness takes a stored target from one block behind the head to
+  // less than half the range ahead, which holds while the head steps at most
+  // once between the check and the store.
+  logic                 commit_band_idx;
+  logic [BLK_IDX_W-1:0] commit_reach;
+
+  assign commit_band_idx = (NUM_BANDS > 1) ? band[commit_ch[IDX_W-1:0]] : 1'b0;
+  assign commit_reach    = commit_target - head[commit_band_idx] + 1'b1;
+
+  a_env_commit_target :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_reach <= HALF_RANGE);
 
   // ---------------------------------------------------------------------------
   // Head against every active channel and every pending target

@@ -706,9 +706,10 @@ module wb_sched_formal
   // ---------------------------------------------------------------------------
 `ifdef PROVE_SHADOW
   // A commit passes the target check of the channel page: no commit pending,
-  // and a target at or ahead of the head. The design can store a target that
-  // the head passed after the check, which this harness does not take. A
-  // channel that stops between the check and the commit ignores it.
+  // and a target at or ahead of the head of the check. The head can step
+  // once more before the commit is stored, so the target may be one block
+  // behind the head here. A channel that stops between the check and the
+  // commit ignores it.
   localparam int TARGET_AHEAD = 8;
   localparam int TARGET_PAST = 32;
   localparam int SHADOW_PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
@@ -718,10 +719,11 @@ module wb_sched_formal
   logic [     TRACK_W-1:0] commit_ahead;
   logic                    target_may_pass;
 
-  assign commit_ahead = any_target - head;
+  assign commit_ahead = any_target - head + TRACK_W'(1);
 
   always_comb begin
-    assume (!any_commit || (!commit[any_commit_ch] && (commit_ahead <= TRACK_W'(TARGET_AHEAD))));
+    assume (!any_commit || (!commit[any_commit_ch]
+                            && (commit_ahead <= TRACK_W'(TARGET_AHEAD + 1))));
   end
 
   // Block indices are followed in TRACK_W bits, so the head stays within
@@ -854,8 +856,17 @@ module wb_sched_formal
 `endif
 
 `ifdef COVER_SHADOW
+  // commits stored one block behind the head
+  logic [NUM_CHANNELS-1:0] behind_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) behind_q <= '0;
+    else if (commit_valid) behind_q[any_commit_ch] <= (commit_ahead == '0);
+  end
+
   always_comb begin
     if (rst_n) begin
+      cover (land_valid && land_applied && behind_q[land_ch[IDX_W-1:0]]);
       cover (land_valid && land_applied && (land_rel == '0));
       cover (land_valid && land_applied && (land_rel != '0));
       cover (land_valid && land_dump && !land_applied && (land_ch == CH_W'(0))

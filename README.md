@@ -203,14 +203,14 @@ These are the open items of release 1.0, a line and a reason each.
    channel, a commit target one block after the dump block and an ADC FIFO
    overflow at the top level. The top-level build has no toggle coverage.
 7. The scheduler proofs run a harness of 4 channels, one band and 8-bit
-   block indices (test plan, section 2.2), and are not repeated at full
-   size. Every harness assumption but one is asserted in the top-level
-   tests. The harness takes a commit target at or ahead of the head when the
-   commit is stored, while the design can store a target that the head has
-   just passed, so the shadow proof does not cover that case. The unit case
-   `sched_cx_commit_at_head` covers it in simulation. The bound proof with
-   late visit end reports (`bound_late_prove`) assumes the facts that
-   `blocks_prove` proves.
+   block indices (test plan, section 2.2). Every harness assumption is
+   asserted in the top-level tests, but the proofs are not repeated at full
+   size. The harness does not hold a channel from the COMMIT check to the
+   store, so the shadow proof does not show that no dump at or after the
+   target lands before a commit stored behind the head. The unit case
+   `sched_cx_commit_at_head` checks it in simulation, and no top-level test
+   stores a commit behind the head. The bound proof with late visit end
+   reports (`bound_late_prove`) assumes the facts that `blocks_prove` proves.
    A COMMIT target 2^31 - 1 blocks ahead of the head of its check is
    refused when the head stepped just before the check, although section
    5.5 of the specification accepts it (design review CR-17). The unit case
