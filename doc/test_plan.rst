@@ -326,7 +326,7 @@ included, 152 checks after elaboration) into assumptions and leave the six
 bound checks to prove. This is sound because ``blocks_prove`` proves those
 facts on the same harness, with the same assumptions, without them, and
 ``formal_sched`` reports the bound task as failed when ``blocks_prove`` has
-not passed. It took from 63 s to 107 s of processor time in three runs.
+not passed. It took from 49 s to 107 s of processor time in four runs.
 Without the facts the proof took 500 s of processor time in one run and had
 not finished after 29 minutes in a second. A k-induction of depth 10 with the
 facts (smtbmc bitwuzla) fails its induction step on the bound assertion, so
