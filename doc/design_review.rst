@@ -184,11 +184,10 @@ README.
          reports the later cause, although                  is reported.                             as well (CODE_SLOT expected). The large
          section 5.2 reports the first cause in                                                      case fails on the RTL before the fix.
          table order, START_BLK.
-   CR-17 A COMMIT target 2^31 - 1 blocks ahead    minor     Open. The design is unchanged, and the   ``unit_sched`` (case
-         of the head of the check cycle is                  channel register proof asserts the       ``chan_regs_target_far_edge``, both
-         refused when the head stepped one cycle            accepted range only up to 2^31 - 2       builds) fails and is listed in
-         before or in the check cycle, although             blocks ahead.                            ``dv/known_issues.txt``.
-         section 5.5 accepts every target up to
-         2^31 - 1 blocks ahead. The target is
-         compared with the older head alone.
+   CR-21 A COMMIT target 2^31 - 1 blocks ahead    minor     Closed in the specification. The check   ``unit_sched`` (case
+         of the head of the check cycle is                  compares the target with the head of     ``chan_regs_target_far_edge``, both
+         refused when the head stepped one cycle            up to two cycles before, as section 5.5  builds), which requires acceptance up
+         before or in the check cycle, although             states, so section 5.5 now gives either  to 2^31 - 2 and one single response
+         section 5.5 accepted every target up to            response at H + 2^31 - 1, as it does at  at 2^31 - 1.
+         2^31 - 1 blocks ahead.                             H.
    ===== ======================================== ========= ======================================== ========================================

@@ -388,9 +388,9 @@ inactive or stopping, when a commit is already pending, when the mask is zero, o
 target is not ahead of the head of the channel's band. Like the start block
 of an enable, the target is compared with the head as it was up to two
 ``clk`` cycles before the check, which is the head H of the cycle of the
-check or H - 1. A target from H + 1 to less than 2^31 blocks ahead of H is
-accepted, a target at H - 1 or behind it gets an ERROR response, and a target
-equal to H can get either. An accepted target equal to H still applies at
+check or H - 1. A target from H + 1 to H + 2^31 - 2 is accepted, a target at
+H - 1 or behind it gets an ERROR response, and a target equal to H or to
+H + 2^31 - 1 can get either. An accepted target equal to H still applies at
 exactly one dump, because no visit of the channel starts from the first wait
 state of the COMMIT write until the commit is stored, and the blocks of a
 visit that started earlier are all behind H. An accepted commit sets

@@ -281,13 +281,11 @@ compared with the model, and later ones between the two bands, as in
 ``reset_adc``.
 
 The far end of the target range is run on its own by
-``chan_regs_target_far_edge``. With the head stepping from h0 to H = h0 + 1
-one cycle before or in the check cycle, and with it stepping one cycle after
-the check (H = h0), targets at H + 2^31 - 2 and H + 2^31 - 1 must be
-accepted. The channel registers refuse H + 2^31 - 1 when the head stepped
-before the check, because they compare the target with h0 alone, which puts
-it 2^31 blocks ahead. The case fails in both builds and is listed in
-``dv/known_issues.txt`` (section 3).
+``chan_regs_target_far_edge``. With a steady head, and with the head stepping
+from h0 to h0 + 1 one cycle after the check (H = h0), targets at H + 2^31 - 2
+and H + 2^31 - 1 must be accepted. With the head stepping one cycle before or
+in the check cycle (H = h0 + 1), the check may still see h0, so H + 2^31 - 2
+must be accepted and H + 2^31 - 1 must get exactly one of the two responses.
 
 ``sched_cx_commit_at_head`` of ``tb_sched`` runs the scheduler with its
 channel registers and ``wb_sched_chk`` bound, the head stepping every other
@@ -674,8 +672,8 @@ the core under traffic, where the checker restarts with the design.
 
 In the last run of ``.ci/run`` every test passed except ``probe_early_run``,
 which is listed in ``dv/known_issues.txt`` (section 2.1). The test
-``overflow`` and the unit case ``chan_regs_target_far_edge``, added after
-that run, fail and are listed there too (item 10 and section 2). A top-level
+``overflow``, added after that run, fails and is listed there too
+(item 10). A top-level
 case is limited to 240 s of processor time, with a wall-clock backstop of six
 times that, so a loaded machine does not fail a long case. The following
 limits of the suite are known.

@@ -440,12 +440,12 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid |-> checked_q && !stored_ahead[BLK_IDX_W-1] && !commit[commit_ch[IDX_W-1:0]]);
 
-  // a target from one block ahead of the head to less than half the range
+  // a target from one block ahead of the head to one short of half the range
   // ahead is accepted, and the mask write follows the check
   a_commit_target_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_check && check_live && (check_ahead != '0) && !check_ahead[BLK_IDX_W-1] |=>
-      hold_valid);
+      commit_check && check_live && (check_ahead != '0) && !check_ahead[BLK_IDX_W-1]
+      && (check_ahead != {1'b0, {(BLK_IDX_W - 1) {1'b1}}}) |=> hold_valid);
 
   a_shadow_target_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

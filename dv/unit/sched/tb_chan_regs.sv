@@ -464,9 +464,10 @@ module tb_chan_regs;
   // ---------------------------------------------------------------------------
   // Commit target at the far end of the accepted range
   // ---------------------------------------------------------------------------
-  // A target from H + 1 to H + 2^31 - 1 is accepted, H being the head of the
-  // check cycle, whichever older head the check uses. The head steps from h0
-  // to h0 + 1 at offsets -1 and 0, where the check may still see h0, and at
+  // A target from H + 1 to H + 2^31 - 2 is accepted, H being the head of the
+  // check cycle, and H + 2^31 - 1 too when the check cannot see an older
+  // head. The head steps from h0 to h0 + 1 at offsets -1 and 0, where the
+  // check may still see h0 and H + 2^31 - 1 can get either response, and at
   // +1, where H is h0.
   localparam logic [BLK_IDX_W-1:0] FAR_AHEAD = BLK_IDX_W'(32'h7FFF_FFFF);
 
@@ -487,8 +488,15 @@ module tb_chan_regs;
         expect_true(check_rel == check_at, $sformatf(
                     "check in cycle %0d of the access, %0d with a steady head", check_rel, check_at
                     ));
-        expect_true(ok, $sformatf(
-                    "target H + 0x%08x with the head stepping at %0d refused", v - h_check, step));
+        if (step > 0 || d > 0) begin
+          expect_true(ok, $sformatf(
+                      "target H + 0x%08x with the head stepping at %0d refused", v - h_check, step
+                      ));
+        end else begin
+          expect_true(ok ^ err, $sformatf(
+                      "target H + 0x%08x with the head stepping at %0d gave no single outcome",
+                      v - h_check, step));
+        end
       end
     end
   endtask

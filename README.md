@@ -214,10 +214,6 @@ These are the open items of release 1.0, a line and a reason each.
    `sched_cx_commit_at_head` checks it in simulation, and no top-level test
    stores a commit behind the head. The bound proof with late visit end
    reports (`bound_late_prove`) assumes the facts that `blocks_prove` proves.
-   A COMMIT target 2^31 - 1 blocks ahead of the head of its check is
-   refused when the head stepped just before the check, although section
-   5.5 of the specification accepts it (design review CR-17). The unit case
-   `chan_regs_target_far_edge` fails and is listed in `dv/known_issues.txt`.
 8. `probe_early_run` fails and is listed in `dv/known_issues.txt`. RUN
    written 49 core cycles after power-on, inside the start-up handshake,
    starts block 0 six samples after the latency of section 4.2. Section 3.4
