@@ -184,4 +184,19 @@ README.
          reports the later cause, although                  is reported.                             as well (CODE_SLOT expected). The large
          section 5.2 reports the first cause in                                                      case fails on the RTL before the fix.
          table order, START_BLK.
+   CR-17 A ``CTRL`` write that set ``RUN``        moderate  The FIFO handshake ends only when the    ``run_window`` and ``run_window_slow``
+         while the FIFO reset handshake was still           core has seen the write side go live,    (``RUN`` in the first cycle after a core
+         running was accepted and started block 0           and ``ADC_STATUS.CAPTURE_READY`` shows   reset, an ADC reset and both in either
+         six samples after the latency of section           it. Until then a write with ``RUN`` set  order, refused, window closed within its
+         4.2, so the records differed from those            gets ERROR and changes nothing. The      bound, then the whole case with every
+         of the same samples started later                  window is stated for each reset          record against the model),
+         (``probe_early_run``).                             (sections 3.4 and 8.2).                  ``probe_early_run`` and ``unit_host``
+                                                                                                     (case ``capture_ready``).
+   CR-18 A read of ``IF_L1`` or ``IF_L5`` whose   minor     The read returns the written word, like  ``write_read`` and ``write_read_small``
+         address phase was the data phase of a              the other read-write registers (section  (every writable global register and a
+         write to the same register returned the            8.1).                                    row word, write and read back to back)
+         old word.                                                                                   and ``unit_host`` (case ``globals``).
+   CR-19 A read of ``WORST_LAG`` in the data      minor     The read returns the lag that the clear  ``write_read``, ``write_read_small`` and
+         phase of the write that clears it                  loads, the largest lag of the waiting    ``unit_host`` (case ``globals``).
+         returned the value before the clear.               channels at that edge (section 8.1).
    ===== ======================================== ========= ======================================== ========================================

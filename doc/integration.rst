@@ -102,10 +102,11 @@ cycles and ``adc_rst_n`` low for 8 rising edges of ``adc_clk`` at start-up. The 
 ``rst_n`` rises is accepted.
 
 No sample is captured until the FIFO handshake has run after the later of
-the two releases, which takes at most 12 ``adc_clk`` cycles (section 3.4).
-Software that relies on the start latency of section 4.2 therefore sets
-``CTRL.RUN`` no earlier than 12 ``adc_clk`` cycles after both resets have
-ended. A ``RUN`` set earlier starts the capture when the handshake ends.
+the two releases. ``ADC_STATUS.CAPTURE_READY`` is set when it has ended, at
+most 12 ``adc_clk`` cycles after the later release (15 in silicon, section
+3.4). Until then a ``CTRL`` write with ``RUN`` set gets an ERROR response and
+changes nothing, so software polls ``CAPTURE_READY`` after every reset before
+it sets ``RUN``.
 
 A reset of one domain alone is specified in sections 3.2 and 3.3. Note that a
 transfer addressed to the block while ``rst_n`` is low completes with OKAY
@@ -254,8 +255,9 @@ specification.
    S is bit c mod 32 of word 128 S + floor(c / 32) (section 6.3).
 5. Configure the channels (section 5.2 of this guide) and, if wanted, an
    acquisition search.
-6. Set ``CTRL.RUN``. Block 0 starts a few ``adc_clk`` edges later
-   (section 4.2), and ``HEAD_L1`` and ``HEAD_L5`` count the blocks.
+6. Poll ``ADC_STATUS`` until ``CAPTURE_READY`` is set, then set
+   ``CTRL.RUN``. Block 0 starts a few ``adc_clk`` edges later (section 4.2),
+   and ``HEAD_L1`` and ``HEAD_L5`` count the blocks.
 
 5.2 Tracking channel
 --------------------

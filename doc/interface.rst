@@ -110,7 +110,9 @@ synchronizer, so both sides of both FIFOs are held in reset until both domains
 are out of reset and the FIFO read side shows empty meanwhile. No word written
 before the reset is ever popped after it. The SRAM contents are not cleared,
 so the host must write every row of a channel before enabling it. The first
-transfer in the first cycle after ``rst_n`` rises is accepted normally.
+transfer in the first cycle after ``rst_n`` rises is accepted normally, except
+that a ``CTRL`` write with ``RUN`` set is refused until the FIFO handshake has
+ended (section 3.4).
 
 3.3 Reset of the ADC domain alone
 ---------------------------------
@@ -131,8 +133,8 @@ the last core reset while ``RUN`` was set.
    ================= ====================================== ======================================
    Port              ``rst_n`` low alone                    ``adc_rst_n`` low alone
    ================= ====================================== ======================================
-   AHB slave         no transfer accepted, ``HREADYOUT``    normal
-                     high, ``HRESP`` OKAY
+   AHB slave         no transfer accepted, ``HREADYOUT``    normal, except that ``RUN`` is
+                     high, ``HRESP`` OKAY                   refused (section 3.4)
    interrupts        low                                    ``irq_error`` when unmasked, after
                                                             the gap is flagged
    ``adc_l1``,       ignored, capture restarts only after   ignored, capture restarts at a block
@@ -153,12 +155,47 @@ and they may be released in either order.
 After a reset ends, or the later of two resets that overlap, the FIFO
 handshake of section 3.1 runs before any sample is captured. It passes a
 request into the ADC domain and its acknowledge back, clears both pointers and
-releases the write side. This takes at most 12 ``adc_clk`` cycles at any clock
-ratio that section 2 allows, counting the extra edge that each synchronizer
-can add in silicon. Until then the FIFO read side shows empty and the heads do
-not move. A ``CTRL.RUN`` written earlier takes
-effect when the handshake ends, so the start latency of section 4.2 holds only
-for a ``RUN`` written after that.
+releases the write side. The core then waits until the acknowledge has
+dropped again, which shows that the write side is live, and sets
+``ADC_STATUS.CAPTURE_READY``. Until then the FIFO read side shows empty, the
+heads do not move and ``CAPTURE_READY`` reads 0.
+
+While ``CAPTURE_READY`` is 0, a ``CTRL`` write with ``RUN`` set gets an ERROR
+response and changes nothing, its format fields included. A ``CTRL`` write
+with ``RUN`` clear is accepted. A write is checked against the value of
+``CAPTURE_READY`` that a read taking its data at the edge where the write
+would take effect returns. A ``RUN`` accepted while ``CAPTURE_READY`` is 1
+starts capture at the latency of section 4.2. Software must therefore poll
+``CAPTURE_READY`` after every reset before it sets ``RUN``.
+
+The window in which ``RUN`` is refused opens and closes at the ``clk`` edges
+given below. Edges are rising edges, and the counts are those of the
+two-flop synchronizers. In silicon each synchronizer can add one edge.
+
+.. table:: Window in which RUN is refused
+
+   ========================= ========================================== ==========================================
+   Reset                     Window opens                               Window closes
+   ========================= ========================================== ==========================================
+   ``rst_n`` alone           first ``clk`` edge at which ``rst_n`` is   ``clk`` edge at which ``CAPTURE_READY``
+                             low (no transfer is accepted during the    rises, at most 12 ``adc_clk`` cycles after
+                             reset, section 3.2)                        the first ``clk`` edge with ``rst_n`` high
+   ``adc_rst_n`` alone       third ``clk`` edge after the first         ``clk`` edge at which ``CAPTURE_READY``
+                             ``adc_clk`` edge at which ``adc_rst_n`` is rises, at most 12 ``adc_clk`` cycles after
+                             low                                        the first ``adc_clk`` edge with
+                                                                        ``adc_rst_n`` high
+   both, overlapping         the earlier of the two openings above      ``clk`` edge at which ``CAPTURE_READY``
+                                                                        rises, at most 12 ``adc_clk`` cycles after
+                                                                        the later reset ends
+   ========================= ========================================== ==========================================
+
+The bound of 12 ``adc_clk`` cycles holds at any clock ratio that section 2
+allows. With the extra synchronizer edges of silicon it is 15 cycles. A
+``RUN`` write that takes effect at the opening edge of an ADC reset, or
+before it, is accepted although the ADC domain may already be in reset. Such
+a ``RUN`` takes effect when the handshake ends, at a block boundary, like a
+``RUN`` that was set before the ADC reset (section 3.3), and the latency of
+section 4.2 does not hold for it.
 
 4. Sample input
 ===============
@@ -189,7 +226,8 @@ code is converted on the core side to the levels {+-1, +-3}.
 ------------------------------
 
 A register write takes effect at the ``clk`` edge that ends its data phase.
-``CTRL.RUN`` passes a two-flop synchronizer into the ADC domain, and the
+A ``RUN`` write is accepted only while ``ADC_STATUS.CAPTURE_READY`` is set
+(section 3.4). ``CTRL.RUN`` passes a two-flop synchronizer into the ADC domain, and the
 sample on the pins at the third rising edge of ``adc_clk`` after the write
 takes effect is sample 0 of block 0. In silicon the synchronizer can add one
 edge, so software never relies on this latency. Testbenches do. Eight
@@ -685,6 +723,14 @@ RAM words and are not reset (section 3.2).
         seen since the write
    ==== ====================================================================
 
+A write takes effect at the ``clk`` edge that ends its data phase, and a read
+whose address phase is that data phase takes its data at the same edge. Such
+a read returns the state after the write, for every register and row word: the
+written value of an RW register or row word, the bits that a W1C write left
+set, and for ``WORST_LAG`` the largest lag of the channels that wait at that
+edge, which is zero when no channel waits. A status event in the same cycle is
+included, as in any other read.
+
 8.2 Global registers
 --------------------
 
@@ -702,7 +748,8 @@ the build does not have, read as zero and are ignored on write.
                               [21:16] code RAM slots
    0x008  CTRL           RW   [0] RUN, [2:1] L1 format, [4:3] L5 format
                               (reads 0 in the small build); a format value
-                              of 3 gets ERROR
+                              of 3 gets ERROR, and so does RUN set while
+                              ``CAPTURE_READY`` is clear (section 3.4)
    0x00C  BAND_STATUS    W1C  [0] L1 overflow, [1] L1 gap, [2] L5 overflow,
                               [3] L5 gap
    0x010  HEAD_L1        RO   next block index of band L1
@@ -712,6 +759,8 @@ the build does not have, read as zero and are ignored on write.
    0x01C  WORST_LAG      WC   [12:0] largest lag in blocks
    0x020  IRQ_STATUS     W1C  [0] RESULT, [1] MEAS, [2] ACQ, [3] ERROR
    0x024  IRQ_MASK       RW   [3:0] as IRQ_STATUS, reset 0
+   0x028  ADC_STATUS     RO   [0] CAPTURE_READY, the FIFO handshake has
+                              ended and ``RUN`` can be set (section 3.4)
    0x030  ACTIVE_LO      RO   channels 31 to 0 not INACTIVE
    0x034  ACTIVE_HI      RO   channels 63 to 32 not INACTIVE
    0x040  TRACK_READY_LO W1C  tracking ready, channels 31 to 0

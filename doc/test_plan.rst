@@ -63,6 +63,11 @@ third rising ``adc_clk`` edge (``+adc_lat=3``). After the last line of a file
 the model gives seven more edges and stops ``adc_clk``, so the head ends at
 the line count divided by 8.
 
+A script line that writes ``CTRL`` with ``RUN`` set and expects OKAY first
+reads ``ADC_STATUS`` until ``CAPTURE_READY`` is set, as section 3.4 of the
+interface specification requires of software. A line that expects the
+refusal is sent at once.
+
 2. Tests
 ========
 
@@ -132,6 +137,19 @@ exceeds its time limit counts as failed. The table below lists the tests.
    enable_checks       large every enable check at its limits, START_BLK 495 and   pass
                              496 behind and 2,048 and 2,049 ahead of the head
    enable_checks_small small the same in the small build                           pass
+   run_window          large ``RUN`` in the first cycle after an ADC reset, a      pass
+                             core reset and both resets in either order, at
+                             ``halfclk=4``: ERROR, ``CTRL`` and the head
+                             unchanged, ``CAPTURE_READY`` within 12
+                             ``adc_clk`` cycles, then the whole case started
+                             by its own ``RUN`` with every record against the
+                             model
+   run_window_slow     large the same at ``halfclk=9``                             pass
+   write_read          large a read in the data phase of a write to the same      pass
+                             register, for every writable global register and
+                             a row word, each read against the state after
+                             the write
+   write_read_small    small the same in the small build                           pass
    =================== ===== ==================================================== ===========
 
 The loop tests below run model cases in which every record depends on the
@@ -193,8 +211,10 @@ bit. Each also reads every field of the final loop row.
    probe_7                          large random channel programming against the    pass
                                           model (section 2.1), seed 7
    probe_11_small                   small the same, seed 11                         pass
-   probe_early_run                  large RUN written 49 cycles after power-on,     fails,
-                                          inside the start-up handshake             known
+   probe_early_run                  large RUN written 49 cycles after power-on,     pass
+                                          inside the start-up handshake, refused;
+                                          RUN again once ``CAPTURE_READY`` is set,
+                                          every record against the model
    secondary_short                  large secondary codes of two and three chips    pass
    acq_l5_only                      large a search with L5 captured alone at the    pass
                                           shortest coherent length, refused
@@ -407,22 +427,16 @@ minutes, and ``make probe SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in
 12.4 minutes.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
-found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
-after ``RUN`` is written 49 core cycles after power-on. Section 4.2 of the
-interface specification makes the sample at the third ``adc_clk`` edge after
-the write sample 0 of block 0, and the model's records follow that rule. The design starts block 0
-six samples later: every dump value differs while every block index and
-offset matches, and a model run on the samples shifted by six matches all
-seven records. In the probe seed that the case was reduced from (1010, whose
-script had no rows to write before ``RUN``) the shift was four samples. The testbench holds ``adc_rst_n`` low for the first eight rising
-edges of ``adc_clk``. With ``halfclk=9`` a RUN write in core cycle 74 or
-earlier fails, and one in cycle 79 or later passes. Section 3.4 of the
-interface specification now states that the start latency of section 4.2
-holds only for a RUN written after the start-up handshake, and that a RUN
-written earlier takes effect when the handshake ends, within 12 ``adc_clk``
-cycles. The case therefore expects a latency that the specification does not
-promise. It stays listed, because the testbench cannot predict the exact
-start inside that bound.
+found. In the probe seed that it was reduced from (1010, whose script had no
+rows to write before ``RUN``), ``RUN`` written inside the start-up handshake
+started block 0 four samples after the latency of section 4.2 of the
+interface specification, and six samples late in the reduced case. Section
+3.4 of the interface specification now refuses a ``RUN`` until
+``ADC_STATUS.CAPTURE_READY`` is set. The case writes ``RUN`` 49 core cycles
+after power-on and expects an ERROR response, polls ``CAPTURE_READY``, writes
+``RUN`` again and expects the model's records for sample 0 at the third
+``adc_clk`` edge after that write. The testbench holds ``adc_rst_n`` low for
+the first eight rising edges of ``adc_clk``.
 
 The probe leaves these parts alone:
 
@@ -556,7 +570,9 @@ the core under traffic, where the checker restarts with the design.
 ===============
 
 In the last run of ``.ci/run`` every test passed except ``probe_early_run``,
-which is listed in ``dv/known_issues.txt`` (section 2.1). A top-level case is
+which was then listed in ``dv/known_issues.txt``. That run was made before
+``RUN`` was refused during the start-up handshake, and the case has since
+passed against that rule and left the list (section 2.1). A top-level case is
 limited to 240 s of processor time, with a wall-clock backstop of six times
 that, so a loaded machine does not fail a long case. The following limits of
 the suite are known.
@@ -978,14 +994,14 @@ exclusions, is listed below with its reason.
    ====================================== ============================================
    Lines                                  Reason
    ====================================== ============================================
-   rtl/common/wb_rst_sync.sv:62,          ``default`` arm of a case on a state
+   rtl/common/wb_rst_sync.sv:63,          ``default`` arm of a case on a state
    rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
    rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
    rtl/sched/wb_chan_regs.sv:579,         reached
-   rtl/sched/wb_sched_status.sv:193,
+   rtl/sched/wb_sched_status.sv:194,
    rtl/sched/wb_sched_visit.sv:408,
    rtl/sched/wb_state_banks.sv:299
-   rtl/host/wb_host_regs.sv:128           ``default`` arm of the 2-bit region decode,
+   rtl/host/wb_host_regs.sv:129           ``default`` arm of the 2-bit region decode,
                                           whose four values are all named, so it
                                           cannot be reached
    rtl/loop/wb_loop_assist.sv:156,        FETCH is entered only in the cycle after a

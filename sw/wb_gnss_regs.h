@@ -27,6 +27,7 @@
 #define WB_WORST_LAG                            0x01Cu
 #define WB_IRQ_STATUS                           0x020u
 #define WB_IRQ_MASK                             0x024u
+#define WB_ADC_STATUS                           0x028u
 #define WB_ACTIVE_LO                            0x030u
 #define WB_ACTIVE_HI                            0x034u
 #define WB_TRACK_READY_LO                       0x040u
@@ -112,6 +113,8 @@
 #define WB_BAND_STATUS_L5_GAP_MASK              0x00000008u
 #define WB_THRESHOLD_VALUE_SHIFT                0u
 #define WB_THRESHOLD_VALUE_MASK                 0x0000007Fu
+#define WB_ADC_STATUS_CAPTURE_READY_SHIFT       0u
+#define WB_ADC_STATUS_CAPTURE_READY_MASK        0x00000001u
 #define WB_WORST_LAG_LAG_SHIFT                  0u
 #define WB_WORST_LAG_LAG_MASK                   0x00001FFFu
 #define WB_STATUS_STATE_SHIFT                   0u
@@ -184,6 +187,7 @@
 #define WB_CMD_ENABLE                           0x00000001u
 #define WB_CMD_DISABLE                          0x00000002u
 #define WB_CTRL_RUN                             0x00000001u
+#define WB_CAPTURE_READY                        0x00000001u
 #define WB_IRQ_RESULT                           0x00000001u
 #define WB_IRQ_MEAS                             0x00000002u
 #define WB_IRQ_ACQ                              0x00000004u

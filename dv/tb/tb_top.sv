@@ -84,6 +84,8 @@ module tb_top;
       "meas_race":     test = wb_test_meas_race::new(env);
       "acq_gap":       test = wb_test_acq_gap::new(env);
       "accept":        test = wb_test_accept::new(env);
+      "run_window":    test = wb_test_run_window::new(env);
+      "write_read":    test = wb_test_write_read::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

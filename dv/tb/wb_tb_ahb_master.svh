@@ -117,12 +117,13 @@ class wb_tb_ahb_master;
 
   function automatic wb_tb_txn next_txn();
     wb_tb_txn t;
-    if (idle_left > 0) begin
+    if (idle_left > 0 && !(queue.size() > 0 && queue[0].back_to_back)) begin
       idle_left--;
       return null;
     end
     if (queue.size() == 0) return null;
     t = queue.pop_front();
+    t.addr_cycle = cycle;
     idle_left = ($urandom_range(1, 0) == 0) ? 0 : $urandom_range(idle_max, 1);
     return t;
   endfunction

@@ -202,4 +202,6 @@ package wb_tb_pkg;
   `include "wb_test_meas_halt.svh"
   `include "wb_test_acq_gap.svh"
   `include "wb_test_accept.svh"
+  `include "wb_test_run_window.svh"
+  `include "wb_test_write_read.svh"
 endpackage

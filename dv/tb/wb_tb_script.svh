@@ -142,6 +142,10 @@ class wb_tb_script;
         // test watching for halts never takes the stop for one
         if (page_channel(addr) >= 0 && addr[9:0] == PAGE_CMD && data == CMD_DISABLE)
           enabled.delete(page_channel(addr));
+        // Software sets RUN only once capture is ready. A WE of RUN is sent as it
+        // stands, because it tests the refusal.
+        if (name == "W" && addr[17:0] == 18'(REG_CTRL) && (data & CTRL_RUN) != 0)
+          wait_capture_ready(number);
         master.write(addr, data, error);
         if (error != (name == "WE"))
           tb_error($sformatf(
@@ -422,6 +426,19 @@ class wb_tb_script;
     end
     tb_error($sformatf(
              "%s: ENABLE of channel %0d refused %0d times", where(number), channel, attempts));
+  endtask
+
+  task automatic wait_capture_ready(int number);
+    bit [31:0] value;
+    longint limit = master.cycle + 10_000;
+    forever begin
+      master.rd(32'(REG_ADC_STATUS), value);
+      if ((value & CAPTURE_READY) != 0) return;
+      if (master.cycle > limit) begin
+        tb_error($sformatf("%s: CAPTURE_READY not set before RUN", where(number)));
+        return;
+      end
+    end
   endtask
 
   function automatic void bad(int number, output bit go_on);

@@ -18,6 +18,10 @@ class wb_tb_txn;
   bit            done;
   longint        done_cycle;
 
+  // no idle cycle before the address phase, and the cycle it was first driven
+  bit            back_to_back;
+  longint        addr_cycle;
+
   // bus reset only
   int            reset_cycles;
 

@@ -46,6 +46,7 @@ class wb_test_enable_checks extends wb_test_base;
     env.scoreboard.ignore = 1'b1;
     env.adc.load_random(700);
     env.adc.play();
+    wait_capture_ready();
     env.master.wr(32'(REG_CTRL), CTRL_RUN);
     while (!env.adc.finished()) #(CLK_PS);
     limit = env.master.cycle + 10_000;

@@ -62,7 +62,6 @@ class wb_test_illegal extends wb_test_base;
         10'h3FC
     };
     list = '{
-        32'h0_0028,
         32'h0_002C,
         32'h0_0038,
         32'h0_003C,

@@ -40,6 +40,7 @@ module wb_sched_block
     input  logic      [    THRESH_W-1:0]                csr_threshold,
     input  logic                                        csr_worst_lag_clr,
     output logic      [       POS_W-1:0]                csr_worst_lag,
+    output logic      [       POS_W-1:0]                csr_worst_lag_sample,
     output logic                                        csr_ev_overrun,
     output logic      [NUM_CHANNELS-1:0]                csr_active,
     // registers
@@ -136,6 +137,7 @@ module wb_sched_block
   assign csr.threshold         = csr_threshold;
   assign csr.worst_lag_clr     = csr_worst_lag_clr;
   assign csr_worst_lag         = csr.worst_lag;
+  assign csr_worst_lag_sample  = csr.worst_lag_sample;
   assign csr_ev_overrun        = csr.ev_overrun;
   assign csr_active            = csr.active;
 

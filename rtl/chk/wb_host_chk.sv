@@ -3,18 +3,31 @@
 // =============================================================================
 module wb_host_chk
   import wb_pkg::*;
-(
+  import wb_regs_pkg::*;
+#(
+    parameter int NUM_BANDS = 2
+) (
     input logic clk,
     input logic rst_n,
 
     // AHB-Lite
+    input logic        HSEL,
+    // NONSEQ and SEQ are both transfers, so only the upper bit is looked at.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ 1:0] HTRANS,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        HWRITE,
     input logic        HREADY,
     input logic        HREADYOUT,
     input logic        HRESP,
     input logic [31:0] HRDATA,
 
     // front end
+    input logic [HADDR_W-1:0] look_addr,
+    input logic               look_fast,
     input logic               fast_we,
+    input logic [HADDR_W-1:0] fast_addr,
+    input logic [       31:0] fast_wdata,
     input logic               bus_req,
     input logic               bus_we,
     input logic [HADDR_W-1:0] bus_addr,
@@ -27,7 +40,12 @@ module wb_host_chk
     input logic results_req,
     input logic results_done,
     input logic code_req,
-    input logic code_done
+    input logic code_done,
+
+    // control and status
+    input logic                             run,
+    input logic                             capture_ready,
+    input logic [NUM_BANDS-1:0][FREQ_W-1:0] if_word
 );
 
   default clocking cb @(posedge clk);
@@ -95,5 +113,29 @@ module wb_host_chk
   a_code_done :
   assert property (disable iff (!rst_n) code_done |-> code_req)
   else $error("code RAM slave done without a request");
+
+  // ---------------------------------------------------------------------------
+  // Capture start and register read-back
+  // ---------------------------------------------------------------------------
+  a_run_after_handshake :
+  assert property (disable iff (!rst_n) $rose(run) |-> $past(capture_ready))
+  else $error("RUN set while the FIFO handshake was running");
+
+  logic        read_taken;
+  logic [31:0] fast_wdata_q;
+
+  assign read_taken = HSEL && HREADY && HREADYOUT && HTRANS[1] && !HWRITE && look_fast;
+
+  always_ff @(posedge clk) fast_wdata_q <= fast_wdata;
+
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_if_read
+    localparam logic [HADDR_W-1:0] IF_ADDR = HADDR_W'((band == 0) ? REG_IF_L1 : REG_IF_L5);
+
+    a_if_read_after_write :
+    assert property (disable iff (!rst_n)
+        fast_we && (fast_addr == IF_ADDR) && read_taken && (look_addr == IF_ADDR)
+        |=> (HRDATA == fast_wdata_q) && (if_word[band] == fast_wdata_q))
+    else $error("IF word read in a write's data phase did not return the written word");
+  end
 
 endmodule

@@ -12,6 +12,7 @@ module wb_rst_sync (
     output logic rd_ptr_rst_n,
     output logic rd_live,
     output logic rd_peer_reset,
+    output logic rd_peer_live,
 
     // write domain
     input  logic wr_clk,
@@ -76,6 +77,14 @@ module wb_rst_sync (
   assign rd_ptr_rst_n  = (state != HS_CLEAR);
   assign rd_live       = (state == HS_RUN);
   assign rd_peer_reset = (state == HS_RUN) && down_sync;
+
+  // The write side is known to be live once the acknowledge has dropped after
+  // the release, because the write domain clears it only when its request
+  // synchronizer is low again.
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) rd_peer_live <= 1'b0;
+    else rd_peer_live <= (state == HS_RUN) && !ack_sync && !down_sync;
+  end
 
   // ---------------------------------------------------------------------------
   // Write domain

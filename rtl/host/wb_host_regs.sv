@@ -98,7 +98,8 @@ module wb_host_regs
         if (addr[15:12] == 4'd0) begin
           case (addr[11:0])
             REG_ID, REG_BUILD, REG_BAND_STATUS, REG_HEAD_L1, REG_HEAD_L5, REG_WORST_LAG,
-            REG_IRQ_STATUS, REG_IRQ_MASK, REG_ACTIVE_LO, REG_ACTIVE_HI, REG_IF_L1, REG_IF_L5:
+            REG_IRQ_STATUS, REG_IRQ_MASK, REG_ADC_STATUS, REG_ACTIVE_LO, REG_ACTIVE_HI, REG_IF_L1,
+            REG_IF_L5:
             target = TGT_GLOBAL;
             REG_CTRL, REG_THRESHOLD: target = write ? TGT_CHECKED : TGT_GLOBAL;
             REG_TRACK_READY_LO, REG_TRACK_READY_HI, REG_DATA_READY_LO, REG_DATA_READY_HI:
@@ -134,35 +135,36 @@ module wb_host_regs
   // ---------------------------------------------------------------------------
   // Register state
   // ---------------------------------------------------------------------------
-  logic                                  run_q;
-  logic    [   MAX_BANDS-1:0][FMT_W-1:0] fmt_q;
-  logic    [ BAND_STAT_W-1:0]            band_status_q;
-  logic    [ BAND_STAT_W-1:0]            band_status_d;
-  logic    [    THRESH_W-1:0]            threshold_q;
+  logic                                   run_q;
+  logic    [   MAX_BANDS-1:0][ FMT_W-1:0] fmt_q;
+  logic    [ BAND_STAT_W-1:0]             band_status_q;
+  logic    [ BAND_STAT_W-1:0]             band_status_d;
+  logic    [    THRESH_W-1:0]             threshold_q;
   logic    [   MAX_BANDS-1:0][FREQ_W-1:0] if_word_q;
-  logic    [       IRQ_W-1:0]            irq_status_q;
-  logic    [       IRQ_W-1:0]            irq_status_d;
-  logic    [       IRQ_W-1:0]            irq_mask_q;
-  logic    [       IRQ_W-1:0]            irq_mask_d;
-  logic    [       IRQ_W-1:0]            irq_q;
+  logic    [   MAX_BANDS-1:0][FREQ_W-1:0] if_word_d;
+  logic    [       IRQ_W-1:0]             irq_status_q;
+  logic    [       IRQ_W-1:0]             irq_status_d;
+  logic    [       IRQ_W-1:0]             irq_mask_q;
+  logic    [       IRQ_W-1:0]             irq_mask_d;
+  logic    [       IRQ_W-1:0]             irq_q;
 
-  logic    [ BAND_STAT_W-1:0]            band_events;
-  logic    [       IRQ_W-1:0]            irq_events;
-  logic    [   MAX_BANDS-1:0][     31:0] head;
-  logic    [MAX_CHANNELS-1:0]            active;
+  logic    [ BAND_STAT_W-1:0]             band_events;
+  logic    [       IRQ_W-1:0]             irq_events;
+  logic    [   MAX_BANDS-1:0][      31:0] head;
+  logic    [MAX_CHANNELS-1:0]             active;
 
-  logic                                  write_band_status;
-  logic                                  write_worst_lag;
-  logic                                  write_irq_status;
-  logic                                  write_irq_mask;
-  logic    [   MAX_BANDS-1:0]            write_if;
+  logic                                   write_band_status;
+  logic                                   write_worst_lag;
+  logic                                   write_irq_status;
+  logic                                   write_irq_mask;
+  logic    [   MAX_BANDS-1:0]             write_if;
 
-  target_e                               look_target;
-  target_e                               bus_target;
-  logic                                  local_write;
-  logic                                  local_ok;
-  logic                                  ctrl_ok;
-  logic                                  threshold_ok;
+  target_e                                look_target;
+  target_e                                bus_target;
+  logic                                   local_write;
+  logic                                   local_ok;
+  logic                                   ctrl_ok;
+  logic                                   threshold_ok;
 
   // ---------------------------------------------------------------------------
   // Status inputs
@@ -206,13 +208,20 @@ module wb_host_regs
                              | irq_events;
   assign irq_mask_d = write_irq_mask ? fast_wdata[IRQ_W-1:0] : irq_mask_q;
 
+  for (genvar band = 0; band < MAX_BANDS; band++) begin : g_if_next
+    assign if_word_d[band] = write_if[band] ? fast_wdata : if_word_q[band];
+  end
+
   // ---------------------------------------------------------------------------
   // Checked writes
   // ---------------------------------------------------------------------------
   assign bus_target = decode(bus.addr, bus.we);
   assign local_write = bus.req && (bus_target == TGT_CHECKED);
 
-  assign ctrl_ok = (bus.wdata[2:1] != 2'b11) && (bus.wdata[4:3] != 2'b11);
+  // RUN is refused until the FIFO handshake has ended on both sides, so that
+  // capture always starts at the latency of the first block.
+  assign ctrl_ok           = (bus.wdata[2:1] != 2'b11) && (bus.wdata[4:3] != 2'b11)
+                             && (!bus.wdata[0] || csr.capture_ready);
   assign threshold_ok      = (bus.wdata[THRESH_W-1:0] >= THRESH_W'(1))
                              && (bus.wdata[THRESH_W-1:0] <= THRESH_W'(VISIT_MAX));
   assign local_ok = (bus.addr[11:0] == REG_CTRL) ? ctrl_ok : threshold_ok;
@@ -235,9 +244,7 @@ module wb_host_regs
       irq_status_q  <= irq_status_d;
       irq_mask_q    <= irq_mask_d;
       irq_q         <= irq_status_q & irq_mask_q;
-      for (int band = 0; band < MAX_BANDS; band++) begin
-        if (write_if[band]) if_word_q[band] <= fast_wdata;
-      end
+      if_word_q     <= if_word_d;
 
       if (local_write && local_ok) begin
         if (bus.addr[11:0] == REG_CTRL) begin
@@ -254,8 +261,10 @@ module wb_host_regs
   // ---------------------------------------------------------------------------
   // Zero-wait reads
   // ---------------------------------------------------------------------------
-  // Reads take the next value of the write-one-to-clear registers, so a read
-  // whose address phase overlaps a write's data phase returns the written state.
+  // A read whose address phase overlaps the data phase of a zero-wait write
+  // returns the state after that write. The write-one-to-clear registers give
+  // their next value, the IF words the write data, and WORST_LAG the lag
+  // sample that the clear loads.
   assign look_target = decode(look_addr, look_write);
   assign look_fast   = (look_target == TGT_GLOBAL);
   assign look_error  = (look_target == TGT_NONE);
@@ -270,13 +279,14 @@ module wb_host_regs
       REG_HEAD_L1:     look_rdata = head[0];
       REG_HEAD_L5:     look_rdata = head[1];
       REG_THRESHOLD:   look_rdata = 32'(threshold_q);
-      REG_WORST_LAG:   look_rdata = 32'(csr.worst_lag);
+      REG_WORST_LAG:   look_rdata = 32'(write_worst_lag ? csr.worst_lag_sample : csr.worst_lag);
       REG_IRQ_STATUS:  look_rdata = 32'(irq_status_d);
       REG_IRQ_MASK:    look_rdata = 32'(irq_mask_d);
+      REG_ADC_STATUS:  look_rdata = 32'(csr.capture_ready);
       REG_ACTIVE_LO:   look_rdata = active[31:0];
       REG_ACTIVE_HI:   look_rdata = active[63:32];
-      REG_IF_L1:       look_rdata = if_word_q[0];
-      REG_IF_L5:       look_rdata = if_word_q[1];
+      REG_IF_L1:       look_rdata = if_word_d[0];
+      REG_IF_L5:       look_rdata = if_word_d[1];
       default:         look_rdata = '0;
     endcase
   end

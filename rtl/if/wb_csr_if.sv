@@ -9,6 +9,7 @@ interface wb_csr_if #(
 
   // ingest
   logic                                       run;
+  logic                                       capture_ready;
   adc_fmt_e [   NUM_BANDS-1:0]                fmt;
   logic     [   NUM_BANDS-1:0]                ev_overflow;
   logic     [   NUM_BANDS-1:0]                ev_gap;
@@ -18,6 +19,7 @@ interface wb_csr_if #(
   logic     [    THRESH_W-1:0]                threshold;
   logic                                       worst_lag_clr;
   logic     [       POS_W-1:0]                worst_lag;
+  logic     [       POS_W-1:0]                worst_lag_sample;
   logic                                       ev_overrun;
   logic     [NUM_CHANNELS-1:0]                active;
 
@@ -34,6 +36,7 @@ interface wb_csr_if #(
 
   modport host(
       output run,
+      input capture_ready,
       output fmt,
       input ev_overflow,
       input ev_gap,
@@ -41,6 +44,7 @@ interface wb_csr_if #(
       output threshold,
       output worst_lag_clr,
       input worst_lag,
+      input worst_lag_sample,
       input ev_overrun,
       input active,
       input ev_result,
@@ -49,12 +53,20 @@ interface wb_csr_if #(
       input ev_acq,
       input ev_acq_error
   );
-  modport ingest(input run, input fmt, output ev_overflow, output ev_gap, output head);
+  modport ingest(
+      input run,
+      output capture_ready,
+      input fmt,
+      output ev_overflow,
+      output ev_gap,
+      output head
+  );
   modport sched(
       input head,
       input threshold,
       input worst_lag_clr,
       output worst_lag,
+      output worst_lag_sample,
       output ev_overrun,
       output active
   );

@@ -28,6 +28,7 @@ module wb_ingest
   logic                                       rd_ptr_rst_n;
   logic                                       rd_live;
   logic                                       rd_peer_reset;
+  logic                                       rd_peer_live;
   logic                                       wr_ptr_rst_n;
   logic                                       wr_live;
 
@@ -70,11 +71,14 @@ module wb_ingest
       .rd_ptr_rst_n (rd_ptr_rst_n),
       .rd_live      (rd_live),
       .rd_peer_reset(rd_peer_reset),
+      .rd_peer_live (rd_peer_live),
       .wr_clk       (adc_clk),
       .wr_rst_n     (adc_rst_n),
       .wr_ptr_rst_n (wr_ptr_rst_n),
       .wr_live      (wr_live)
   );
+
+  assign csr.capture_ready = rd_peer_live;
 
   wb_adc_capture #(
       .NUM_BANDS(NUM_BANDS)

@@ -136,6 +136,7 @@ module wb_sched
       .pos          (pos),
       .worst_lag_clr(csr.worst_lag_clr),
       .worst_lag    (csr.worst_lag),
+      .lag_sample   (csr.worst_lag_sample),
       .overrun_event(csr.ev_overrun)
   );
 

@@ -67,6 +67,7 @@ module wb_sched_status
     // global status
     input  logic                worst_lag_clr,
     output logic [POS_BITS-1:0] worst_lag,
+    output logic [POS_BITS-1:0] lag_sample,
     output logic                overrun_event
 );
 
@@ -257,6 +258,7 @@ module wb_sched_status
     end
   end
 
-  assign worst_lag = worst_q;
+  assign worst_lag  = worst_q;
+  assign lag_sample = sample;
 
 endmodule

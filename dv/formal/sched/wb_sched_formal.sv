@@ -99,6 +99,7 @@ module wb_sched_formal
   logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
   logic        [ NUM_CHANNELS-1:0]               buffered;
   logic        [     POS_BITS-1:0]               worst_lag;
+  logic        [     POS_BITS-1:0]               lag_sample;
   logic                                          overrun_event;
   logic                                          cand_valid;
   logic        [         CH_W-1:0]               cand_ch;
@@ -173,6 +174,7 @@ module wb_sched_formal
       .pos          (pos),
       .worst_lag_clr(any_worst_clr),
       .worst_lag    (worst_lag),
+      .lag_sample   (lag_sample),
       .overrun_event(overrun_event)
   );
 

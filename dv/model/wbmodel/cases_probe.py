@@ -855,7 +855,9 @@ def early_run_script(case, directory, model_channels, records, final, levels, ra
     del lines[start:start + 2]
     after_mask = next(number for number, line in enumerate(lines)
                       if line.startswith(f"W {regs.IRQ_MASK:05x}"))
-    lines[after_mask + 1:after_mask + 1] = ["# RUN at once after the core reset"] + run
+    refused = [run[1].replace("W ", "WE ", 1),
+               f"POLL {regs.ADC_STATUS:05x} {regs.CAPTURE_READY:08x} {regs.CAPTURE_READY:08x} 10000"]
+    lines[after_mask + 1:after_mask + 1] = ["# RUN at once after the core reset"] + refused + run
     return "\n".join(lines) + "\n"
 
 

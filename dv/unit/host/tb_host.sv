@@ -26,6 +26,7 @@ module tb_host
   localparam int A_WORST_LAG = 'h01c;
   localparam int A_IRQ_STATUS = 'h020;
   localparam int A_IRQ_MASK = 'h024;
+  localparam int A_ADC_STATUS = 'h028;
   localparam int A_ACTIVE_LO = 'h030;
   localparam int A_ACTIVE_HI = 'h034;
   localparam int A_READY_FIRST = 'h040;
@@ -210,7 +211,7 @@ module tb_host
     if (offset < 'h1_0000) begin
       case (offset)
         A_ID, A_BUILD, A_BAND_STATUS, A_HEAD_L1, A_HEAD_L5, A_WORST_LAG, A_IRQ_STATUS, A_IRQ_MASK,
-            A_ACTIVE_LO, A_ACTIVE_HI, A_IF_L1, A_IF_L5:
+            A_ADC_STATUS, A_ACTIVE_LO, A_ACTIVE_HI, A_IF_L1, A_IF_L5:
         return T_GLOBAL;
         A_CTRL, A_THRESHOLD: return write ? T_CHECKED : T_GLOBAL;
         'h040, 'h044, 'h048, 'h04c: return T_RESULTS;
@@ -242,15 +243,21 @@ module tb_host
       A_HEAD_L1:     return csr.head[0];
       A_HEAD_L5:     return (NUM_BANDS > 1) ? head_l5() : 32'd0;
       A_THRESHOLD:   return {25'd0, m.threshold};
-      A_WORST_LAG:   return {19'd0, csr.worst_lag};
+      A_WORST_LAG:   return {19'd0, worst_lag_read()};
       A_IRQ_STATUS:  return {28'd0, m.irq_status};
       A_IRQ_MASK:    return {28'd0, m.irq_mask};
+      A_ADC_STATUS:  return {31'd0, csr.capture_ready};
       A_ACTIVE_LO:   return active_word(0);
       A_ACTIVE_HI:   return active_word(1);
       A_IF_L1:       return m.if_l1;
       A_IF_L5:       return m.if_l5;
       default:       return 32'hdead_beef;
     endcase
+  endfunction
+
+  // A read in the data phase of a clear gets the lag that the clear loads.
+  function automatic logic [12:0] worst_lag_read();
+    return worst_lag_writes.exists(cycle) ? csr.worst_lag_sample : csr.worst_lag;
   endfunction
 
   function automatic logic [31:0] head_l5();
@@ -265,9 +272,11 @@ module tb_host
     return high ? all[63:32] : all[31:0];
   endfunction
 
-  // Checked writes: formats 0 to 2, threshold 1 to 64.
+  // Checked writes: formats 0 to 2, RUN only while capture is ready, threshold
+  // 1 to 64. A test changes the ready bit only while the bus is idle.
   function automatic bit write_ok(int offset, logic [31:0] data);
-    if (offset == A_CTRL) return data[2:1] != 2'd3 && data[4:3] != 2'd3;
+    if (offset == A_CTRL)
+      return data[2:1] != 2'd3 && data[4:3] != 2'd3 && (!data[0] || csr.capture_ready);
     if (offset == A_THRESHOLD) return data[6:0] >= 1 && data[6:0] <= 64;
     return 1'b1;
   endfunction
@@ -540,6 +549,7 @@ module tb_host
         if ($urandom_range(20) == 0) csr.head = {$urandom(), $urandom()};
         if ($urandom_range(20) == 0) csr.active = {$urandom(), $urandom()};
         if ($urandom_range(20) == 0) csr.worst_lag = $urandom();
+        if ($urandom_range(3) == 0) csr.worst_lag_sample = $urandom();
       end
       csr.ev_overflow = ev_overflow;
       csr.ev_gap      = ev_gap;
@@ -713,13 +723,24 @@ module tb_host
 
   // Read every global register, the model supplies the values.
   task automatic read_globals();
-    for (int a = 0; a <= 'h24; a += 4) void'(push(a, 1'b0, '0));
+    for (int a = 0; a <= 'h28; a += 4) void'(push(a, 1'b0, '0));
     void'(push(A_ACTIVE_LO, 1'b0, '0));
     void'(push(A_ACTIVE_HI, 1'b0, '0));
     void'(push(A_IF_L1, 1'b0, '0));
     void'(push(A_IF_L5, 1'b0, '0));
     drain();
   endtask
+
+  int global_writable[$] = '{
+      A_CTRL,
+      A_BAND_STATUS,
+      A_THRESHOLD,
+      A_WORST_LAG,
+      A_IRQ_STATUS,
+      A_IRQ_MASK,
+      A_IF_L1,
+      A_IF_L5
+  };
 
   task automatic test_globals();
     int start;
@@ -744,7 +765,16 @@ module tb_host
     events_on = 1'b1;
     repeat (200) begin
       void'(
-          push(4 * $urandom_range(9), $urandom_range(1), random_data(0), .gap($urandom_range(2))));
+          push(4 * $urandom_range(10), $urandom_range(1), random_data(0), .gap($urandom_range(2))));
+    end
+    drain();
+
+    // a read in the data phase of a write to the same register
+    repeat (100) begin
+      int offset;
+      offset = global_writable[$urandom_range(global_writable.size() - 1)];
+      void'(push(offset, 1'b1, random_data(0), .gap($urandom_range(2))));
+      void'(push(offset, 1'b0, '0));
     end
     drain();
     for (int k = 0; k < 100; k++) begin
@@ -811,7 +841,7 @@ module tb_host
     access ('h3_c000, 1'b0, '0, result);
     access ('h3_fffc, 1'b1, '1, result);
     access ('h0_0058, 1'b0, '0, result);
-    access ('h0_0028, 1'b1, '1, result);
+    access ('h0_002c, 1'b1, '1, result);
     access ('h0_0100, 1'b0, '0, result);
     access ('h0_1000, 1'b1, '1, result);
     access ('h2_0000 + 4 * 128 * CODE_SLOTS, 1'b1, '1, result);
@@ -906,6 +936,36 @@ module tb_host
     verdict("reset", start);
   endtask
 
+  // RUN is refused while the FIFO handshake runs, and ADC_STATUS shows it.
+  task automatic test_capture_ready();
+    int       start;
+    outcome_t result;
+    start = errors;
+    max_latency = 0;
+    access (A_CTRL, 1'b1, 32'h0, result);
+    @(negedge clk);
+    csr.capture_ready = 1'b0;
+    access (A_ADC_STATUS, 1'b0, '0, result);
+    if (result.error || result.rdata != 32'd0) fail("ADC_STATUS not clear while not ready");
+    access (A_CTRL, 1'b1, 32'h1, result);
+    if (!result.error) fail("RUN accepted while not ready");
+    access (A_CTRL, 1'b1, 32'h13, result);
+    if (!result.error) fail("RUN with formats accepted while not ready");
+    access (A_CTRL, 1'b0, '0, result);
+    if (result.rdata != 32'd0) fail("refused RUN changed CTRL");
+    access (A_CTRL, 1'b1, 32'h12, result);
+    if (result.error) fail("format write without RUN refused while not ready");
+    @(negedge clk);
+    csr.capture_ready = 1'b1;
+    access (A_ADC_STATUS, 1'b0, '0, result);
+    if (result.error || result.rdata != 32'd1) fail("ADC_STATUS not set while ready");
+    access (A_CTRL, 1'b1, 32'h1, result);
+    if (result.error) fail("RUN refused while ready");
+    access (A_CTRL, 1'b1, 32'h0, result);
+    read_globals();
+    verdict("capture_ready", start);
+  endtask
+
   // Wait states of each access kind against the stated bounds.
   task automatic test_waits();
     int start;
@@ -951,6 +1011,8 @@ module tb_host
     csr.head      = '0;
     csr.active    = '0;
     csr.worst_lag = '0;
+    csr.worst_lag_sample = '0;
+    csr.capture_ready = 1'b1;
     drive_idle();
     HWDATA     = '0;
     rst_n      = 1'b0;
@@ -959,6 +1021,7 @@ module tb_host
 
     test_globals();
     test_errors();
+    test_capture_ready();
     test_waits();
     test_random(3000);
     test_reset();

@@ -1,0 +1,130 @@
+// =============================================================================
+// wb_test_write_read.svh : a read of a register in the data phase of its write
+// =============================================================================
+class wb_test_write_read extends wb_test_base;
+  localparam bit [31:0] CTRL_MASK = (NUM_BANDS > 1) ? 32'h0000_001F : 32'h0000_0007;
+
+  int pairs;
+
+  function new(wb_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    bit [31:0] value;
+    bit [31:0] gap_bits = (NUM_BANDS > 1) ? 32'h0000_000A : 32'h0000_0002;
+    bit [31:0] ready_words[4];
+    bit [31:0] ready_regs[4] = '{
+        32'(REG_TRACK_READY_LO),
+        32'(REG_TRACK_READY_HI),
+        32'(REG_DATA_READY_LO),
+        32'(REG_DATA_READY_HI)
+    };
+    int channel = NUM_CHANNELS - 1;
+    if (!env.load_case()) return;
+
+    // The case leaves a worst lag, ready bits and IRQ_STATUS.RESULT set,
+    // because nothing reads its records. They are checked by other tests.
+    env.scoreboard.ignore = 1'b1;
+    env.collector.enabled = 1'b0;
+    env.run_script();
+    env.master.wr(32'(REG_IRQ_MASK), 32'd0);
+    env.adc.stop();
+
+    // an ADC reset while RUN is set leaves a gap in both bands
+    fork
+      env.adc.reset_pulse(8);
+    join_none
+    while (env.adc.vif.adc_rst_n) #(CLK_PS);
+    while (!env.adc.vif.adc_rst_n) #(CLK_PS);
+    repeat (40 * env.adc.period_half) #(CLK_PS);
+    expect_read(32'(REG_BAND_STATUS), gap_bits, 32'h0000_000F, "gap:");
+    expect_read(32'(REG_ACTIVE_LO), 32'd0, '1, "after the case:");
+    expect_read(32'(REG_ACTIVE_HI), 32'd0, '1, "after the case:");
+
+    // ---------------------------------------------------------------------------
+    // Read-write registers: the written value
+    // ---------------------------------------------------------------------------
+    pair(32'(REG_CTRL), 32'h0000_0015, 32'h0000_0015 & CTRL_MASK, '1, "CTRL");
+    pair(32'(REG_CTRL), 32'h0000_000A, 32'h0000_000A & CTRL_MASK, '1, "CTRL");
+    pair(32'(REG_THRESHOLD), 32'd7, 32'd7, '1, "THRESHOLD");
+    pair(32'(REG_THRESHOLD), 32'd64, 32'd64, '1, "THRESHOLD");
+    pair(32'(REG_IRQ_MASK), 32'h0000_0005, 32'h0000_0005, '1, "IRQ_MASK");
+    pair(32'(REG_IRQ_MASK), 32'h0000_000A, 32'h0000_000A, '1, "IRQ_MASK");
+    pair(32'(REG_IF_L1), 32'h1234_5678, 32'h1234_5678, '1, "IF_L1");
+    pair(32'(REG_IF_L1), 32'hFEDC_BA98, 32'hFEDC_BA98, '1, "IF_L1");
+    pair(32'(REG_IF_L5), 32'h0BAD_F00D, (NUM_BANDS > 1) ? 32'h0BAD_F00D : 32'd0, '1, "IF_L5");
+    pair(32'(REG_IF_L5), 32'hC0DE_0001, (NUM_BANDS > 1) ? 32'hC0DE_0001 : 32'd0, '1, "IF_L5");
+
+    // ---------------------------------------------------------------------------
+    // Write-one-to-clear registers: the bits written as one are clear
+    // ---------------------------------------------------------------------------
+    env.master.rd(32'(REG_BAND_STATUS), value);
+    if ((value & 32'h0000_0002) == 0) tb_error("no L1 gap bit to clear");
+    pair(32'(REG_BAND_STATUS), 32'h0000_0002, value & ~32'h0000_0002, '1, "BAND_STATUS");
+    pair(32'(REG_BAND_STATUS), 32'h0000_000F, 32'd0, '1, "BAND_STATUS");
+
+    env.master.rd(32'(REG_IRQ_STATUS), value);
+    if ((value & (IRQ_RESULT | IRQ_ERROR)) != (IRQ_RESULT | IRQ_ERROR))
+      tb_error($sformatf("IRQ_STATUS %08h, RESULT and ERROR expected before the clear", value));
+    pair(32'(REG_IRQ_STATUS), IRQ_ERROR, value & ~IRQ_ERROR, '1, "IRQ_STATUS");
+    pair(32'(REG_IRQ_STATUS), 32'h0000_000F, 32'd0, '1, "IRQ_STATUS");
+
+    foreach (ready_regs[i]) env.master.rd(ready_regs[i], ready_words[i]);
+    if (ready_words[0] == 0) tb_error("no tracking ready bit to clear");
+    foreach (ready_regs[i]) begin
+      bit [31:0] first = ready_words[i] & -ready_words[i];
+      if (first != 0)
+        pair(ready_regs[i], first, ready_words[i] & ~first, '1, "ready register, one bit");
+      pair(ready_regs[i], 32'hFFFF_FFFF, 32'd0, '1, "ready register, all bits");
+    end
+
+    // ---------------------------------------------------------------------------
+    // WORST_LAG: the largest lag since the write, zero with no channel active
+    // ---------------------------------------------------------------------------
+    env.master.rd(32'(REG_WORST_LAG), value);
+    if (value == 0) tb_error("WORST_LAG is zero before the clear");
+    pair(32'(REG_WORST_LAG), 32'd0, 32'd0, '1, "WORST_LAG");
+
+    // ---------------------------------------------------------------------------
+    // A row word of an inactive channel
+    // ---------------------------------------------------------------------------
+    pair(chan_addr(channel, PAGE_CFG) + 4, 32'h5A5A_0F0F, 32'h5A5A_0F0F, '1, "CFG word 1");
+    pair(chan_addr(channel, PAGE_CFG) + 4, 32'hA5A5_F0F0, 32'hA5A5_F0F0, '1, "CFG word 1");
+
+    tb_note($sformatf("%0d write and read pairs", pairs));
+  endtask
+
+  // The read is queued with the write and follows it with no idle cycle, so
+  // its address phase is the write's data phase.
+  task automatic pair(bit [31:0] addr, bit [31:0] data, bit [31:0] want, bit [31:0] mask,
+                      string what);
+    wb_tb_txn write = new(wb_tb_txn::ACCESS, addr, 1'b1, data);
+    wb_tb_txn read = new(wb_tb_txn::ACCESS, addr, 1'b0);
+    read.back_to_back = 1'b1;
+    env.wait_idle();
+    env.master.queue.push_back(write);
+    env.master.queue.push_back(read);
+    while (!read.done) #(CLK_PS);
+    pairs++;
+    if (read.addr_cycle != write.addr_cycle + 1)
+      tb_error($sformatf(
+               "%s: read address phase in cycle %0d, write in %0d",
+               what,
+               read.addr_cycle,
+               write.addr_cycle
+               ));
+    if (write.error || read.error)
+      tb_error($sformatf(
+               "%s: write %s, read %s", what, response(write.error), response(read.error)));
+    else if ((read.rdata & mask) != (want & mask))
+      tb_error($sformatf(
+               "%s: write %05h = %08h, read at once %08h, expected %08h",
+               what,
+               addr[17:0],
+               data,
+               read.rdata,
+               want
+               ));
+  endtask
+endclass

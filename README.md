@@ -45,7 +45,9 @@ These work in this release and are covered by the tests:
 - Sample ingest for two bands from one 2-bit ADC clock, in sign-magnitude,
   offset binary or two's complement, through asynchronous FIFOs with a
   cross-domain reset handshake, into 4,096-sample rings with a 32-bit block
-  counter. Sample gaps and FIFO overflow raise a sticky band error.
+  counter. `RUN` is refused until `ADC_STATUS.CAPTURE_READY` shows that the
+  handshake has ended, so block 0 starts at the stated latency. Sample gaps
+  and FIFO overflow raise a sticky band error.
 - A deadline scheduler over per-channel status flip-flops with a pipelined
   selection tree, visits of up to 64 blocks, forwarding of a revisited
   channel's state, overrun halts, disable requests and a worst-lag register.
@@ -135,7 +137,11 @@ CI (`make synth`, `make gls`, `make accept`, `make loop_jitter`, `make
 unit_acq_full`, `make coverage`) were made before the last RTL change, which
 moved the start block check of a refused ENABLE to its place in the cause
 order (a few cells of the channel registers), and they were not repeated
-after it. A figure taken from the model rather than the RTL says so.
+after it. The `make test` and CI figures were taken before the later change
+that refuses `RUN` during the start-up handshake and returns the written
+state of `IF_L1`, `IF_L5` and `WORST_LAG` to a read in the write's data
+phase, and `make test` has not been repeated after it. A figure taken from
+the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -164,7 +170,7 @@ after it. A figure taken from the model rather than the RTL says so.
 | Gate-level runs of the synthesized large netlist | `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks); reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, build 38 minutes and 4.4 GB) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason | 90 % lines and branches | `make coverage` (outside CI) |
-| Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case kept as a known issue | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
+| Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case, `probe_early_run`, kept in `make test` | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 3 waived as equivalent by reading (M09, M69, M84) | every row | `make mutants-ci` (in `.ci/run`) |
 | CI on 2 cores | 43.5 minutes on a clean clone with an empty HOME: lint 0.5, elab 0.3, test 29.9 and mutants 12.8, pinned to two cores beside a layout run on five others | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
@@ -211,12 +217,11 @@ These are the open items of release 1.0, a line and a reason each.
    than the specification when a commit
    targets the head itself and the head steps before it is stored; no test
    reaches that case.
-8. `probe_early_run` fails and is listed in `dv/known_issues.txt`. RUN
-   written 49 core cycles after power-on, inside the start-up handshake,
-   starts block 0 six samples after the latency of section 4.2. Section 3.4
-   of the specification bounds that start but does not make it exact, so the
-   case expects a latency that the specification does not promise. The probe
-   itself waits 400 cycles before RUN.
+8. A `RUN` written in the few `clk` cycles between the start of an ADC
+   reset and the moment the core sees it (three `clk` edges) is still
+   accepted, and capture then starts when the handshake ends rather than at
+   the latency of section 4.2 (interface specification, section 3.4). The
+   probe waits 400 cycles before `RUN` instead of polling `CAPTURE_READY`.
 9. The probe places a DISABLE only away from dumps, never uses the loop
    assist, never runs a search to DONE and reads records only at the end of
    a run (test plan, section 2.1).
