@@ -162,15 +162,16 @@ heads do not move and ``CAPTURE_READY`` reads 0.
 
 While ``CAPTURE_READY`` is 0, a ``CTRL`` write with ``RUN`` set gets an ERROR
 response and changes nothing, its format fields included. A ``CTRL`` write
-with ``RUN`` clear is accepted. A write is checked against the value of
-``CAPTURE_READY`` that a read taking its data at the edge where the write
-would take effect returns. A ``RUN`` accepted while ``CAPTURE_READY`` is 1
-starts capture at the latency of section 4.2. Software must therefore poll
-``CAPTURE_READY`` after every reset before it sets ``RUN``.
+with ``RUN`` clear is accepted. A ``CTRL`` write is checked against the value
+that ``CAPTURE_READY`` has in the write's last wait state. A ``RUN`` accepted
+while ``CAPTURE_READY`` is 1 starts capture at the latency of section 4.2.
+Software must therefore poll ``CAPTURE_READY`` after every reset before it
+sets ``RUN``.
 
 The window in which ``RUN`` is refused opens and closes at the ``clk`` edges
-given below. Edges are rising edges, and the counts are those of the
-two-flop synchronizers. In silicon each synchronizer can add one edge.
+given below, and a ``RUN`` write whose last wait state lies between them is
+refused. Edges are rising edges, and the counts are those of the two-flop
+synchronizers. In silicon each synchronizer can add one edge.
 
 .. table:: Window in which RUN is refused
 
@@ -191,8 +192,8 @@ two-flop synchronizers. In silicon each synchronizer can add one edge.
 
 The bound of 12 ``adc_clk`` cycles holds at any clock ratio that section 2
 allows. With the extra synchronizer edges of silicon it is 15 cycles. A
-``RUN`` write that takes effect at the opening edge of an ADC reset, or
-before it, is accepted although the ADC domain may already be in reset. Such
+``RUN`` write whose last wait state ends at the opening edge of an ADC reset,
+or before it, is accepted although the ADC domain may already be in reset. Such
 a ``RUN`` takes effect when the handshake ends, at a block boundary, like a
 ``RUN`` that was set before the ADC reset (section 3.3), and the latency of
 section 4.2 does not hold for it.
