@@ -228,9 +228,9 @@ code is converted on the core side to the levels {+-1, +-3}.
 
 A register write takes effect at the ``clk`` edge that ends its data phase.
 A ``RUN`` write is accepted only while ``ADC_STATUS.CAPTURE_READY`` is set
-(section 3.4). ``CTRL.RUN`` passes a two-flop synchronizer into the ADC domain, and the
-sample on the pins at the third rising edge of ``adc_clk`` after the write
-takes effect is sample 0 of block 0. In silicon the synchronizer can add one
+(section 3.4). ``CTRL.RUN`` passes a two-flop synchronizer into the ADC
+domain, and the sample on the pins at the third rising edge of ``adc_clk``
+after the write takes effect is sample 0 of block 0. In silicon the synchronizer can add one
 edge, so software never relies on this latency. Testbenches do. Eight
 consecutive samples form a block. Capture stops at the next block boundary
 after ``RUN`` clears, and a partial block is dropped. Both bands are packed

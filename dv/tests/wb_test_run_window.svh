@@ -5,6 +5,9 @@ class wb_test_run_window extends wb_test_base;
   // adc_clk cycles from the end of the later reset to CAPTURE_READY, in RTL
   localparam int READY_ADC_CYCLES = 12;
 
+  // RUN with formats that a refused write must not leave behind
+  localparam bit [31:0] RUN_WORD = 32'h0000_0015;
+
   longint adc_rises;
   longint rises_at_core_end;
 
@@ -87,7 +90,7 @@ class wb_test_run_window extends wb_test_base;
 
   // the RUN write goes out in the first cycle that sees rst_n high
   task automatic core_reset_with_run(string what, int cycles);
-    wb_tb_txn first = new(wb_tb_txn::ACCESS, 32'(REG_CTRL), 1'b1, CTRL_RUN);
+    wb_tb_txn first = new(wb_tb_txn::ACCESS, 32'(REG_CTRL), 1'b1, RUN_WORD);
     env.wait_idle();
     fork
       begin
@@ -105,7 +108,7 @@ class wb_test_run_window extends wb_test_base;
   // Refused RUN and the end of the window
   // ---------------------------------------------------------------------------
   task automatic early_run(string what);
-    wb_tb_txn first = new(wb_tb_txn::ACCESS, 32'(REG_CTRL), 1'b1, CTRL_RUN);
+    wb_tb_txn first = new(wb_tb_txn::ACCESS, 32'(REG_CTRL), 1'b1, RUN_WORD);
     longint rises_at_end = adc_rises;
     env.master.idle_left = 0;
     env.master.run_txn(first);
@@ -115,7 +118,7 @@ class wb_test_run_window extends wb_test_base;
 
   task automatic expect_refused(string what);
     bit error;
-    env.master.write(32'(REG_CTRL), CTRL_RUN, error);
+    env.master.write(32'(REG_CTRL), RUN_WORD, error);
     if (!error) tb_error($sformatf("%s: RUN got OKAY", what));
   endtask
 
