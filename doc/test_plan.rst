@@ -438,6 +438,15 @@ after power-on and expects an ERROR response, polls ``CAPTURE_READY``, writes
 ``adc_clk`` edge after that write. The testbench holds ``adc_rst_n`` low for
 the first eight rising edges of ``adc_clk``.
 
+``run_window`` and ``run_window_slow`` write ``RUN`` in the first cycle after
+each reset and then poll ``CAPTURE_READY`` back to back. In their last runs
+the bit was read set 9 to 10 ``adc_clk`` cycles after the reset ended at
+``halfclk=4`` and 7 to 8 cycles at ``halfclk=9``, the polling delay included,
+against the bound of 12. The opening edge of the window after an ADC reset
+is not timed by a test, because the ADC model stops ``adc_clk`` around every
+``CTRL`` write. The tests write ``RUN`` three ``adc_clk`` cycles into the ADC
+reset instead, where it must be refused.
+
 The probe leaves these parts alone:
 
 * a DISABLE whose stop may fall before or after a dump, and a DISABLE of an
