@@ -444,7 +444,7 @@ the bit was read set 9 to 10 ``adc_clk`` cycles after the reset ended at
 ``halfclk=4`` and 7 to 8 cycles at ``halfclk=9``, the polling delay included,
 against the bound of 12. The opening edge of the window after an ADC reset
 is not timed by a test, because the ADC model stops ``adc_clk`` around every
-``CTRL`` write. The tests write ``RUN`` three ``adc_clk`` cycles into the ADC
+``CTRL`` write. The tests write ``RUN`` twelve ``adc_clk`` cycles into the ADC
 reset instead, where it must be refused.
 
 The probe leaves these parts alone:
