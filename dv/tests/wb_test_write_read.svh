@@ -1,5 +1,5 @@
 // =============================================================================
-// wb_test_write_read.svh : a read of a register in the data phase of its write
+// wb_test_write_read.svh : register read in the data phase of its write
 // =============================================================================
 class wb_test_write_read extends wb_test_base;
   localparam bit [31:0] CTRL_MASK = (NUM_BANDS > 1) ? 32'h0000_001F : 32'h0000_0007;
