@@ -185,7 +185,8 @@ bit. Each also reads every field of the final loop row.
                                           bit written by the host kept
    loop_pull_in_lock                large ``loop_pull_in`` for 20 ms at             pass
                                           ``halfclk=4``, frequency and code error
-                                          bounds of section 5.2 at the end
+                                          bounds of section 5.2 at the end, phase
+                                          against its expected error (section 5.3)
    head_age                         large ENABLE and COMMIT one block inside and    pass
                                           outside the head-age margins of the
                                           interface specification, the write
@@ -580,16 +581,18 @@ the suite are known.
    run ``sched_cx_disable_during_apply`` read the rows from before the update
    (request dropped) and ``sched_cx_disable_loop_in_service`` those from after
    it (request served).
-7. The loop cases of ``make test`` run 2.3 to 20 ms of signal, so a loop
-   makes two to twenty updates. Lock is shown on the RTL at the end of
+7. The loop cases of ``make test`` run 2.3 to 20 ms of signal, so a loop makes
+   two to twenty updates. Lock is shown on the RTL at the end of
    ``accept_short`` (4 ms) and ``loop_pull_in_lock`` (20 ms), where the
-   transient bounds of section 5.2 are wide, and after 100 ms and 300 ms by
-   ``make accept`` and ``make pull_in`` outside CI. The jitter figure comes
-   from the model, and its updates are replayed on the loop assist unit only.
-   The clamps are reached at the top level only in ``loop_clamps``, whose
-   integrators are seeded near their limits, and only the final loop row of
-   each channel is read, so a ``sat`` bit set and then lost between updates
-   would show only in the records.
+   frequency and code bounds of section 5.2 are wide and the phase is checked
+   against the error that the loop is expected to reach (section 5.3), and
+   after 100 ms and 300 ms by ``make accept`` and ``make pull_in`` outside CI.
+   The 20 ms phase check is set mostly by the FLL, and a PLL with twice its
+   gains passes it. The jitter figure comes from the model, and its updates
+   are replayed on the loop assist unit only. The clamps are reached at the
+   top level only in ``loop_clamps``, whose integrators are seeded near their
+   limits, and only the final loop row of each channel is read, so a ``sat``
+   bit set and then lost between updates would show only in the records.
 8. The ENABLE of a channel whose missed record is pending is refused at the
    top level only in the scan after an ARM, and the case relies on the scan
    visiting the records in channel order. The small build is left out,
@@ -721,9 +724,10 @@ dynamic row and the carrier frequency word of the rate row of every
 hardware-loop channel. It compares them with the truth of the model's signal
 generator at that block, which the case writes with the bounds into
 ``lock.txt``, and fails when a channel ends at another block or when an error
-exceeds its bound. The script has already compared the same rows bit for bit
-with the model, so this check shows that the loops that the RTL closes are
-locked to the signal.
+exceeds its bound. The phase bound applies to the carrier phase error less an
+expected error, which is zero except in the two cases of section 5.3. The
+script has already compared the same rows bit for bit with the model, so this
+check shows that the loops that the RTL closes are locked to the signal.
 
 The truth is taken as follows.
 
@@ -766,37 +770,42 @@ Every bound is the sum of a transient part and a noise part.
   an early-late spacing of D chips.
 * Pull-in. A case with a pull-in time t_p (``loop_pull_in_20ms`` and
   ``loop_pull_in_300ms``, t_p = 100 ms, about three times the FLL's time
-  constant of 31 ms) bounds the frequency error before t_p by
-  abs(df) e^(-w t) plus noise, with w the FLL gain in rad/s, and leaves the
-  phase unchecked there, because its bound exceeds the discriminator's range.
-  From t_p on, the carrier transient starts at the edge of the
-  discriminator's range (a quarter cycle for the Costas PLL) with the
-  frequency error that the FLL leaves, and the code bound adds the carrier
-  cycles that can slip during the pull-in (abs(df) t_p) times the aiding
-  ratio.
+  constant of 31 ms) bounds the frequency error before t_p by abs(df) e^(-w t)
+  plus noise, with w the FLL gain in rad/s. Its transient phase bound before
+  t_p spans the discriminator's range, so the 20 ms case checks the phase
+  against an expected error (section 5.3). From t_p on, the carrier transient
+  starts at the edge of the discriminator's range (a quarter cycle for the
+  Costas PLL) with the frequency error that the FLL leaves, and the code bound
+  adds the carrier cycles that can slip during the pull-in (abs(df) t_p) times
+  the aiding ratio.
 
 The channels of the acceptance cases start on the true Doppler and code
 phase. Their carrier phase starts 1/16 cycle behind the lock point, because
 the rows of the model place the NCO half a table step back, and the L5 pilot
-starts a further quarter cycle away. After 4 ms the L5 phase bound of
-``accept_short`` is 157 degrees, so that check is weak there, while after
-100 ms it is 32 degrees. The bounds and the largest errors of the last runs
-are listed in the table below. The model's own errors are in each case's
-``case.json``.
+starts a further quarter cycle away. In ``accept_short`` the C/A carriers
+start a further 3/32 cycle away (5/32 cycle, 56.25 degrees, in all), so that
+the loop's response within 4 ms stands out of the noise while the first prompt
+stays 4.3 deviations inside the Costas discriminator's range. After 100 ms the
+L5 phase bound of ``make accept`` is 32 degrees. The bounds and the largest
+errors of the last runs are listed in the table below. In the runs of
+``make test`` the phase bound applies to the error less the expected error of
+section 5.3. The model's own errors are in each case's ``case.json``.
 
 .. table:: Lock at the end of a run
 
    ======================== ================= ======================== =============================== ==========================
    Run                      Channels          Bounds (Hz, deg, chips)  Largest errors (Hz, deg, chips) Measured by
    ======================== ================= ======================== =============================== ==========================
-   4 ms, 64 channels        32 C/A            7.18 to 8.08, 35 to      4.10, -19.7, -0.0017            ``make test``
-                                              37, 0.024                                                (``accept_short``)
-                            32 L5 pilot       18.46, 157, 0.051        13.75, -96.0, -0.0012
+   4 ms, 64 channels        32 C/A            10.65 to 11.82, 3.63     8.06, -48.7, -0.0014;           ``make test``
+                                              to 3.71 off the          phase 1.05 off the expected     (``accept_short``)
+                                              expected, 0.024
+                            32 L5 pilot       18.46, 4.84 off the      13.75, -96.0, -0.0012;
+                                              expected, 0.051          phase 1.55 off the expected
    100 ms, 64 channels      32 C/A            5.21 to 5.84, 11.8 to    1.10, 7.0, -0.0059              ``make accept``
                                               13.7, 0.024
                             32 L5 pilot       8.61, 32.1, 0.051        2.11, 21.6, 0.0091
-   20 ms, pull-in from      1 C/A             34.2, not checked,       21.29, 70.3, 0.215              ``make test``
-   50 Hz                                      0.238                                                    (``loop_pull_in_lock``)
+   20 ms, pull-in from      1 C/A             34.2, 25.5 off the       21.29, 70.3, 0.215;             ``make test``
+   50 Hz                                      expected, 0.238          phase 6.06 off the expected     (``loop_pull_in_lock``)
    300 ms, pull-in from     1 C/A             7.95, 10.7, 0.047        0.87, 3.9, 0.021                ``make pull_in``
    50 Hz
    ======================== ================= ======================== =============================== ==========================
@@ -806,8 +815,9 @@ The run of ``make accept`` with these checks passed with a ``WORST_LAG`` of
 49 minutes of processor time. A run of ``loop_pull_in_20ms`` with its
 frequency truth moved by 20 Hz failed on the check, as it must. ``make
 pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
-21 minutes of processor time. ``loop_pull_in_lock`` took 90 s and
-``accept_short`` 120 s, both under ``make test``.
+21 minutes of processor time. In the last run of the two tests by
+``run_top.sh``, ``loop_pull_in_lock`` took 80 s and ``accept_short`` 111 s
+of processor time, against the limit of 240 s.
 
 In the updates of the model's run of ``loop_pull_in_300ms``, which the RTL
 must reproduce bit for bit, the carrier frequency error falls from 50 Hz to
@@ -817,7 +827,113 @@ gain adds to the proportional path, so the carrier loop is overdamped with a
 slow pole at 13.7 rad/s, and the phase error left after the frequency
 pull-in decays over about 150 ms.
 
-5.3 Acquisition detection
+5.3 Expected phase of the short lock cases
+------------------------------------------
+
+In ``accept_short`` (4 ms) and ``loop_pull_in_20ms`` (20 ms) the loops are
+still pulling in at the end, and a bound on the phase error itself would
+pass a loop that is out of lock. These cases therefore check the final
+carrier phase error against the error that the loop is expected to reach.
+The expected error is that of the channel's loop assist (the model's
+bit-exact update) when every dump delivers its noise-free prompt. The prompt
+angle of a dump is that of the sum of e^(j 2 pi (theta - phi)) over its
+samples, with theta the lock point and phi the NCO phase, and each update
+takes effect from the block after its dump block, as on the channel. The
+replay takes the dump blocks from the model's records and nothing else from
+the model's run.
+
+The phase bound is six deviations of the noise that reaches the final phase
+through the loop, each raised by 1.25 as in section 5.2, plus an allowance
+for a wrap of the discriminator.
+
+* Noise. The deviation is (sum over k of (g_k s_k)^2)^1/2. Here g_k is the
+  change of the final phase per unit of prompt angle at dump k, found by
+  moving that angle alone by half a degree either way, and
+  s_k = (r / (2 T_k C/N0))^1/2 rad with r = 1 + 1 / (2 T_k C/N0) for a dump
+  of length T_k, so the short first dump of a channel counts with its own
+  length. The FLL reads the previous prompt, so g_k holds its share too.
+* Wrap. Noise can carry a prompt that lies within four deviations of the
+  discriminator's wrap (a quarter cycle for the Costas PLL, half a cycle for
+  the four-quadrant PLL) across it. The largest change of the final phase
+  from pushing one such prompt across is added. A prompt four deviations
+  away crosses with a probability of 3 x 10^-5.
+* Ambiguity. The error less the expected error is folded into half a cycle
+  for the Costas PLL, whose two lock points track equally well, and into one
+  cycle for the four-quadrant PLL.
+
+The expected errors, the noise deviations, the wrap allowances, the bounds
+and the errors of the RTL in the last run of the two tests are listed in the
+table below. Every copy of a channel in ``accept_short`` has the same rows
+and the same result.
+
+.. table:: Expected phase errors (degrees)
+
+   ===================== ================== ======== ========= ====== ====== ============== ===============
+   Case                  Channels           Expected Deviation Wrap   Bound  RTL error      Off expected
+   ===================== ================== ======== ========= ====== ====== ============== ===============
+   ``accept_short``      C/A, second order  -48.39   0.48      0      3.63   -48.69, -48.53 -0.30, -0.15
+   ``accept_short``      C/A, third order   -47.50   0.50      0      3.71   -46.45, -46.82 1.05, 0.67
+   ``accept_short``      L5 pilot           -96.79   0.65      0      4.84   -95.24 to      0.78 to 1.55
+                                                                             -96.01
+   ``loop_pull_in_20ms`` C/A with FLL       64.24    2.88      3.94   25.53  70.30          6.06
+   ===================== ================== ======== ========= ====== ====== ============== ===============
+
+The bound was also compared, outside CI, with the model's own runs on other
+noise seeds (scenario seeds 100 to 109 for ``accept_short`` and 100 to 129
+for ``loop_pull_in_20ms``). Every channel stayed inside its bound, the
+largest at 47 % and 66 % of it. The pull-in spread 2.0 deviations (root mean
+square) and reached 5.8 in one seed. Part of that excess comes from wraps of
+the Costas discriminator during the pull-in (a replay with Gaussian prompt
+noise spreads 1.4 deviations). The rest was not traced, and the losses of
+two-bit samples and of the carrier table are the likely part of it.
+
+The bound fails a loop that is out of lock with a probability of 1 - 2 x
+bound / range for a random phase: 0.96 to 0.97 per channel in
+``accept_short`` and 0.72 in ``loop_pull_in_20ms``. Over the last 20 ms of a
+50 Hz pull-in the phase is set mostly by the FLL. In the replay, doubling the
+PLL gains moves the final phase of ``loop_pull_in_20ms`` by 10 degrees,
+inside its bound, while doubling or halving the FLL gain moves it by 52 and
+31 degrees.
+
+A run with deliberately wrong loop gains showed that each case fails. The
+gains were scaled in a copy of the case written by ``wbmodel.detune``, whose
+records and rows follow the scaled gains and whose ``lock.txt`` is that of the
+case as designed, so no other check can fail. ``run_top.sh`` ran the copies
+with the arguments, seed and wait-state bounds of the listed tests, taking
+the case folders from ``TB_CASES`` in place of writing them, as below. This
+is a demonstration and not part of ``make test``.
+
+::
+
+   PYTHONPATH=dv/model python3 -m wbmodel.detune accept_short --scale pll=2 \
+     --out /tmp/detune/large
+   PYTHONPATH=dv/model python3 -m wbmodel.detune loop_pull_in_20ms --scale fll=2 \
+     --out /tmp/detune/large
+   TB_CASES=/tmp/detune TB_OUT=/tmp/detune/run TB_JOBS=2 \
+     TB_ONLY='^(accept_short|loop_pull_in_lock)$' bash dv/tb/run_top.sh
+
+The outcomes are listed in the table below. The third run, with the PLL
+gains of ``loop_pull_in_20ms`` doubled in a folder of its own, shows the
+weakness of the 20 ms case and is the reason why its demonstration uses the
+FLL gain.
+
+.. table:: Runs with wrong loop gains
+
+   ===================== ============ ============================================== ======
+   Case                  Gains        Lock check                                     Result
+   ===================== ============ ============================================== ======
+   ``accept_short``      PLL doubled  64 of 64 channels out of bounds, phase 6.5 to  fail
+                                      17.7 degrees off the expected against bounds
+                                      of 3.63 to 4.84, frequency also out on 56
+                                      channels, no other error
+   ``loop_pull_in_20ms`` FLL doubled  phase 41.2 degrees off the expected against    fail
+                                      25.5, frequency and code inside, no other
+                                      error
+   ``loop_pull_in_20ms`` PLL doubled  phase 7.2 degrees off the expected against     pass
+                                      25.5
+   ===================== ============ ============================================== ======
+
+5.4 Acquisition detection
 -------------------------
 
 The noise seed of every acquisition case and of the acceptance cases is the

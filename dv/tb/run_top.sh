@@ -8,7 +8,8 @@ cd "$root"
 list=${TB_LIST:-dv/tests/top_tests.txt}
 build_dir=${TB_BUILD_DIR:-build}
 out=${TB_OUT:-$build_dir/tb_run}
-cases=$build_dir/model/cases
+# TB_CASES runs case folders written elsewhere (<dir>/<build>/<case>) as they are
+cases=${TB_CASES:-$build_dir/model/cases}
 jobs=${TB_JOBS:-$(nproc)}
 limit=${TB_TIMEOUT:-240}
 filter=${TB_ONLY:-}
@@ -88,7 +89,7 @@ declare -A made
 for name in "${names[@]}"; do
   c=${case[$name]}
   b=${build[$name]}
-  [[ "$c" == "-" || -n "${made[$b/$c]:-}" ]] && continue
+  [[ "$c" == "-" || -n "${made[$b/$c]:-}" || -n "${TB_CASES:-}" ]] && continue
   made[$b/$c]=1
   rm -rf "${cases:?}/$b/$c"
   mkdir -p "$cases/$b"

@@ -20,6 +20,7 @@ class wb_test_accept extends wb_test_case;
     real       freq_bound;
     real       phase_bound;
     real       code_bound;
+    real       phase_expected;
   } lock_t;
 
   lock_t locks[$];
@@ -97,21 +98,22 @@ class wb_test_accept extends wb_test_case;
       lock_t lock;
       split(line, tokens);
       if (tokens.size() == 0 || tokens[0][0] == "#") continue;
-      if (tokens[0] != "L" || tokens.size() != 11) begin
+      if (tokens[0] != "L" || tokens.size() != 12) begin
         tb_error($sformatf("%s: cannot parse '%s'", path, line));
         $fclose(fd);
         return 0;
       end
-      lock.channel      = tokens[1].atoi();
-      lock.block        = 32'(tokens[2].atoi());
-      lock.freq_word    = tokens[3].atoreal();
-      lock.phase        = tokens[4].atoreal();
-      lock.phase_period = tokens[5].atoreal();
-      lock.code         = tokens[6].atoreal();
-      lock.code_length  = tokens[7].atoreal();
-      lock.freq_bound   = tokens[8].atoreal();
-      lock.phase_bound  = tokens[9].atoreal();
-      lock.code_bound   = tokens[10].atoreal();
+      lock.channel        = tokens[1].atoi();
+      lock.block          = 32'(tokens[2].atoi());
+      lock.freq_word      = tokens[3].atoreal();
+      lock.phase          = tokens[4].atoreal();
+      lock.phase_period   = tokens[5].atoreal();
+      lock.code           = tokens[6].atoreal();
+      lock.code_length    = tokens[7].atoreal();
+      lock.freq_bound     = tokens[8].atoreal();
+      lock.phase_bound    = tokens[9].atoreal();
+      lock.code_bound     = tokens[10].atoreal();
+      lock.phase_expected = tokens[11].atoreal();
       locks.push_back(lock);
     end
     $fclose(fd);
@@ -128,10 +130,12 @@ class wb_test_accept extends wb_test_case;
   endfunction
 
   // The rows are read after the script has stopped every channel, so they
-  // hold the state at the channel's final block.
+  // hold the state at the channel's final block. The phase bound applies to
+  // the error less the expected error of the case.
   task automatic check_locks();
     real worst_freq;
     real worst_phase;
+    real worst_deviation;
     real worst_code;
     int  failed;
     foreach (locks[i]) begin
@@ -143,6 +147,7 @@ class wb_test_accept extends wb_test_case;
       bit    [31:0] freq_word;
       real          freq_error;
       real          phase_error;
+      real          phase_deviation;
       real          code_error;
       bit           in_bounds;
       string        text;
@@ -163,13 +168,16 @@ class wb_test_accept extends wb_test_case;
       end
       freq_error = wrapped(real'(freq_word) - lock.freq_word, TWO32) * SAMPLE_HZ / TWO32;
       phase_error = wrapped(real'(phase_word) / TWO32 - lock.phase, lock.phase_period);
+      phase_deviation = wrapped(phase_error - lock.phase_expected, lock.phase_period);
       code_error =
           wrapped(real'(chip_word[13:0]) + real'(frac_word) / TWO32 - lock.code, lock.code_length);
       if (magnitude(freq_error) > magnitude(worst_freq)) worst_freq = freq_error;
       if (magnitude(phase_error) > magnitude(worst_phase)) worst_phase = phase_error;
+      if (magnitude(phase_deviation) > magnitude(worst_deviation))
+        worst_deviation = phase_deviation;
       if (magnitude(code_error) > magnitude(worst_code)) worst_code = code_error;
       in_bounds = magnitude(freq_error) <= lock.freq_bound;
-      in_bounds &= magnitude(phase_error) <= lock.phase_bound;
+      in_bounds &= magnitude(phase_deviation) <= lock.phase_bound;
       in_bounds &= magnitude(code_error) <= lock.code_bound;
       text = $sformatf(
           "lock: channel %0d errors %.3f Hz, %.2f deg, %.5f chips",
@@ -177,6 +185,12 @@ class wb_test_accept extends wb_test_case;
           freq_error,
           360.0 * phase_error,
           code_error
+      );
+      text = $sformatf(
+          "%s, phase expected %.2f deg, off by %.2f deg",
+          text,
+          360.0 * lock.phase_expected,
+          360.0 * phase_deviation
       );
       text = $sformatf(
           "%s, bounds %.3f, %.2f, %.5f",
@@ -200,5 +214,7 @@ class wb_test_accept extends wb_test_case;
             360.0 * worst_phase,
             worst_code
             ));
+    tb_note($sformatf(
+            "lock: worst phase off the expected error by %.2f deg", 360.0 * worst_deviation));
   endtask
 endclass

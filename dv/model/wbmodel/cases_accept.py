@@ -67,9 +67,19 @@ def accept(name, description, milliseconds, interval_ms, held_searches):
     return case
 
 
+# C/A start this much further behind the lock point, so that 4 ms of the
+# loop's pull-in stand out of the noise
+SHORT_CA_OFFSET = 3.0 / 32.0
+
+
 def accept_short():
-    return accept("accept_short", "64 loop channels, a search and a measurement every 1 ms",
+    case = accept("accept_short", "64 loop channels, a search and a measurement every 1 ms",
                   4, 1, held_searches=False)
+    case.phase_replay = True
+    for setup in case.setups:
+        if setup.satellite.signal.band == BAND_L1:
+            setup.carrier_offset = SHORT_CA_OFFSET
+    return case
 
 
 def accept_100ms():
@@ -175,7 +185,7 @@ def write_accept_case(case, directory):
     cases_loop.check_same_block(case, records)
     text, arms, results = accept_script(case, model_channels, records, final, levels, ram)
     (directory / "host.txt").write_text(text)
-    locks = cases_loop.lock_bounds(case, model_channels, final)
+    locks = cases_loop.lock_bounds(case, model_channels, final, records)
     (directory / "lock.txt").write_text(cases_loop.lock_text(case, locks, COPIES, STRIDE))
 
     lines = [f"# {case.name}: {case.description}",

@@ -48,6 +48,7 @@ class LoopCase(Case):
     same_dump_block: bool = False
     lock_check: bool = False
     pull_in_s: float = 0.0
+    phase_replay: bool = False
 
     def write(self, directory):
         return write_loop_case(self, directory)
@@ -133,6 +134,7 @@ def loop_pull_in_lock(milliseconds):
     case.scenario = dataclasses.replace(case.scenario, samples=8 * case.blocks)
     case.lock_check = True
     case.pull_in_s = PULL_IN_S
+    case.phase_replay = milliseconds * 1e-3 < PULL_IN_S
     return case
 
 
@@ -570,6 +572,7 @@ class LockBound:
     freq_hz: float
     phase_cycles: float
     code_chips: float
+    expected_phase: float = 0.0
     parts: dict = field(default_factory=dict)
     model: tuple = ()
 
@@ -577,7 +580,7 @@ class LockBound:
         return (f"L {self.channel if channel is None else channel} {self.block} "
                 f"{self.freq_word:.3f} {self.phase:.6f} {self.phase_period:.1f} {self.code:.6f} "
                 f"{self.code_length} {self.freq_hz:.3f} {self.phase_cycles:.6f} "
-                f"{self.code_chips:.6f}")
+                f"{self.code_chips:.6f} {self.expected_phase:.6f}")
 
     def errors(self, rate, dyn):
         """Frequency (Hz), phase (cycles) and code (chips) errors of final rows."""
@@ -636,12 +639,17 @@ def envelope(poly, numerator, time):
                      * math.exp(pole.real * time) for pole in poles))
 
 
-def lock_point(setup, intermediate_hz, sample):
-    """Carrier phase in cycles at which the tracked component's prompt Q is zero."""
+def lock_cycles(setup, intermediate_hz, sample):
+    """Carrier phase in cycles, not wrapped, at which the tracked component's prompt Q is zero."""
     sat = setup.satellite
     component = sat.signal.pilot
     offset = 0.25 * component.quadrature + 0.5 * (component.weight < 0)
-    return (float(sat.carrier_cycles_at(sample, intermediate_hz)) + sat.carrier_phase + offset) % 1.0
+    return sat.carrier_cycles_at(sample, intermediate_hz) + sat.carrier_phase + offset
+
+
+def lock_point(setup, intermediate_hz, sample):
+    """Carrier phase in cycles at which the tracked component's prompt Q is zero."""
+    return float(lock_cycles(setup, intermediate_hz, sample)) % 1.0
 
 
 def truth_bound(case, setup, block):
@@ -733,7 +741,123 @@ def lock_bound(case, setup, start, block):
     return bound
 
 
-def lock_bounds(case, model_channels, final):
+# -----------------------------------------------------------------------------
+# Expected carrier phase: the model's loop fed noise-free prompts
+# -----------------------------------------------------------------------------
+
+PROMPT_SCALE = 1 << 18
+ARM_SCALE = {"p": 1.0, "e": 0.5, "l": 0.5, "ve": 0.25, "vl": 0.25}
+# half a degree, well above the CORDIC step and well inside the linear range
+NUDGE_CYCLES = 1.0 / 720.0
+# a prompt this many deviations from the discriminator's wrap may cross it
+WRAP_SIGMAS = 4.0
+
+
+def prompt_arms(build, angle):
+    """Arms of a noise-free dump whose prompt is at `angle` cycles, with no code error."""
+    arms = {}
+    for arm in build.track_arms:
+        size = PROMPT_SCALE * ARM_SCALE[arm]
+        arms[arm] = (int(round(size * math.cos(2.0 * math.pi * angle))),
+                     int(round(size * math.sin(2.0 * math.pi * angle))))
+    return arms
+
+
+def replay_phase(case, setup, channel, dumps, block, nudges=None):
+    """Carrier phase error in cycles at `block`, and the prompt angles, of the
+    channel's rows and loop assist fed with noise-free prompts.
+
+    dumps holds (block, offset) of every tracking dump. A dump's prompt angle
+    is that of the sum of e^(j 2 pi (truth - NCO)) over its samples, and its
+    update applies from the block after the dump block, as on the channel.
+    nudges adds an angle in cycles to the prompt of each dump.
+    """
+    sat = setup.satellite
+    band = sat.signal.band
+    intermediate = case.scenario.intermediate_hz[band]
+    if_word = if_words(case)[band]
+    rate = dict(channel.rate)
+    row = tlm.full_loop(channel.loop)
+    position = channel.dyn["blk_pos"]
+    phase = channel.dyn["carr_phase"]
+    tail = 0j
+    angles = []
+    for number, (dump_block, offset) in enumerate(dumps):
+        word = tlm.signed32(rate["carr_freq"])
+        first = 8 * position
+        epoch = 8 * dump_block + offset
+        sample = np.arange(first, 8 * (dump_block + 1), dtype=np.int64)
+        nco = ((phase + (sample - first) * word) & tlm.MASK32) / 2.0 ** 32
+        difference = (lock_cycles(setup, intermediate, sample) - nco) % 1.0
+        rotation = np.exp(2j * np.pi * difference)
+        split = epoch - first
+        angle = float(np.angle(tail + rotation[:split].sum())) / (2.0 * math.pi)
+        angle += nudges[number] if nudges is not None else 0.0
+        angles.append(angle)
+        tail = rotation[split:].sum()
+        phase = (phase + (8 * (dump_block + 1) - first) * word) & tlm.MASK32
+        position = dump_block + 1
+        result = loop.update(rate, row, number, prompt_arms(case.build, angle), if_word)
+        if result is None:
+            raise ValueError(f"{case.name}: channel {setup.index} makes no loop update")
+        rate, row = result
+    word = tlm.signed32(rate["carr_freq"])
+    phase = (phase + 8 * (block - position) * word) & tlm.MASK32
+    period = 1.0 if setup.loop["coef_mode"] & MODE_PLL4Q else 0.5
+    truth = float(lock_cycles(setup, intermediate, 8 * block))
+    return wrap(phase / 2.0 ** 32 - truth, period), angles
+
+
+def expected_phase(case, setup, channel, records, block):
+    """Expected carrier phase error at `block`, its thermal-noise deviation and
+    the allowance for a wrap of the discriminator, in cycles, and the closest
+    approach of a prompt to the wrap in deviations.
+
+    The deviation is that of the linearized loop: the final phase moves by
+    g_k per cycle of prompt angle noise at dump k, found by nudging that
+    angle alone, and the prompt angle of a dump of length T has the
+    deviation (r / (2 T C/N0))^1/2 rad with r = 1 + 1 / (2 T C/N0). Noise
+    can carry a prompt that lies within WRAP_SIGMAS deviations of the wrap
+    across it, so the largest change of the final phase from pushing one
+    such prompt across is the allowance.
+    """
+    sat = setup.satellite
+    cn0 = 10.0 ** (sat.cn0_dbhz / 10.0) * sat.signal.pilot.weight ** 2
+    period = 1.0 if setup.loop["coef_mode"] & MODE_PLL4Q else 0.5
+    dumps = [(record.blk, record.offset) for record in records
+             if record.channel == setup.index and record.stream == "T"]
+    expected, angles = replay_phase(case, setup, channel, dumps, block)
+
+    variance = 0.0
+    allowance = 0.0
+    margin = math.inf
+    start = 8 * channel.dyn["blk_pos"]
+    for number, (dump_block, offset) in enumerate(dumps):
+        epoch = 8 * dump_block + offset
+        snr = (epoch - start) / signal.SAMPLE_RATE * cn0
+        start = epoch
+        sigma = math.sqrt((1.0 + 1.0 / (2.0 * snr)) / (2.0 * snr)) / (2.0 * math.pi)
+        moved = []
+        for sign in (1.0, -1.0):
+            nudges = [0.0] * len(dumps)
+            nudges[number] = sign * NUDGE_CYCLES
+            moved.append(replay_phase(case, setup, channel, dumps, block, nudges)[0])
+        slope = wrap(moved[0] - moved[1], period) / (2.0 * NUDGE_CYCLES)
+        variance += (slope * sigma) ** 2
+
+        # distance of the prompt from the discriminator's wrap, in deviations
+        folded = wrap(angles[number], period)
+        edge = period / 2.0 - abs(folded)
+        margin = min(margin, edge / sigma)
+        if edge < WRAP_SIGMAS * sigma:
+            nudges = [0.0] * len(dumps)
+            nudges[number] = math.copysign(edge + 2.0 * NUDGE_CYCLES, folded)
+            crossed = replay_phase(case, setup, channel, dumps, block, nudges)[0]
+            allowance = max(allowance, abs(wrap(crossed - expected, period)))
+    return expected, math.sqrt(variance), allowance, margin
+
+
+def lock_bounds(case, model_channels, final, records):
     """Bounds of every hardware-loop channel of the case, and the model's errors."""
     bounds = []
     for setup in case.setups:
@@ -741,7 +865,16 @@ def lock_bounds(case, model_channels, final):
         state = final[setup.index]
         if not setup.loop.get("coef_mode", 0) & MODE_HW or state is None:
             continue
-        bound = lock_bound(case, setup, (channel.rate, channel.dyn), state["dyn"]["blk_pos"])
+        block = state["dyn"]["blk_pos"]
+        bound = lock_bound(case, setup, (channel.rate, channel.dyn), block)
+        if case.phase_replay:
+            expected, sigma, allowance, margin = expected_phase(case, setup, channel, records,
+                                                                block)
+            bound.expected_phase = expected
+            bound.phase_cycles = LOCK_SIGMAS * LOCK_MARGIN * sigma + allowance
+            bound.parts.update(expected_phase_deg=360.0 * expected,
+                               replay_sigma_deg=360.0 * sigma,
+                               wrap_allowance_deg=360.0 * allowance, wrap_margin_sigmas=margin)
         bound.model = bound.errors(state["rate"], state["dyn"])
         bounds.append(bound)
     return bounds
@@ -750,7 +883,7 @@ def lock_bounds(case, model_channels, final):
 def lock_text(case, bounds, copies=1, stride=1):
     lines = [f"# {case.name}: truth and bounds at the final block, checked against the rows read",
              "# L ch blk freq_word phase_cycles phase_period code_chips code_length "
-             "freq_bound_hz phase_bound_cycles code_bound_chips"]
+             "freq_bound_hz phase_bound_cycles code_bound_chips expected_phase_error_cycles"]
     for copy in range(copies):
         lines += [bound.line(bound.channel + copy * stride) for bound in bounds]
     return "\n".join(lines) + "\n"
@@ -764,6 +897,9 @@ def describe_locks(bounds):
              "model_error": {"freq_hz": round(bound.model[0], 3),
                              "phase_deg": round(360.0 * bound.model[1], 2),
                              "code_chips": round(bound.model[2], 5)},
+             "expected_phase_deg": round(360.0 * bound.expected_phase, 2),
+             "model_phase_deviation_deg": round(
+                 360.0 * wrap(bound.model[1] - bound.expected_phase, bound.phase_period), 2),
              "parts": {name: round(value, 4) for name, value in bound.parts.items()}}
             for bound in bounds]
 
@@ -920,7 +1056,7 @@ def write_loop_case(case, directory):
                 raise AssertionError(f"{case.name}: channel {index} ends with sat {row['sat']}, "
                                      f"the case is built for {bits}")
     (directory / "host.txt").write_text(loop_script(case, model_channels, records, final, stops))
-    locks = lock_bounds(case, model_channels, final) if case.lock_check else []
+    locks = lock_bounds(case, model_channels, final, records) if case.lock_check else []
     if locks:
         (directory / "lock.txt").write_text(lock_text(case, locks))
 

@@ -34,6 +34,7 @@ class ChannelSetup:
     start_block: int = 0
     code_offset: float = 0.0
     doppler_error_hz: float = 0.0
+    carrier_offset: float = 0.0
     accumulators: dict = field(default_factory=dict)
     commits: list = field(default_factory=list)
     intermediate_hz: float = None
@@ -113,9 +114,9 @@ def initial_channel(setup, build, intermediate_hz, code_ram):
                data_cnt=last_period % setup.data_len if cfg["data_en"] else 0,
                prim_cnt=last_period % (1 << 16), track_seq=0, data_seq=0, carr_cycles=0)
 
-    # carrier phase, centred on the table step
+    # carrier phase, centred on the table step, and any starting error in cycles
     carrier = (intermediate_hz + sat.doppler_hz) * 8 * setup.start_block / signal.SAMPLE_RATE
-    carrier += sat.carrier_phase
+    carrier += sat.carrier_phase - setup.carrier_offset
     dyn["carr_phase"] = (int((carrier % 1.0) * TWO32) - LUT_HALF_STEP) % TWO32
 
     for arm in build.arms:

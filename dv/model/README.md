@@ -26,6 +26,7 @@ The modules are listed in the table below.
 | `acq.py` | acquisition search, peak rule and START checks |
 | `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
+| `detune.py` | a copy of a lock case with scaled loop gains and the design's `lock.txt` |
 
 ## 2. Operation
 
@@ -176,12 +177,20 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `acq_l5` | no | both bands captured, search for GPS L5 Q5 at 45 dB-Hz, then for a C/A signal in the held L1 snapshot |
 | `acq_track` | no | `multi8` with a search for its first C/A signal during playback, run with 64 channels |
 | `acq_busy_fill` | no | eight E1 channels on memory codes with `THRESHOLD` 1, a capture and search of the E1 pilot, then a search of a 10,240-chip memory code during 1,800 host reads and 600 host writes of the code RAM, with `ACQ_CYCLES` bounded |
-| `accept_short` | no | 4 ms: eight hardware-loop channels of C/A and L5 with their tracking dumps on one block, run as 64 by the testbench, a search during tracking and measurements at 1, 2 and 3 ms |
+| `accept_short` | no | 4 ms: eight hardware-loop channels of C/A and L5 with their tracking dumps on one block, the C/A carriers started 5/32 cycle behind the lock point, run as 64 by the testbench, a search during tracking and measurements at 1, 2 and 3 ms |
 | `accept_100ms` | no | the same mix over 100 ms with searches throughout and a measurement every 10 ms, written and run by `make accept` outside CI |
 
 A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 
-The acceptance cases and the cases with `lock_check` set also write `lock.txt`, with one line per hardware-loop channel (every copy for the acceptance cases): `L`, channel, final block, true carrier frequency word, lock point of the carrier phase in cycles, its period (0.5 for the Costas PLL, 1 for the four-quadrant PLL), true code phase of the leading NCO in chips, code length, and the bounds on the frequency (Hz), phase (cycles) and code (chips) errors. The truth comes from the signal generator and the bounds from the loop gains, C/N0 and dump length, as the test plan states. `case.json` holds the bounds, their parts and the model's own errors.
+The acceptance cases and the cases with `lock_check` set also write `lock.txt`, with one line per hardware-loop channel (every copy for the acceptance cases): `L`, channel, final block, true carrier frequency word, lock point of the carrier phase in cycles, its period (0.5 for the Costas PLL, 1 for the four-quadrant PLL), true code phase of the leading NCO in chips, code length, the bounds on the frequency (Hz), phase (cycles) and code (chips) errors, and the expected carrier phase error (cycles). The phase bound applies to the phase error less the expected error. The truth comes from the signal generator and the bounds from the loop gains, C/N0 and dump length, as the test plan states. The expected error is zero, except in the cases with `phase_replay` set (`accept_short` and `loop_pull_in_20ms`), where it is the final error of the channel's loop assist fed with the noise-free prompt of every dump, and the phase bound covers the thermal noise that reaches the final phase through that loop and a wrap of the discriminator near its edge. `case.json` holds the bounds, their parts and the model's own errors.
+
+To show that the lock check fails on a loop that does not follow its design, `detune.py` writes a copy of such a case whose channels run with scaled gains. Its records and rows follow the scaled gains, so only the lock check can fail, and `lock.txt` is that of the case as designed.
+
+```
+PYTHONPATH=dv/model python3 -m wbmodel.detune CASE --scale GAIN=FACTOR --out DIR
+```
+
+GAIN is `pll`, `fll`, `dll` or a single gain (`pll1` to `aid`), and a power of two as FACTOR moves the shift only.
 
 ## 7. Results
 
@@ -193,7 +202,7 @@ The self-tests check the code generators, ADC formats and sample file, hand-work
 | 127-chip code, 12.4 µs | 56 dB-Hz | 428 | 6.22 dB | 6.36 dB | 6.94 dB |
 | 255-chip memory code with BOC and CS25, 125 µs | 53 dB-Hz | 213 | 12.65 dB | 12.87 dB | 13.96 dB |
 
-The loop self-tests check the angle table, the CORDIC against atan2, the divider against exact ratios, the discriminators against an ideal floating-point set, hand-worked filter steps with saturation, sticky bits, aiding and shadow re-seeding, the vector file format, the plain and vectorized closed-loop paths against each other, and the pull-in of `loop_pull_in` over 150 ms. The figure of `make loop_jitter` (outside CI) is listed in the table below.
+The loop self-tests check the angle table, the CORDIC against atan2, the divider against exact ratios, the discriminators against an ideal floating-point set, hand-worked filter steps with saturation, sticky bits, aiding and shadow re-seeding, the vector file format, the plain and vectorized closed-loop paths against each other, and the pull-in of `loop_pull_in` over 150 ms. The lock self-tests check that the replay of the expected phase holds a channel started on the lock point within 0.2 degrees and pulls in one started 10 degrees behind it, that the model's own runs of `accept_short` and `loop_pull_in_20ms` stay inside their phase bounds, and that doubling the PLL gains of `accept_short` or the FLL gain of `loop_pull_in_20ms` moves the replayed phase of every channel beyond its bound. The figure of `make loop_jitter` (outside CI) is listed in the table below.
 
 | signal | loop | dumps | measured jitter | thermal noise | ratio |
 |---|---|---|---|---|---|
