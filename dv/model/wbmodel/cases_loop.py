@@ -772,6 +772,8 @@ def replay_phase(case, setup, channel, dumps, block, nudges=None):
     update applies from the block after the dump block, as on the channel.
     nudges adds an angle in cycles to the prompt of each dump.
     """
+    if channel.commits:
+        raise ValueError(f"{case.name}: the phase replay of channel {setup.index} takes no commit")
     sat = setup.satellite
     band = sat.signal.band
     intermediate = case.scenario.intermediate_hz[band]
