@@ -184,4 +184,13 @@ README.
          reports the later cause, although                  is reported.                             as well (CODE_SLOT expected). The large
          section 5.2 reports the first cause in                                                      case fails on the RTL before the fix.
          table order, START_BLK.
+   CR-20 A FIFO overflow crossed into the core as moderate  The ADC side holds every drop and sends  ``overflow`` (four holds, bits read at
+         a toggle, so an even number of drops               it as a four-phase request, which it     the report time), which fails on the RTL
+         between two ``clk`` edges cancelled.               clears only on the core's acknowledge.   before the fix, and ``unit_ingest``
+         Holds of ``clk`` that dropped 12, 192              The checker requires the synchronized    (``ingest_overflow_core_held``, with
+         and 194 words set neither overflow bit             pointers to stay behind the true ones    ``a_overflow_reported`` in the ingest
+         nor ``IRQ_STATUS.ERROR``. The FIFO                 and never move back. The report time is  checker).
+         checker also required the synchronized             stated in section 4.4.
+         write pointer to step by at most one,
+         which a held ``clk`` breaks.
    ===== ======================================== ========= ======================================== ========================================

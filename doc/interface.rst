@@ -78,8 +78,10 @@ The port list is the same in every build. The small build ignores
 Every input is sampled on the rising edge of its clock. The ring margin of
 section 4.3 covers the time from a channel's selection to the last block of
 its visit only while ``adc_clk`` runs at no more than half the ``clk``
-frequency, so a faster ``adc_clk`` is outside the specification. The interrupt
-outputs and every AHB output come from flip-flops.
+frequency, so a faster ``adc_clk`` is outside the specification. A ``clk``
+that is held or slowed while ``adc_clk`` runs can overflow the FIFOs, which
+section 4.4 reports. The interrupt outputs and every AHB output come from
+flip-flops.
 
 3. Clocks and resets
 ====================
@@ -91,12 +93,12 @@ The core domain contains everything except the ADC side of the ingest, which
 runs on ``adc_clk`` and holds only the input registers, the packer and the
 write side of the two FIFOs. Control registers live in the core domain. The
 signals that cross between the domains each pass a two-flop synchronizer:
-the ``run`` bit and the FIFO clear request into the ADC domain, the
-acknowledge of that request and the overflow toggle into the core domain,
-and the Gray-coded write and read pointers of each FIFO towards the other
-side. The FIFO data words are read on ``clk`` from registers written on
-``adc_clk`` and are stable from the write until the synchronized write
-pointer shows them.
+the ``run`` bit, the FIFO clear request and the overflow acknowledge into
+the ADC domain, the acknowledge of that clear and the overflow request into
+the core domain, and the Gray-coded write and read pointers of each FIFO
+towards the other side. The FIFO data words are read on ``clk`` from
+registers written on ``adc_clk`` and are stable from the write until the
+synchronized write pointer shows them.
 
 3.2 Reset of the core domain alone
 ----------------------------------
@@ -229,9 +231,17 @@ status.
    Sample gap       ADC reset while the core runs   sticky bit, ``IRQ_STATUS.ERROR``
    ================ =============================== ==============================
 
-The core pops a word in the cycle after it becomes visible, so an overflow
-can only follow a core stall, and the core never stalls its pop. The overflow
-bit is kept for completeness.
+The core pops a word in the cycle after it becomes visible and never stalls
+its pop, so at the clock ratio of section 2 the FIFOs do not fill. They fill
+when ``clk`` is held or slowed while ``adc_clk`` runs. At that ratio every
+dropped word sets the overflow bit of every band in ``BAND_STATUS`` and
+``IRQ_STATUS.ERROR`` within 14 ``adc_clk`` cycles of the drop, counting the
+extra edge that each synchronizer can add in silicon. When ``clk`` has been
+held, the time counts from its first edge after the hold. Drops closer
+together than this can be reported by one setting of the bits, and any number
+of drops during one hold sets them at least once. A drop not yet reported
+when a reset starts the FIFO clear of section 3.4 can be discarded with the
+FIFO contents.
 
 5. Channels
 ===========

@@ -215,12 +215,13 @@ bit. Each also reads every field of the final loop row.
                                           samples 1, 2, 7 and 0, prompt delay 1
    meas_boundary_far                large the same at samples 0, 2, 5 and 7,        pass
                                           prompt delay 6
-   overflow                         large ADC FIFO overflow with ``clk`` held four  fails,
-                                          times: both bands and ``irq_error``       known
-                                          flagged at every hold, heads aligned,
-                                          words dropped, records before the first
-                                          hold against the model and after it
-                                          identical on both bands
+   overflow                         large ADC FIFO overflow with ``clk`` held four  pass
+                                          times: both bands and ``irq_error``
+                                          flagged at every hold within the report
+                                          time, heads aligned, words dropped,
+                                          records before the first hold against
+                                          the model and after it identical on
+                                          both bands
    ================================ ===== ========================================= ======
 
 The status is that of the last run of ``make test_top`` against the
@@ -274,11 +275,17 @@ The test ``overflow`` plays ``l1_l5_mirror`` at ``halfclk=5`` and holds
 blocks apart, while ``adc_clk`` runs. The master sets and clears the hold at
 whole periods and stops its own cycle count meanwhile. After each hold both
 overflow bits of ``BAND_STATUS``, ``IRQ_STATUS.ERROR`` and ``irq_error`` must
-be set and no gap bit, and the heads of both bands must agree. At the end the
-head must fall short of the blocks played by at least one and by no more than
-the blocks of the holds. Records of blocks before the first hold are
-compared with the model, and later ones between the two bands, as in
-``reset_adc``.
+be set and no gap bit, and the heads of both bands must agree. The overflow
+bits are read first 14 ``adc_clk`` cycles after the hold, the report time of
+section 4.4 of the interface specification. The read samples the register a
+few cycles later, which the check allows. At the end the head must fall short
+of the blocks played by at least one and by no more than the blocks of the
+holds. Records of blocks before the first hold are compared with the model,
+and later ones between the two bands, as in ``reset_adc``. In the last run
+(``make test_top TB_ONLY='^overflow$'``) the four holds dropped 773 blocks
+and each one set the bits. On the RTL before the overflow report was fixed
+the same run dropped the same blocks and three of the four holds set neither
+bit.
 
 The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
 write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
@@ -603,7 +610,7 @@ the core under traffic, where the checker restarts with the design.
 
 In the last run of ``.ci/run`` every test passed except ``probe_early_run``,
 which is listed in ``dv/known_issues.txt`` (section 2.1). The test
-``overflow``, added after that run, fails and is listed there too (item 10).
+``overflow`` was added after that run.
 A top-level case is limited to 240 s of processor time, with a wall-clock
 backstop of six times that, so a loaded machine does not fail a long case.
 The following limits of the suite are known.
@@ -648,16 +655,13 @@ The following limits of the suite are known.
    them, and with the engine fetches of eight memory-code channels. How often
    the engine fetches cannot be seen at the ports.
 10. An ADC FIFO overflow can be reached at the top level only by holding
-    ``clk`` while ``adc_clk`` runs, which is outside the clock ratio of
-    section 2 of the interface specification, so the FIFO checker's
-    ``a_rd_wr_ptr_step`` fires at every hold of ``overflow``. In the last run
-    every hold dropped words in both bands and the bands stayed aligned, but
-    only the hold of 4,010 periods set the overflow bits of ``BAND_STATUS``
-    and ``IRQ_STATUS.ERROR``. In earlier runs of the test with other holds, a
-    hold that dropped 193 words set them and holds that dropped 12, 192 and
-    194 words did not, so an even number of words dropped between two ``clk``
-    edges is not reported, against section 4.4 of the interface
-    specification. The test is listed in ``dv/known_issues.txt``.
+    ``clk`` while ``adc_clk`` runs. All drops of one hold are reported by the
+    first request after it, so ``overflow`` cannot tell whether a drop made
+    while an earlier report is still in its handshake is reported too. The
+    ingest checker's ``a_overflow_reported`` checks every drop, in
+    ``unit_ingest`` and in every top-level test, and only the holds of
+    ``unit_ingest`` make such a drop. A drop discarded by a FIFO clear
+    (section 4.4 of the interface specification) is made by no test.
 
 4. Measurement and acquisition tests
 ====================================
@@ -1229,12 +1233,11 @@ run.
    ``cg_irq_error``     2 of 2
    ``cg_irq_error_l1``, 2 of 4   the overflow of either band: no test of 6.3
    ``cg_irq_error_l5``           overflowed the ADC FIFO. At the top level it
-                                 can be reached only by holding ``clk``,
-                                 outside the clock ratio of section 2 of the
-                                 interface specification. ``overflow`` hits
-                                 both bins once, at the one hold of four that
-                                 raised the flags (known issue 10 of
-                                 section 3)
+                                 can be reached only by holding ``clk``
+                                 (known issue 10 of section 3). In this
+                                 run, made before the overflow report was
+                                 fixed, ``overflow`` hit both bins once, at
+                                 the one hold of four that raised the flags
    ``cg_fmt_l1``        3 of 3
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23

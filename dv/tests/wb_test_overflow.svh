@@ -2,6 +2,9 @@
 // wb_test_overflow.svh : ADC FIFO overflow while the core clock is held
 // =============================================================================
 class wb_test_overflow extends wb_test_reset_adc;
+  // longest wait from a drop to the overflow bits, from the end of a hold
+  localparam int REPORT_ADC_CYCLES = 14;
+
   function new(wb_tb_env env);
     super.new(env);
   endfunction
@@ -78,6 +81,11 @@ class wb_test_overflow extends wb_test_reset_adc;
     env.master.hold_cycles = cycles;
     while (env.master.hold_cycles > 0) #(CLK_PS);
     tb_note($sformatf("core clock held %0d cycles from block %0d", cycles, head_before));
+    flags = NUM_BANDS > 1 ? 32'h0000_0005 : 32'h0000_0001;
+
+    // the read samples the register a few cycles after the bound
+    repeat ((REPORT_ADC_CYCLES * env.adc.period_half + 1) / 2 + 1) #(CLK_PS);
+    expect_read(32'(REG_BAND_STATUS), flags, 32'h0000_000F, "report time:");
 
     // both bands flag the overflow and no gap, and stay aligned
     repeat (40 * BLOCK_SAMPLES * env.adc.period_half / 2) #(CLK_PS);
@@ -88,7 +96,6 @@ class wb_test_overflow extends wb_test_reset_adc;
     if (head_after == head_before) tb_error("capture did not go on after the hold");
     if (NUM_BANDS > 1 && (head_l5 < head_after || head_l5 > head_late || head_late > head_after + 1))
       tb_error($sformatf("HEAD_L1 %0d, HEAD_L5 %0d, HEAD_L1 %0d", head_after, head_l5, head_late));
-    flags = NUM_BANDS > 1 ? 32'h0000_0005 : 32'h0000_0001;
     expect_read(32'(REG_BAND_STATUS), flags, 32'h0000_000F, "overflow:");
     expect_read(32'(REG_IRQ_STATUS), IRQ_ERROR, IRQ_ERROR, "overflow:");
     repeat (4) #(CLK_PS);

@@ -84,6 +84,22 @@ module wb_async_fifo_chk #(
       rd_bin
   ))) <= PTR_W'(DEPTH));
 
+  // The same order holds for the read pointer as the write side sees it.
+  a_wr_rd_sync_behind :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared || wr_settle < 3)
+      (PTR_W'(rd_bin - gray_to_bin(
+      rd_gray_sync
+  ))) <= PTR_W'(DEPTH));
+
+  a_wr_rd_sync_forward :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_cleared || wr_settle < 3) $past(
+      wr_rst_n
+  ) |-> (PTR_W'(gray_to_bin(
+      rd_gray_sync
+  ) - gray_to_bin(
+      $past(rd_gray_sync)
+  ))) <= PTR_W'(DEPTH));
+
   // ---------------------------------------------------------------------------
   // Read side
   // ---------------------------------------------------------------------------
@@ -106,12 +122,23 @@ module wb_async_fifo_chk #(
       wr_gray_sync
   ) - rd_bin)) <= PTR_W'(DEPTH));
 
-  // A live reader must never see the write pointer jump, only step forward.
-  a_rd_wr_ptr_step :
+  // A held or slow read clock can see the Gray pointer move many steps
+  // between two samples, so only the order is checked. The synchronized
+  // pointer is a value the write pointer has held, no later than it and no
+  // earlier than the last one seen.
+  a_rd_wr_sync_behind :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_cleared)
+      rd_live |-> (PTR_W'(wr_bin - gray_to_bin(
+      wr_gray_sync
+  ))) <= PTR_W'(DEPTH));
+
+  a_rd_wr_sync_forward :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_cleared) rd_live && $past(
       rd_live
-  ) |-> (PTR_W'(wr_bin - $past(
-      wr_bin
-  ))) <= PTR_W'(1));
+  ) |-> (PTR_W'(gray_to_bin(
+      wr_gray_sync
+  ) - gray_to_bin(
+      $past(wr_gray_sync)
+  ))) <= PTR_W'(DEPTH));
 
 endmodule

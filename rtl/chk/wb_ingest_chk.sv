@@ -15,6 +15,9 @@ module wb_ingest_chk
     input logic                              wr_ptr_rst_n,
     input logic                              fifo_wr_en,
     input logic [NUM_BANDS-1:0][BLOCK_W-1:0] fifo_wr_data,
+    input logic                              fifo_drop,
+    input logic                              overflow_req,
+    input logic                              overflow_ack_sync,
 
     input logic                                rd_live,
     input logic                                pop,
@@ -27,8 +30,14 @@ module wb_ingest_chk
     input logic                                ring_rd_en,
     input logic [RING_ADDR_W-1:0]              ring_rd_addr,
     input logic [  NUM_BANDS-1:0]              ev_gap,
-    input logic [  NUM_BANDS-1:0]              ev_overflow
+    input logic [  NUM_BANDS-1:0]              ev_overflow,
+    input logic                                overflow_ack
 );
+
+  // Longest wait from a dropped word to its event, in ADC cycles while the
+  // core clock runs. The bound is that of the overflow bits, which are set one
+  // core cycle after the event, so the check is looser by that cycle.
+  localparam int OVERFLOW_REPORT_CYCLES = 14;
 
   typedef logic [NUM_BANDS-1:0][BLOCK_W-1:0] word_t;
 
@@ -107,5 +116,63 @@ module wb_ingest_chk
 
   a_overflow_all_bands :
   assert property (@(posedge clk) disable iff (!rst_n) (ev_overflow == '0) || (&ev_overflow));
+
+  a_overflow_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) |ev_overflow |=> !(|ev_overflow));
+
+  // ---------------------------------------------------------------------------
+  // Overflow report handshake
+  // ---------------------------------------------------------------------------
+  a_overflow_req_held :
+  assert property (@(posedge adc_clk) disable iff (!wr_ptr_rst_n)
+      overflow_req && !overflow_ack_sync |=> overflow_req);
+
+  a_overflow_req_after_ack_low :
+  assert property (@(posedge adc_clk) disable iff (!wr_ptr_rst_n)
+      !overflow_req && overflow_ack_sync |=> !overflow_req);
+
+  a_overflow_ack_follows_req :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      overflow_ack
+  ) |-> $past(
+      overflow_req, 3
+  ));
+
+  // Every dropped word is followed by an overflow event. One event covers all
+  // words dropped before it. ADC cycles in which the core clock did not tick
+  // are not counted, because a held core clock only delays the event. A core
+  // reset or a FIFO clear discards the report with the words.
+  /* verilator lint_off BLKSEQ */
+  int  clk_ticks;
+  bit  report_owed;
+  int  report_wait;
+  time drop_time;
+
+  initial begin
+    clk_ticks   = 0;
+    report_owed = 1'b0;
+    report_wait = 0;
+  end
+
+  always @(posedge adc_clk) begin
+    if (report_owed && clk_ticks != 0) report_wait = report_wait + 1;
+    clk_ticks = 0;
+    if (!wr_ptr_rst_n) report_owed = 1'b0;
+    else if (fifo_drop) begin
+      if (!report_owed) report_wait = 0;
+      report_owed = 1'b1;
+      drop_time   = $time;
+    end
+  end
+
+  always @(posedge clk) begin
+    clk_ticks = clk_ticks + 1;
+    if (!rst_n) report_owed = 1'b0;
+    else if ((|ev_overflow) && report_owed && (drop_time < $time)) report_owed = 1'b0;
+  end
+  /* verilator lint_on BLKSEQ */
+
+  a_overflow_reported :
+  assert property (@(posedge adc_clk) !report_owed || (report_wait <= OVERFLOW_REPORT_CYCLES));
 
 endmodule

@@ -15,7 +15,8 @@ module wb_adc_capture
     input  logic [NUM_BANDS-1:0]               fifo_full,
     output logic                               fifo_wr_en,
     output logic [NUM_BANDS-1:0][ BLOCK_W-1:0] fifo_wr_data,
-    output logic                               overflow_toggle
+    output logic                               overflow_req,
+    input  logic                               overflow_ack
 );
 
   localparam int SAMPLE_IDX_W = $clog2(BLOCK_SAMPLES);
@@ -28,6 +29,9 @@ module wb_adc_capture
   logic [   NUM_BANDS-1:0][BLOCK_SAMPLES-2:0][SAMPLE_W-1:0] pack;
   logic                                                     block_done;
   logic                                                     overflow;
+  logic                                                     overflow_held;
+  logic                                                     overflow_ack_sync;
+  logic                                                     overflow_send;
 
   // ---------------------------------------------------------------------------
   // Input register and run synchronizer
@@ -90,11 +94,38 @@ module wb_adc_capture
   assign fifo_wr_en = block_done && fifo_live && !(|fifo_full);
   assign overflow   = block_done && fifo_live && (|fifo_full);
 
-  // The toggle is cleared with the FIFO pointers, not by the ADC reset, so the
-  // read side never sees a reset as an event.
+  // ---------------------------------------------------------------------------
+  // Overflow report
+  // ---------------------------------------------------------------------------
+  // A four-phase request carries the overflow to the core, and drops made
+  // while a request is out are held and sent as one more request. The report
+  // is cleared with the FIFO pointers and never by the ADC reset, so a request
+  // already raised survives an ADC reset and reaches the core. A stale
+  // acknowledge after a clear is harmless, because the FIFO needs eight blocks
+  // to fill again.
+  wb_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sync_overflow_ack (
+      .clk  (adc_clk),
+      .rst_n(fifo_ptr_rst_n),
+      .d    (overflow_ack),
+      .q    (overflow_ack_sync)
+  );
+
+  assign overflow_send = !overflow_req && !overflow_ack_sync && (overflow_held || overflow);
+
   always_ff @(posedge adc_clk) begin
-    if (!fifo_ptr_rst_n) overflow_toggle <= 1'b0;
-    else if (overflow) overflow_toggle <= !overflow_toggle;
+    if (!fifo_ptr_rst_n) begin
+      overflow_req  <= 1'b0;
+      overflow_held <= 1'b0;
+    end else begin
+      if (overflow_send) overflow_req <= 1'b1;
+      else if (overflow_ack_sync) overflow_req <= 1'b0;
+
+      if (overflow_send) overflow_held <= 1'b0;
+      else if (overflow) overflow_held <= 1'b1;
+    end
   end
 
 endmodule

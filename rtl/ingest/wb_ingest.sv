@@ -36,7 +36,7 @@ module wb_ingest
   logic    [NUM_BANDS-1:0]                    fifo_full;
   logic    [NUM_BANDS-1:0][      BLOCK_W-1:0] fifo_rd_data;
   logic    [NUM_BANDS-1:0]                    fifo_empty;
-  logic                                       overflow_toggle;
+  logic                                       overflow_req;
 
   logic                                       pop;
   logic                                       pop_q;
@@ -45,8 +45,8 @@ module wb_ingest
   logic    [BLK_IDX_W-1:0]                    head;
   logic                                       captured;
 
-  logic                                       overflow_sync;
-  logic                                       overflow_seen;
+  logic                                       overflow_req_sync;
+  logic                                       overflow_ack;
   logic                                       overflow_event;
   logic                                       gap_event;
 
@@ -79,16 +79,17 @@ module wb_ingest
   wb_adc_capture #(
       .NUM_BANDS(NUM_BANDS)
   ) u_capture (
-      .adc_clk        (adc_clk),
-      .adc_rst_n      (adc_rst_n),
-      .adc_in         (adc_in),
-      .run            (csr.run),
-      .fifo_live      (wr_live),
-      .fifo_ptr_rst_n (wr_ptr_rst_n),
-      .fifo_full      (fifo_full),
-      .fifo_wr_en     (fifo_wr_en),
-      .fifo_wr_data   (fifo_wr_data),
-      .overflow_toggle(overflow_toggle)
+      .adc_clk       (adc_clk),
+      .adc_rst_n     (adc_rst_n),
+      .adc_in        (adc_in),
+      .run           (csr.run),
+      .fifo_live     (wr_live),
+      .fifo_ptr_rst_n(wr_ptr_rst_n),
+      .fifo_full     (fifo_full),
+      .fifo_wr_en    (fifo_wr_en),
+      .fifo_wr_data  (fifo_wr_data),
+      .overflow_req  (overflow_req),
+      .overflow_ack  (overflow_ack)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,22 +200,23 @@ module wb_ingest
   ) u_sync_overflow (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (overflow_toggle),
-      .q    (overflow_sync)
+      .d    (overflow_req),
+      .q    (overflow_req_sync)
   );
 
-  // The toggle is only trusted while the FIFO runs, because the handshake
-  // clears it.
-  assign overflow_event = rd_live && (overflow_sync != overflow_seen);
+  // A request is acknowledged even while the FIFO is not live, so the ADC side
+  // never waits. Such a request dates from before a core reset, which cleared
+  // the status, and raises no event.
+  assign overflow_event = rd_live && overflow_req_sync && !overflow_ack;
   assign gap_event      = rd_peer_reset && captured && csr.run;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      overflow_seen   <= 1'b0;
+      overflow_ack    <= 1'b0;
       csr.ev_overflow <= '0;
       csr.ev_gap      <= '0;
     end else begin
-      overflow_seen   <= overflow_sync;
+      overflow_ack    <= overflow_req_sync;
       csr.ev_overflow <= {NUM_BANDS{overflow_event}};
       csr.ev_gap      <= {NUM_BANDS{gap_event}};
     end

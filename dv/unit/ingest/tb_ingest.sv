@@ -43,7 +43,10 @@ module tb_ingest;
       .snap     (snap.ingest)
   );
 
-  always #(CORE_HALF_PS) clk = !clk;
+  logic clk_held = 1'b0;
+
+  // a held core clock stays low
+  always #(CORE_HALF_PS) if (clk || !clk_held) clk = !clk;
 
   initial begin
     #(7001);
@@ -78,6 +81,7 @@ module tb_ingest;
   int                      gaps_seen        [NUM_BANDS];
   int                      overflow_seen;
   int                      overflow_allowed;
+  int                      holds;
 
   int                      err_index;
   int                      err_data;
@@ -88,6 +92,7 @@ module tb_ingest;
   int                      err_gap;
   int                      err_overflow;
   int                      err_head;
+  int                      err_held;
 
   bit                      edge_reset;
   bit                      read_now;
@@ -345,6 +350,27 @@ module tb_ingest;
     end
   endtask
 
+  // The ADC keeps writing while the core clock is held, so the FIFO fills and
+  // words are dropped. Every hold must raise an overflow event.
+  task automatic hold_core(int blocks);
+    int events_before;
+    events_before = overflow_seen;
+    overflow_allowed = 1;
+    @(negedge clk);
+    clk_held = 1'b1;
+    wait_adc(BLOCK_SAMPLES * blocks);
+    clk_held = 1'b0;
+    wait_core(200);
+    overflow_allowed = 0;
+    holds++;
+    $display("core clock held for %0d blocks, %0d overflow events", blocks,
+             overflow_seen - events_before);
+    if (overflow_seen == events_before) begin
+      err_held++;
+      $display("ERROR no overflow event after the core clock was held for %0d blocks", blocks);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -423,6 +449,13 @@ module tb_ingest;
     release u_dut.pop;
     wait_blocks(100);
     overflow_allowed = 0;
+
+    // core clock held, for lengths one block apart so that both odd and even
+    // numbers of blocks are dropped
+    for (int blocks = 12; blocks <= 15; blocks++) begin
+      hold_core(blocks);
+      wait_blocks(100);
+    end
     stop_run();
 
     // ---------------------------------------------------------------------------
@@ -447,6 +480,7 @@ module tb_ingest;
     report("ingest_core_reset_ports", err_reset_port == 0 && reset_reads > 5);
     report("ingest_ring_readback", err_ring == 0 && reads_checked > 1000);
     report("ingest_overflow_stalled_pop", err_overflow == 0 && overflow_seen > 0);
+    report("ingest_overflow_core_held", err_overflow == 0 && err_held == 0 && holds == 4);
     $display("blocks %0d, restarts %0d, ring reads %0d, gaps %0d, overflow events %0d",
              blocks_checked, restarts, reads_checked, gaps_expected, overflow_seen);
     if (failures != 0) $fatal(1, "%0d test(s) failed", failures);
