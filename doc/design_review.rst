@@ -199,6 +199,15 @@ README.
    CR-19 A read of ``WORST_LAG`` in the data      minor     The read returns the lag that the clear  ``write_read``, ``write_read_small`` and
          phase of the write that clears it                  loads, the largest lag of the waiting    ``unit_host`` (case ``globals``).
          returned the value before the clear.               channels at that edge (section 8.1).
+   CR-20 A FIFO overflow crossed into the core as moderate  The ADC side holds every drop and sends  ``overflow`` (four holds, bits read at
+         a toggle, so an even number of drops               it as a four-phase request, which it     the report time), which fails on the RTL
+         between two ``clk`` edges cancelled.               clears only on the core's acknowledge.   before the fix, and ``unit_ingest``
+         Holds of ``clk`` that dropped 12, 192              The checker requires the synchronized    (``ingest_overflow_core_held``, with
+         and 194 words set neither overflow bit             pointers to stay behind the true ones    ``a_overflow_reported`` in the ingest
+         nor ``IRQ_STATUS.ERROR``. The FIFO                 and never move back. The report time is  checker).
+         checker also required the synchronized             stated in section 4.4.
+         write pointer to step by at most one,
+         which a held ``clk`` breaks.
    CR-21 A COMMIT target 2^31 - 1 blocks ahead    minor     Closed in the specification. The check   ``unit_sched`` (case
          of the head of the check cycle is                  compares the target with the head of     ``chan_regs_target_far_edge``, both
          refused when the head stepped one cycle            up to two cycles before, as section 5.5  builds), which requires acceptance up
