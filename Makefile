@@ -47,6 +47,7 @@ test:
 -include dv/model/model.mk
 -include $(wildcard dv/tb/*.mk)
 -include $(wildcard dv/formal/*/*.mk)
+-include $(wildcard dv/mutants/*/*.mk)
 -include dv/cov/cov.mk
 
 # -----------------------------------------------------------------------------

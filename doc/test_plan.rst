@@ -1232,3 +1232,90 @@ narrower event than the words of the plan, as follows.
   request decode and the channel state in the first cycle of the request. A
   refused COMMIT whose request passed those checks is counted as a target
   refusal.
+
+7. Mutants
+==========
+
+Each row of the mutant table ``dv/mutants/mutants.tsv`` plants a one-line
+fault in a copy of the RTL and names the unit test that must fail on it.
+``dv/mutants/run_mutants.py`` applies the row to a copy of the repository and
+runs the test there. ``make mutants`` runs every row, and ``make mutants-ci``
+runs the rows of the units in ``dv/mutants/ci_units.txt``. A row is killed
+when its test fails on the copy, and a wall-clock time-out or a copy that does
+not build is not a kill. A row that survives must either be proved
+equivalent with eqy or be waived with its reason in
+``dv/mutants/waivers.txt``. At most two rows may be waived. The results are
+given in the table below.
+
+.. table:: Mutant results
+
+   ============================ ==== ========================= ==================================
+   Result                       Rows Rows                      Command
+   ============================ ==== ========================= ==================================
+   killed                       59   every other row           ``make mutants-ci``
+   equivalent (eqy, sequential) 1    M84                       ``make mutant_eqy``
+   waived                       2    M09, M69                  ``dv/mutants/waivers.txt``
+   ============================ ==== ========================= ==================================
+
+The rows that survive their test are listed in the table below.
+
+.. table:: Surviving mutants
+
+   ==== ================== ============================= ============================ =====================================
+   Row  Unit and line      Change                        Status                       Reason or proof
+   ==== ================== ============================= ============================ =====================================
+   M09  ``wb_chan_regs``,  default of ``step_needed``    waived                       The default is read only when
+        line 270           set to one                                                 ``step_q`` reaches ``EN_STEPS``, and
+                                                                                      ``REG_EN_READ`` leaves for
+                                                                                      ``REG_EN_CHECK`` in that cycle
+                                                                                      before it reads ``step_needed``.
+   M69  ``wb_acq_power``,  ``!rst_n || abort`` clear     waived                       Abort is set throughout reset, and
+        line 51            made ``!rst_n && abort``                                   after an abort the stages behind
+                                                                                      the sequencer stay clear until the
+                                                                                      next search, at least 90 cycles
+                                                                                      after its START, so a sequence
+                                                                                      that runs on for up to 31 cycles
+                                                                                      reaches no cell. The argument
+                                                                                      needs that environment.
+   M84  ``wb_meas``,       ``arm_load`` made             equivalent (eqy, sequential) ``make mutant_eqy``, section 7.1
+        line 149           ``IDLE || (req && arm)``
+   ==== ================== ============================= ============================ =====================================
+
+7.1 Equivalence proof of M84
+----------------------------
+
+M84 loads the ARM difference registers in every idle bus cycle, and not only
+in the idle cycle that accepts an ARM. The registers are read only in the
+``BUS_ARM`` cycle, which always follows such an idle cycle, so no output
+changes. ``make mutant_eqy`` proves this with eqy for the large build (64
+channels, two bands) and the small build (16 channels, one band).
+``dv/mutants/prove_equivalent.py`` takes the gold design from the repository
+and the gate design from a copy of the same sources with the row applied.
+The unit is read through ``dv/mutants/eqy/wb_meas_eqy.sv``, which gives it
+flat ports, and ``dv/mutants/eqy/M84.eqy`` holds the configuration.
+
+The proof is made under the following conditions.
+
+* Every input is free in every cycle, including ``rst_n``. No bus protocol and
+  no engine or scheduler behaviour is assumed.
+* Both designs start from the state after one reset cycle. A register without
+  reset starts unknown in the gold design, where an unknown output bit is
+  not compared, and at any value in the gate design.
+* Ports, registers, the record RAM and its ports are matched and cut. The
+  ARM difference registers, the logic from them to the next register and the
+  bus state are not matched, so 26 of the 44 partitions of each build hold
+  the bus state machine with both copies of the difference registers.
+* Every partition is proved unbounded by the eqy ``sby`` strategy with the
+  ``abc pdr`` engine.
+
+The target fails when eqy reports a partition not proved, a time-out or an
+error, when a name in the configuration matches nothing in the design, when
+the row's line cannot be found or when eqy is missing. Both builds took 2 min
+51 s of wall time on two cores on a shared machine, and the target runs in
+``make test``. ``make mutants-ci`` does not run the proof again, and
+``make mutants`` runs it in place of the row's test.
+
+The configuration was checked against two changes that do alter the outputs,
+on the small build. Loading the difference registers in the ``BUS_ARM`` cycle
+instead left 13 of 44 partitions not proved, and row M72 left 19 of 44 not
+proved. These checks are not part of ``make test``.

@@ -40,6 +40,7 @@ TARGETS = [
     ("formal_epoch_split", 900),
     ("formal_shadow", 900),
     ("formal_sched", 2400),
+    ("mutant_eqy", 900),
 ]
 
 # targets that take longest start first

@@ -11,6 +11,11 @@ wall-clock time-out is not a kill. With --ci only the units listed in
 dv/mutants/ci_units.txt run, a row that dv/mutants/waivers.txt lists is not
 run again, and the run fails on any other survivor or time-out.
 
+A row with an eqy configuration in dv/mutants/eqy is proved equivalent by
+dv/mutants/prove_equivalent.py instead of being run against its test. With
+--ci the proof is not repeated, because `make test` runs it as
+`make mutant_eqy`. A row may not be both waived and proved.
+
 A row names its line by number and text. When the number no longer holds
 that text, the line is found by its text, and among equal lines by its rank
 in the file as it was when the row was added. A row whose line cannot be
@@ -195,6 +200,11 @@ def main():
 
     units = read_list(ROOT / "dv" / "mutants" / "ci_units.txt") if args.ci else None
     waivers = read_list(ROOT / "dv" / "mutants" / "waivers.txt")
+    proofs = {path.stem for path in (ROOT / "dv" / "mutants" / "eqy").glob("*.eqy")}
+    both = sorted(set(waivers) & proofs)
+    if both:
+        print(f"rows both waived and proved: {', '.join(both)}")
+        return 1
     ids = set(filter(None, args.ids.split(",")))
     todo = [r for r in rows() if (units is None or r["unit"] in units) and (not ids or r["id"] in ids)]
     if units is not None:
@@ -206,8 +216,23 @@ def main():
 
     # In CI a waived row is decided already and is not run again.
     results = {r["id"]: "waived" for r in todo if args.ci and r["id"] in waivers}
-    run = [r for r in todo if r["id"] not in results]
     took = {}
+
+    # A proved row runs its proof rather than its test, outside CI.
+    for row in todo:
+        if row["id"] not in proofs:
+            continue
+        if args.ci:
+            results[row["id"]] = "equivalent"
+            continue
+        start = time.time()
+        code, log = run_make([sys.executable, str(ROOT / "dv" / "mutants" / "prove_equivalent.py"),
+                              "--out", str(WORK / "eqy"), row["id"]], ROOT, dict(os.environ),
+                             args.timeout)
+        results[row["id"]] = "equivalent" if code == 0 else "unproved"
+        took[row["id"]] = f"{time.time() - start:4.0f} s"
+        (WORK / f"{row['id']}.log").write_text(log)
+    run = [r for r in todo if r["id"] not in results]
 
     # Every test in use must pass unchanged before a failure can kill a mutant.
     tests = sorted({r["test"] for r in run})
@@ -235,7 +260,9 @@ def main():
         note = ""
         if verdict == "waived":
             note = f" ({waivers[row['id']]})"
-        elif verdict in ("survived", "time-out", "line gone", "no test"):
+        elif verdict == "equivalent":
+            note = " (eqy, sequential: make mutant_eqy)"
+        elif verdict in ("survived", "time-out", "line gone", "no test", "unproved"):
             if row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             else:
@@ -243,7 +270,9 @@ def main():
         print(f"{row['id']:4} {row['unit']:7} {verdict:9} {took.get(row['id'], '-'):>6} "
               f"{row['test']:12} {row['file']}:{row['line']}{note}")
     killed = sum(1 for v in results.values() if v == "killed")
-    print(f"{killed} killed, {len(todo) - killed} not killed, {bad} unwaived")
+    proved = sum(1 for v in results.values() if v == "equivalent")
+    print(f"{killed} killed, {proved} proved equivalent, {len(todo) - killed - proved} neither, "
+          f"{bad} unwaived")
     return 1 if bad else 0
 
 

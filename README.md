@@ -88,6 +88,7 @@ make elab          # Yosys elaboration: latches, loops, undriven and multiply dr
 make test          # every unit and top-level test and every proof, ending with 'N passed, M failed'
 make formal        # SymbiYosys proofs, one line each (also run by make test, one target per proof)
 make mutants       # the mutant table of deliberate test bugs
+make mutant_eqy    # eqy proofs of the mutants that survive without a waiver (also run by make test)
 make model         # Murphi models of the channel-state protocol (outside CI, needs rumur and cpp)
 make synth         # ASAP7 synthesis and timing of the builds (outside CI)
 make pnr           # layout of the hardened blocks of the large build (outside CI), BLOCK=engine for one
@@ -123,7 +124,7 @@ configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 | `dv/unit/` | unit testbenches |
 | `dv/formal/`, `dv/murphi/` | proofs and protocol models |
 | `dv/cov/` | coverage build and report |
-| `dv/mutants/` | mutant table, draw script and runner |
+| `dv/mutants/` | mutant table, draw script, runner and eqy proofs |
 | `doc/` | interface specification, row layouts, integration guide, design review, protocol models, test plan, synthesis, layout |
 | `syn/` | flow configurations, constraints and scripts |
 | `sw/` | register header and its generator |
@@ -228,10 +229,12 @@ These are the open items of release 1.0, a line and a reason each.
     adder `wb_add_split`.
 12. Each band FIFO holds its eight words in flip-flops inside
     `wb_async_fifo` rather than behind a RAM wrapper.
-13. The mutants M09, M69 and M84 survive and are waived, because none can
+13. The mutants M09 and M69 survive and are waived, because neither can
     change a result (`dv/mutants/waivers.txt`). CI does not run them again.
-    That is one waiver above the limit of two. No eqy or mcy proof of M84
-    was made, and its reason holds by reading only.
+    Their reasons hold by reading only, and the one of M69 depends on abort
+    being set during reset. M84 survives its unit test and is proved
+    equivalent by eqy on both builds (`make mutant_eqy`, section 7.1 of the
+    test plan).
 14. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
