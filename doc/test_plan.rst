@@ -1253,8 +1253,9 @@ given in the table below.
    Result                       Rows Rows                      Command
    ============================ ==== ========================= ==================================
    killed                       59   every other row           ``make mutants-ci``
-   equivalent (eqy, sequential) 1    M84                       ``make mutant_eqy``
-   waived                       2    M09, M69                  ``dv/mutants/waivers.txt``
+   equivalent (eqy, sequential) 2    M09, M84                  ``make mutant_eqy_M09``,
+                                                               ``make mutant_eqy_M84``
+   waived                       1    M69                       ``dv/mutants/waivers.txt``
    ============================ ==== ========================= ==================================
 
 The rows that survive their test are listed in the table below.
@@ -1264,11 +1265,8 @@ The rows that survive their test are listed in the table below.
    ==== ================== ============================= ============================ =====================================
    Row  Unit and line      Change                        Status                       Reason or proof
    ==== ================== ============================= ============================ =====================================
-   M09  ``wb_chan_regs``,  default of ``step_needed``    waived                       The default is read only when
-        line 270           set to one                                                 ``step_q`` reaches ``EN_STEPS``, and
-                                                                                      ``REG_EN_READ`` leaves for
-                                                                                      ``REG_EN_CHECK`` in that cycle
-                                                                                      before it reads ``step_needed``.
+   M09  ``wb_chan_regs``,  default of ``step_needed``    equivalent (eqy, sequential) ``make mutant_eqy_M09``, section 7.2
+        line 270           set to one
    M69  ``wb_acq_power``,  ``!rst_n || abort`` clear     waived                       Abort is set throughout reset, and
         line 51            made ``!rst_n && abort``                                   after an abort the stages behind
                                                                                       the sequencer stay clear until the
@@ -1277,45 +1275,74 @@ The rows that survive their test are listed in the table below.
                                                                                       that runs on for up to 31 cycles
                                                                                       reaches no cell. The argument
                                                                                       needs that environment.
-   M84  ``wb_meas``,       ``arm_load`` made             equivalent (eqy, sequential) ``make mutant_eqy``, section 7.1
+   M84  ``wb_meas``,       ``arm_load`` made             equivalent (eqy, sequential) ``make mutant_eqy_M84``, section 7.3
         line 149           ``IDLE || (req && arm)``
    ==== ================== ============================= ============================ =====================================
 
-7.1 Equivalence proof of M84
-----------------------------
+7.1 Equivalence proofs
+----------------------
+
+``dv/mutants/prove_equivalent.py`` takes the gold design from the repository
+and the gate design from a copy of the same sources with the row applied, and
+runs eqy on the large build (64 channels, 6 arms, two bands) and on the small
+build (16 channels, 3 arms, one band). The unit is read through a wrapper
+with flat ports in ``dv/mutants/eqy``, where ``<row>.eqy`` holds the
+configuration and ``<row>.f`` the sources. Every proof is made under the
+following conditions.
+
+* Every input is free in every cycle, including ``rst_n``. No bus protocol
+  and no behaviour of the neighbouring units is assumed.
+* Both designs start from the state after one reset cycle. A register without
+  reset starts unknown in the gold design, where an unknown output bit is
+  not compared, and at any value in the gate design.
+* Every partition is proved unbounded by the eqy ``sby`` strategy with the
+  ``abc pdr`` engine.
+
+A proof fails when eqy reports a partition not proved, a time-out or an
+error, when a name in the configuration matches nothing in the design, when
+the row's line cannot be found or when eqy is missing. ``make mutant_eqy``
+runs every proof, and ``make test`` runs each proof as its own target.
+``make mutants-ci`` does not run a proved row again, and ``make mutants``
+runs its proof in place of its test. The proof times are given in the table
+below, from one run of each target pinned to two processors of a shared
+machine (load average about 15).
+
+.. table:: Equivalence proof times
+
+   ===================== ============ ============ =============
+   Target                Large build  Small build  Wall, both
+   ===================== ============ ============ =============
+   ``mutant_eqy_M09``    57 s         59 s         118 s
+   ``mutant_eqy_M84``    86 s         57 s         155 s
+   ===================== ============ ============ =============
+
+Each configuration was also run against a change that does alter the outputs,
+on the small build, and eqy reported it not equivalent. These runs are not
+part of ``make test``.
+
+7.2 M09
+-------
+
+M09 sets the default of ``step_needed`` to one. The default applies only when
+the step count reaches ``EN_STEPS``, which is 15 in both builds and the
+largest value of the 4-bit step register, and ``REG_EN_READ`` does not read
+``step_needed`` at that count. Ports and registers are matched, so the proof
+holds for any request state and step count and needs no sequential argument.
+A build whose step register could exceed ``EN_STEPS`` would need the request
+state and the step count left out of the match. The control change set
+``step_needed`` to one for the configuration words, and 5 of 41 partitions
+were not proved.
+
+7.3 M84
+-------
 
 M84 loads the ARM difference registers in every idle bus cycle, and not only
 in the idle cycle that accepts an ARM. The registers are read only in the
 ``BUS_ARM`` cycle, which always follows such an idle cycle, so no output
-changes. ``make mutant_eqy`` proves this with eqy for the large build (64
-channels, two bands) and the small build (16 channels, one band).
-``dv/mutants/prove_equivalent.py`` takes the gold design from the repository
-and the gate design from a copy of the same sources with the row applied.
-The unit is read through ``dv/mutants/eqy/wb_meas_eqy.sv``, which gives it
-flat ports, and ``dv/mutants/eqy/M84.eqy`` holds the configuration.
-
-The proof is made under the following conditions.
-
-* Every input is free in every cycle, including ``rst_n``. No bus protocol and
-  no engine or scheduler behaviour is assumed.
-* Both designs start from the state after one reset cycle. A register without
-  reset starts unknown in the gold design, where an unknown output bit is
-  not compared, and at any value in the gate design.
-* Ports, registers, the record RAM and its ports are matched and cut. The
-  ARM difference registers, the logic from them to the next register and the
-  bus state are not matched, so 26 of the 44 partitions of each build hold
-  the bus state machine with both copies of the difference registers.
-* Every partition is proved unbounded by the eqy ``sby`` strategy with the
-  ``abc pdr`` engine.
-
-The target fails when eqy reports a partition not proved, a time-out or an
-error, when a name in the configuration matches nothing in the design, when
-the row's line cannot be found or when eqy is missing. Both builds took 2 min
-51 s of wall time on two cores on a shared machine, and the target runs in
-``make test``. ``make mutants-ci`` does not run the proof again, and
-``make mutants`` runs it in place of the row's test.
-
-The configuration was checked against two changes that do alter the outputs,
-on the small build. Loading the difference registers in the ``BUS_ARM`` cycle
+changes. Ports, registers, the record RAM and its ports are matched. The ARM
+difference registers, the logic from them to the next register and the bus
+state are not matched, so 26 of the 44 partitions of each build hold the bus
+state machine with both copies of the difference registers. Two control
+changes were run. Loading the difference registers in the ``BUS_ARM`` cycle
 instead left 13 of 44 partitions not proved, and row M72 left 19 of 44 not
-proved. These checks are not part of ``make test``.
+proved.

@@ -40,7 +40,8 @@ TARGETS = [
     ("formal_epoch_split", 900),
     ("formal_shadow", 900),
     ("formal_sched", 2400),
-    ("mutant_eqy", 900),
+    ("mutant_eqy_M09", 900),
+    ("mutant_eqy_M84", 900),
 ]
 
 # targets that take longest start first

@@ -5,8 +5,8 @@
 """Prove mutants of dv/mutants/mutants.tsv equivalent to the design with eqy.
 
 A mutant is proved by dv/mutants/eqy/<id>.eqy, an eqy configuration with the
-placeholders @GOLD_FILES@, @GATE_FILES@ and @PARAMS@, and dv/mutants/eqy/<id>.f,
-the sources it reads. The gold design is the repository, the gate design a
+placeholders @GOLD_FILES@ and @GATE_FILES@ for its file lists and @NAME@ for
+each parameter of a build, and dv/mutants/eqy/<id>.f, the sources it reads. The gold design is the repository, the gate design a
 copy of the same sources with the row applied to its file. The proof runs on
 every build in BUILDS and prints one PASS or FAIL line per build.
 
@@ -16,9 +16,9 @@ a row whose line cannot be found or any other outcome fails it.
 """
 
 import argparse
+import os
 import re
 import shutil
-import subprocess
 import sys
 from pathlib import Path
 
@@ -30,8 +30,8 @@ PROOFS = ROOT / "dv" / "mutants" / "eqy"
 
 # top-level parameters of each build
 BUILDS = {
-    "large": {"NUM_CHANNELS": 64, "NUM_BANDS": 2},
-    "small": {"NUM_CHANNELS": 16, "NUM_BANDS": 1},
+    "large": {"NUM_CHANNELS": 64, "NUM_ARMS": 6, "NUM_BANDS": 2, "CODE_SLOTS": 36},
+    "small": {"NUM_CHANNELS": 16, "NUM_ARMS": 3, "NUM_BANDS": 1, "CODE_SLOTS": 16},
 }
 
 
@@ -89,34 +89,43 @@ def prove(ident, build, out, jobs, timeout):
     (work / "gold.f").write_text("\n".join(gold) + "\n")
     (work / "gate.f").write_text("\n".join(gate) + "\n")
 
-    params = " ".join(f"-G {key}={value}" for key, value in BUILDS[build].items())
     config = (PROOFS / f"{ident}.eqy").read_text()
     config = config.replace("@GOLD_FILES@", str(work / "gold.f"))
     config = config.replace("@GATE_FILES@", str(work / "gate.f"))
-    config = config.replace("@PARAMS@", params)
+    for key, value in BUILDS[build].items():
+        config = config.replace(f"@{key}@", str(value))
+    left = sorted(set(re.findall(r"@\w+@", config)))
+    if left:
+        return name, f"no value for {', '.join(left)}"
     (work / f"{ident}.eqy").write_text(config)
 
     if shutil.which("eqy") is None:
         return name, "eqy not found"
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(work / f"{ident}.eqy")]
-    try:
-        proc = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    # the runner's helper stops eqy and its solvers together on a time-out
+    code, log = run_mutants.run_make(command, work, dict(os.environ), timeout)
+    if code is None:
         return name, f"time-out after {timeout} s"
-    log = proc.stdout + proc.stderr
     (work / "eqy.log").write_text(log)
 
     # An entity that the configuration names but the design lacks would
     # leave the proof weaker than written, so it fails the proof.
     if re.search(r"Cannot find", log):
         return name, "a name in the configuration matches nothing, see eqy.log"
-    if proc.returncode != 0 or "DONE (PASS" not in log:
-        return name, f"eqy did not prove the designs equivalent (exit {proc.returncode}), see eqy.log"
+    if code != 0 or "DONE (PASS" not in log:
+        return name, f"eqy did not prove the designs equivalent (exit {code}), see eqy.log"
 
-    statuses = list((work / "eqy" / "strategies").glob("*/*/status"))
-    failed = [p for p in statuses if p.read_text().split()[:1] != ["PASS"]]
-    if not statuses or failed:
-        return name, f"{len(failed)} of {len(statuses)} partitions not proved"
+    # every partition must have a strategy that proved it
+    listing = work / "eqy" / "partition.list"
+    if not listing.exists():
+        return name, "eqy wrote no partition list"
+    partitions = listing.read_text().split("\n")
+    names = [line.split()[1] for line in partitions if line.strip()]
+    proved = [n for n in names
+              if any(p.read_text().split()[:1] == ["PASS"]
+                     for p in (work / "eqy" / "strategies" / n).glob("*/status"))]
+    if not names or len(proved) != len(names):
+        return name, f"{len(names) - len(proved)} of {len(names)} partitions not proved"
     return name, None
 
 

@@ -14,7 +14,7 @@ run again, and the run fails on any other survivor or time-out.
 A row with an eqy configuration in dv/mutants/eqy is proved equivalent by
 dv/mutants/prove_equivalent.py instead of being run against its test. With
 --ci the proof is not repeated, because `make test` runs it as
-`make mutant_eqy`. A row may not be both waived and proved.
+`make mutant_eqy_<id>`. A row may not be both waived and proved.
 
 A row names its line by number and text. When the number no longer holds
 that text, the line is found by its text, and among equal lines by its rank
@@ -261,7 +261,7 @@ def main():
         if verdict == "waived":
             note = f" ({waivers[row['id']]})"
         elif verdict == "equivalent":
-            note = " (eqy, sequential: make mutant_eqy)"
+            note = f" (eqy, sequential: make mutant_eqy_{row['id']})"
         elif verdict in ("survived", "time-out", "line gone", "no test", "unproved"):
             if row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"

@@ -5,13 +5,13 @@
 # reset starts unknown in the gold design, where an unknown output bit is not
 # compared, and at any value in the gate design.
 [gold]
-read_slang -U SYNTHESIS @PARAMS@ --top wb_meas_eqy -f @GOLD_FILES@
+read_slang -U SYNTHESIS -G NUM_CHANNELS=@NUM_CHANNELS@ -G NUM_BANDS=@NUM_BANDS@ --top wb_meas_eqy -f @GOLD_FILES@
 prep -top wb_meas_eqy
 flatten
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 
 [gate]
-read_slang -U SYNTHESIS @PARAMS@ --top wb_meas_eqy -f @GATE_FILES@
+read_slang -U SYNTHESIS -G NUM_CHANNELS=@NUM_CHANNELS@ -G NUM_BANDS=@NUM_BANDS@ --top wb_meas_eqy -f @GATE_FILES@
 prep -top wb_meas_eqy
 flatten
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w

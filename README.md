@@ -88,7 +88,7 @@ make elab          # Yosys elaboration: latches, loops, undriven and multiply dr
 make test          # every unit and top-level test and every proof, ending with 'N passed, M failed'
 make formal        # SymbiYosys proofs, one line each (also run by make test, one target per proof)
 make mutants       # the mutant table of deliberate test bugs
-make mutant_eqy    # eqy proofs of the mutants that survive without a waiver (also run by make test)
+make mutant_eqy    # eqy proofs of the mutants that survive without a waiver (also run by make test, one target per proof)
 make model         # Murphi models of the channel-state protocol (outside CI, needs rumur and cpp)
 make synth         # ASAP7 synthesis and timing of the builds (outside CI)
 make pnr           # layout of the hardened blocks of the large build (outside CI), BLOCK=engine for one
@@ -166,7 +166,7 @@ after it. A figure taken from the model rather than the RTL says so.
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason | 90 % lines and branches | `make coverage` (outside CI) |
 | Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case kept as a known issue | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
-| Mutants, 62 rows of deliberate test bugs | 59 killed, 3 waived as equivalent by reading (M09, M69, M84) | every row | `make mutants-ci` (in `.ci/run`) |
+| Mutants, 62 rows of deliberate test bugs | 59 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
 | CI on 2 cores | 43.5 minutes on a clean clone with an empty HOME: lint 0.5, elab 0.3, test 29.9 and mutants 12.8, pinned to two cores beside a layout run on five others | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
@@ -229,12 +229,13 @@ These are the open items of release 1.0, a line and a reason each.
     adder `wb_add_split`.
 12. Each band FIFO holds its eight words in flip-flops inside
     `wb_async_fifo` rather than behind a RAM wrapper.
-13. The mutants M09 and M69 survive and are waived, because neither can
-    change a result (`dv/mutants/waivers.txt`). CI does not run them again.
-    Their reasons hold by reading only, and the one of M69 depends on abort
-    being set during reset. M84 survives its unit test and is proved
-    equivalent by eqy on both builds (`make mutant_eqy`, section 7.1 of the
-    test plan).
+13. The mutant M69 survives and is waived, because it cannot change a
+    result (`dv/mutants/waivers.txt`). CI does not run it again. Its reason
+    holds by reading only and depends on abort being set during reset. M09
+    and M84 survive their unit tests and are proved equivalent by eqy on both
+    builds (`make mutant_eqy`, section 7 of the test plan). The proof of M09
+    relies on the step register of the channel registers topping out at the
+    last enable step, which holds for both builds.
 14. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
