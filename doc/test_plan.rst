@@ -1266,7 +1266,7 @@ The rows that survive their test are listed in the table below.
    Row  Unit and line      Change                        Status                       Reason or proof
    ==== ================== ============================= ============================ =====================================
    M09  ``wb_chan_regs``,  default of ``step_needed``    equivalent (eqy, sequential) ``make mutant_eqy_M09``, section 7.2
-        line 270           set to one
+        line 271           set to one
    M69  ``wb_acq_power``,  ``!rst_n || abort`` clear     waived                       Abort is set throughout reset, and
         line 51            made ``!rst_n && abort``                                   after an abort the stages behind
                                                                                       the sequencer stay clear until the
