@@ -6,9 +6,10 @@
 
 A mutant is proved by dv/mutants/eqy/<id>.eqy, an eqy configuration with the
 placeholders @GOLD_FILES@ and @GATE_FILES@ for its file lists and @NAME@ for
-each parameter of a build, and dv/mutants/eqy/<id>.f, the sources it reads. The gold design is the repository, the gate design a
-copy of the same sources with the row applied to its file. The proof runs on
-every build in BUILDS and prints one PASS or FAIL line per build.
+each parameter of a build, and dv/mutants/eqy/<id>.f, the sources it reads.
+The gold design is the repository, the gate design a copy of the same sources
+with the row applied to its file. The proof runs on every build in BUILDS and
+prints one PASS or FAIL line per build.
 
 A proof passes only if eqy exits with 0, reports every partition proved and
 names every entity that the configuration names. A time-out, a missing tool,
