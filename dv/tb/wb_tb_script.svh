@@ -308,6 +308,16 @@ class wb_tb_script;
         longint limit = master.cycle + tokens[1].atoi();
         while (master.cycle < limit && !abort) #(CLK_PS);
       end
+      // The collector finishes a service in progress before it stops, so the
+      // script's record reads never fall between two of its reads.
+      "COLLECT": begin
+        if (tokens.size() != 2 || !(tokens[1] inside {"0", "1"})) begin
+          bad(number, go_on);
+          return;
+        end
+        collector.enabled = tokens[1] == "1";
+        while (!collector.enabled && collector.busy && !abort) #(CLK_PS);
+      end
       "IRQ": begin
         logic level;
         if (tokens.size() != 3 || !(tokens[2] inside {"0", "1"})) begin

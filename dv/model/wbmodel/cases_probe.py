@@ -12,7 +12,8 @@ import sys
 from dataclasses import dataclass, field
 from pathlib import Path
 
-from . import acq, cases, cases_head, cases_meas, loop, meas, program, regs, samples, signal, tlm
+from . import (acq, cases, cases_head, cases_loop, cases_meas, loop, meas, program, regs, samples,
+               signal, tlm)
 from .program import ChannelSetup
 from .signal import Satellite, Scenario
 
@@ -49,9 +50,36 @@ STATE_ANY = (1, 2, 3)
 STATUS_FLAGS = (cases.STATUS_STOPPING | cases.STATUS_COMMIT | cases.STATUS_WAITING
                 | cases.STATUS_CAUSE)
 ACQ_STATUS_STATE = 0x7
+ACQ_STATUS_CAUSE = 0xF0
 IRQ_ACQ = regs.VALUES["IRQ_ACQ"]
 IRQ_MEAS = regs.VALUES["IRQ_MEAS"]
 ACTIVE_HI = regs.VALUES["ACTIVE_HI"]
+LOOP_NAMES = tuple(regs.LAYOUTS["LOOP"][1])
+
+# DISABLE near a dump: head offsets from the dump block. At an offset of zero
+# or less the dump block is not yet in the ring when the write lands. At a
+# positive offset the script first waits for the dump's write-back.
+NEAR_BEFORE = (-6, 0)
+NEAR_AFTER = (1, 6)
+# blocks that the wait for the write-back can take: THRESHOLD and the visits
+# of the other channels
+WRITE_BACK_BLOCKS = 160
+
+# loop-assist lives and their mode bits besides HW
+LOOP_SHARE = 0.35
+LOOP_MODES = (loop.MODE_CARR3, loop.MODE_DLL2, loop.MODE_PLL4Q, loop.MODE_FLL2Q,
+              loop.MODE_DLLPOW, loop.MODE_AID)
+
+# An acquisition search runs to DONE in this share of the searches. DONE is
+# polled a few blocks after the capture's last block.
+DONE_SHARE = 0.5
+DONE_AFTER = 8
+
+# Record reads stop the testbench's collector for their own reads. Two dumps
+# of one stream in that time would hide the first from it, so a step reads
+# two records at most.
+RECORD_READS = 2
+RECORD_BLOCKS = 40
 
 # ENABLE refusals that the probe provokes: cause and the row change
 REFUSALS = (
@@ -81,10 +109,22 @@ class Life:
     final: dict = None
     applied: list = field(default_factory=list)
     cancelled: list = field(default_factory=list)
+    cut: int = None
 
     @property
     def start(self):
         return self.setup.start_block
+
+    @property
+    def hardware(self):
+        return bool(self.setup.loop.get("coef_mode", 0) & loop.MODE_HW)
+
+    def delivered(self):
+        """Records that the host gets, up to the stop of the life."""
+        cut = self.cut
+        if cut is None and self.stop_at is not None:
+            cut = max(self.stop_at - HEAD_BEHIND - (HALT_LAG - 1), self.start)
+        return [record for record in self.records if cut is None or record.blk < cut]
 
 
 @dataclass
@@ -107,6 +147,7 @@ class Planner:
         self.free_from = {}
         self.arms = []
         self.search_open = None
+        self.search_done = None
         rng = self.rng
 
         self.formats = (rng.randrange(3), rng.randrange(3))
@@ -139,10 +180,27 @@ class Planner:
         if rng.random() < 0.3:
             accumulators = {f"{arm}_{part}": rng.randrange(1 << 24) for arm in self.build.arms
                             for part in "iq"}
-        return ChannelSetup(channel, sat, code=cases.M7, track_len=track_len, data_en=data_en,
-                            data_len=data_len, el_spacing=el,
-                            vv_spacing=rng.randint(el, 16), start_block=start,
-                            code_offset=rng.uniform(-0.3, 0.3), accumulators=accumulators)
+        setup = ChannelSetup(channel, sat, code=cases.M7, track_len=track_len, data_en=data_en,
+                             data_len=data_len, el_spacing=el,
+                             vv_spacing=rng.randint(el, 16), start_block=start,
+                             code_offset=rng.uniform(-0.3, 0.3), accumulators=accumulators)
+        if rng.random() < LOOP_SHARE:
+            setup.loop = self.loop_row(setup, loop.MODE_HW)
+        return setup
+
+    def loop_row(self, setup, mode):
+        """Loop row of random bandwidths and mode bits, seeded from the rate words."""
+        rng = self.rng
+        for bit in LOOP_MODES:
+            if rng.random() < 0.5:
+                mode |= bit
+        band = setup.satellite.signal.band
+        return cases_loop.loop_row(setup, self.intermediate[band], mode,
+                                   pll_bw=rng.uniform(5.0, 40.0),
+                                   pll_order=3 if mode & loop.MODE_CARR3 else 2,
+                                   fll_bw=rng.choice((0.0, rng.uniform(1.0, 20.0))),
+                                   dll_bw=rng.uniform(0.5, 5.0),
+                                   dll_order=2 if mode & loop.MODE_DLL2 else 1)
 
     def open_life(self, channel, enable_at, start, stoppable):
         life = Life(channel, sum(other.channel == channel for other in self.lives),
@@ -159,7 +217,8 @@ class Planner:
         rows.dyn["track_seq"], rows.dyn["data_seq"] = life.seqs
         rows.commits = [copy.deepcopy(commit) for commit in life.commits]
         life.rows = copy.deepcopy(rows)
-        records, final = tlm.run_channels(self.build, [rows], levels, ram, end)
+        records, final = tlm.run_channels(self.build, [rows], levels, ram, end,
+                                          if_words=self.if_words)
         life.records = sorted(records, key=lambda record: (record.stream, record.blk))
         life.final = final[life.channel]
         life.applied = []
@@ -168,6 +227,16 @@ class Planner:
                      if record.stream == "T" and tlm.at_or_after(record.blk, commit.target)
                      and record.blk not in life.applied]
             life.applied.append(dumps[0] if dumps else None)
+
+    def state_at(self, life, block):
+        """Rows of the life with every block before `block` processed."""
+        rows = copy.deepcopy(life.rows)
+        rows.commits = [copy.deepcopy(commit) for commit in life.commits]
+        if not tlm.at_or_after(block, life.start):
+            return {"dyn": rows.dyn, "rate": rows.rate, "loop": tlm.full_loop(rows.loop)}
+        _, final = tlm.run_channels(self.build, [rows], self.levels, self.ram, block,
+                                    if_words=self.if_words)
+        return final[life.channel]
 
     def catch_up_clear(self, life, at):
         """At most one dump of each stream before the channel reaches the head."""
@@ -187,15 +256,30 @@ class Planner:
                 return False
         return True
 
-    def rate_now(self, life):
-        """Rate row with every commit of the life applied."""
+    def rate_now(self, life, at=None):
+        """Rate row with every commit of the life applied.
+
+        The loop assist writes the rate row of a hardware-loop life at every
+        dump, so its row is taken from the model at block `at`.
+        """
+        if self.loop_life(life) and at is not None:
+            return dict(self.state_at(life, at)["rate"])
         rate = dict(life.rows.rate)
         for commit in life.commits:
             tlm.apply_shadow(commit, rate, {"prim_cnt": 0}, {})
         return rate
 
+    def loop_life(self, life):
+        return tlm.hardware_loop(life.rows)
+
     def rate_known(self, life, at):
         """Rate row of the bank, or None while an apply may be landing."""
+        if self.loop_life(life):
+            low = at - HEAD_BEHIND - (HALT_LAG - 1)
+            high = at + HEAD_SLACK + 2
+            if not self.clear_of_records(life, low, high):
+                return None
+            return self.rate_now(life, high)
         rate = dict(life.rows.rate)
         for commit, applied in zip(life.commits, life.applied):
             if applied is None or applied > at + HEAD_SLACK + 2:
@@ -211,6 +295,8 @@ class Planner:
     def plan(self):
         rng = self.rng
         self.intermediate = Scenario(samples=8).intermediate_hz
+        self.if_words = {band: cases_loop.if_word(self.intermediate[band])
+                         for band in range(self.build.bands)}
         # The model is run for every life against a file long enough for any
         # plan and again at the final length, which only drops records past it.
         horizon = 2000 + self.steps_wanted * (HEAD_SLACK + 200 + SETTLED + GAP_MAX)
@@ -229,20 +315,27 @@ class Planner:
                 self.model(life, levels, ram, horizon)
 
         at = GAP_MIN
-        kinds = ["enable", "enable", "disable", "disable", "disable", "commit", "commit", "rate",
-                 "status", "status", "arm", "search", "refused"]
+        kinds = ["enable", "enable", "disable", "disable", "near", "near", "commit", "commit",
+                 "rate", "status", "status", "arm", "search", "refused", "records", "records"]
         attempts = 0
         while len(self.steps) < self.steps_wanted and attempts < 400:
             attempts += 1
             kind = rng.choice(kinds)
-            if self.search_open is not None and at > self.search_open.start_blk + 4000:
-                kind = "search"
+            if self.search_open is not None:
+                if self.search_done is not None and at >= self.search_done:
+                    kind = "acq_done"
+                elif self.search_done is None and at > self.search_open.start_blk + 4000:
+                    kind = "search"
             step = getattr(self, "plan_" + kind)(at, levels, ram, horizon)
             if step is None:
                 continue
             self.steps.append(step)
             at = step.detail.get("busy_until", step.at) + rng.randint(GAP_MIN, GAP_MAX)
-        if self.search_open is not None:
+        if self.search_open is not None and self.search_done is not None:
+            step = self.plan_acq_done(max(at, self.search_done), levels, ram, horizon)
+            self.steps.append(step)
+            at = step.at + GAP_MIN
+        elif self.search_open is not None:
             self.steps.append(Step("abort", at, detail={"search": self.search_open}))
             at += GAP_MIN
         self.blocks = max([at] + [life.start for life in self.lives]) + 200
@@ -308,8 +401,50 @@ class Planner:
         if not pending and self.commit_settled(life, at) and self.rng.random() < 0.5:
             late = self.new_commit(life, at, high + self.rng.randint(8, 400))
             life.cancelled.append(late)
+        after = self.state_at(life, high)
         return Step("disable", at, life, {"low": low, "high": high, "commit": late,
-                                          "cancelled": len(pending) + (late is not None)})
+                                          "cancelled": len(pending) + (late is not None),
+                                          "rows": [after]})
+
+    def plan_near(self, at, levels, ram, horizon):
+        """A DISABLE a few blocks before or after one of the life's dumps."""
+        rng = self.rng
+        offset = rng.randint(*rng.choice((NEAR_BEFORE, NEAR_AFTER)))
+        candidates = []
+        for life in self.running(at):
+            if life.enable_at >= at:
+                continue
+            for record in life.records:
+                if record.stream != "T" or not at + 8 <= record.blk + offset <= at + 2 * GAP_MAX:
+                    continue
+                dump = record.blk
+                stop = dump + offset
+                low = stop - HEAD_BEHIND - (HALT_LAG - 1)
+                if offset <= 0:
+                    high = dump
+                else:
+                    high = stop + HEAD_SLACK + WRITE_BACK_BLOCKS
+                others = [other for other in life.records if other.blk != dump]
+                if any(low <= other.blk <= high + 2 for other in others):
+                    continue
+                if not self.commit_settled(life, stop):
+                    continue
+                candidates.append((life, record, stop, low, high))
+                break
+        if not candidates:
+            return None
+        life, record, stop, low, high = rng.choice(candidates)
+        dump = record.blk
+        life.stop_at = stop
+        life.cut = dump if offset <= 0 else dump + 1
+        del self.current[life.channel]
+        self.free_from[life.channel] = high + GAP_MIN
+        # the loop request of the dump may be dropped by the stop
+        rows = [self.state_at(life, dump)]
+        if offset > 0 and self.loop_life(life):
+            rows.append(self.state_at(life, dump + 1))
+        return Step("near", stop, life, {"offset": offset, "record": record, "low": low,
+                                         "high": high, "rows": rows, "busy_until": high})
 
     def plan_commit(self, at, levels, ram, horizon):
         candidates = [life for life in self.running(at)
@@ -347,8 +482,14 @@ class Planner:
         for name in tlm.LOOP_FIELDS:
             _, width = regs.LAYOUTS["SHADOW"][1][name]
             shadow[name] = rng.randrange(1 << width)
-        # the loop assist is not part of this probe
-        shadow["coef_mode"] &= ~loop.MODE_HW
+        if life.hardware:
+            # new bandwidths and orders, or the software loop
+            mode = loop.MODE_HW if rng.random() < 0.75 else 0
+            coefficients = self.loop_row(life.setup, mode)
+            shadow.update({name: coefficients[name] for name in tlm.LOOP_FIELDS})
+        else:
+            # random gains with HW set would steer the test code off its signal
+            shadow["coef_mode"] &= ~loop.MODE_HW
         commit = tlm.Commit(target, mask, shadow)
         commit.issued_at = at
         return commit
@@ -357,8 +498,37 @@ class Planner:
         candidates = [life for life in self.running(at) if life.enable_at < at]
         if not candidates:
             return None
-        return Step("rate", at, self.rng.choice(candidates),
-                    {"word": self.rng.randrange(1 << 32)})
+        life = self.rng.choice(candidates)
+        return Step("rate", at, life, {"word": self.rng.randrange(1 << 32),
+                                       "rate": self.rate_known(life, at)})
+
+    def visible(self, channel, stream, low, high):
+        """The record of a stream that the host reads from low to high, or None."""
+        records = [record for life in self.lives if life.channel == channel
+                   for record in life.delivered() if record.stream == stream]
+        if any(low <= record.blk <= high for record in records):
+            return None
+        earlier = [record for record in records if record.blk < low]
+        return max(earlier, key=lambda record: record.blk) if earlier else None
+
+    def plan_records(self, at, levels, ram, horizon):
+        """Host reads of result and measurement records while the run goes on."""
+        low = at - HEAD_BEHIND - (HALT_LAG - 1)
+        high = at + HEAD_SLACK + RECORD_BLOCKS
+        streams = "TD" if self.build.has_data else "T"
+        readable = []
+        for channel in self.channels:
+            for stream in streams:
+                record = self.visible(channel, stream, low, high)
+                if record is not None:
+                    readable.append(record)
+        done = [step for step in self.arms[-1:] if step.detail["busy_until"] <= at]
+        if not readable and not done:
+            return None
+        picked = self.rng.sample(readable, min(len(readable), RECORD_READS))
+        return Step("records", at, detail={"records": sorted(picked, key=lambda r: (r.channel,
+                                                                                      r.stream)),
+                                           "arm": done[-1] if done else None})
 
     def plan_status(self, at, levels, ram, horizon):
         channel = self.rng.choice(self.channels)
@@ -383,6 +553,8 @@ class Planner:
 
     def plan_search(self, at, levels, ram, horizon):
         if self.search_open is not None:
+            if self.search_done is not None:
+                return None
             step = Step("abort", at, detail={"search": self.search_open})
             self.search_open = None
             return step
@@ -396,16 +568,54 @@ class Planner:
                                window_bins=1, period=559, capture=1 << band, band=band,
                                start_blk=at + HEAD_SLACK + rng.randint(16, 1500))
         self.search_open = config
+        self.search_at = at
+        if rng.random() < DONE_SHARE:
+            # an early capture overlaps more of the plan
+            config.start_blk = at + HEAD_SLACK + rng.randint(16, 300)
+            self.search_done = config.start_blk + acq.SNAPSHOT_BLOCKS + DONE_AFTER
         return Step("search", at, detail={"config": config})
+
+    def plan_acq_done(self, at, levels, ram, horizon):
+        """DONE of the open search, its results, then a search of the held snapshot."""
+        rng = self.rng
+        config = self.search_open
+        self.search_open = self.search_done = None
+        started = self.search_at
+        first = 8 * config.start_blk
+        snapshot = self.levels[config.band][first: first + acq.SNAPSHOT_SAMPLES]
+        searches = [(config, acq.search(config, snapshot, self.ram))]
+        if rng.random() < 0.5:
+            step = rng.randint(1, 64)
+            count = rng.randint(1, min(40, (config.period - 1) // step + 1))
+            again = dataclasses.replace(
+                config, capture=0, hyp_start=rng.randrange(500), hyp_step=step, hyp_count=count,
+                dopp_start=rng.randrange(1 << 32), dopp_step=rng.randrange(1 << 24),
+                dopp_count=rng.randint(1, 4), coh_len=rng.randint(32, 120),
+                noncoh=rng.randint(1, 4), window_code=rng.randint(0, 40),
+                window_bins=rng.randint(0, 2))
+            held = [band == config.band for band in range(2)]
+            refusals = acq.start_refusals(again, self.build, at, held)
+            if refusals:
+                raise AssertionError(f"seed {self.seed}: search of the held snapshot refused: "
+                                     f"{refusals}")
+            searches.append((again, acq.search(again, snapshot, self.ram)))
+        return Step("acq_done", at, detail={"searches": searches, "started": started})
 
     def measure(self, step):
         detail = step.detail
         arm = meas.Arm(detail["block"], detail["sample"], self.arms.index(step) + 1,
                        armed=sorted(life.channel for life in detail["armed"]))
-        rows = [copy.deepcopy(life.rows) for life in detail["armed"]]
-        for life, row in zip(detail["armed"], rows):
+        for life in detail["armed"]:
+            row = copy.deepcopy(life.rows)
             row.commits = [copy.deepcopy(commit) for commit in life.commits]
-        meas.measure(self.build, rows, self.levels, self.ram, [arm])
+            if meas.start_missed(row.dyn["blk_pos"], arm.block):
+                arm.records[life.channel] = meas.MeasRecord(life.channel, arm.gen, arm.block,
+                                                            arm.sample, reason=meas.REASON_START)
+                continue
+            latcher = meas.Latcher(self.build, row, self.levels, self.ram)
+            if tlm.hardware_loop(row):
+                latcher.runner.if_words = dict(self.if_words)
+            arm.records[life.channel] = latcher.latch(arm)
         detail["model"] = arm
 
 
@@ -492,6 +702,11 @@ class Writer:
         script.write(regs.THRESHOLD, plan.threshold)
         script.read(regs.THRESHOLD, plan.threshold, 0x7F)
         self.checks += 2
+        script.comment("intermediate frequency words for aiding")
+        for band, name in enumerate(("IF_L1", "IF_L5")[: build.bands]):
+            script.write(regs.VALUES[name], plan.if_words[band])
+            script.read(regs.VALUES[name], plan.if_words[band])
+            self.checks += 1
 
         for life in plan.lives:
             if life.enable_at == 0:
@@ -578,8 +793,73 @@ class Writer:
         script.write(self.page(channel, "COMMIT"), tlm.GRP_CARR_FREQ, error=True)
         active = regs.ACTIVE_LO if channel < 32 else ACTIVE_HI
         script.read(active, 0, 1 << (channel % 32))
-        script.read_row(channel, "RATE", self.plan.rate_now(life), ["carr_freq", "code_rate", "band"])
+        self.stopped_rows(channel, detail["rows"])
         self.checks += 7
+
+    def stopped_rows(self, channel, states):
+        """Rate and loop rows after a stop, any of the given model states."""
+        rows = (("RATE", ["carr_freq", "code_rate", "band"]), ("LOOP", list(LOOP_NAMES)))
+        for row, names in rows:
+            if len(states) == 1:
+                self.script.read_row(channel, row, states[0][row.lower()], names)
+            else:
+                self.read_row_any(channel, row, [state[row.lower()] for state in states], names)
+            self.checks += 1
+
+    def read_row_any(self, channel, row, values, names):
+        width = regs.row_width(row, 0)
+        mask = regs.words(regs.field_mask(row, names), width)
+        images = [regs.words(regs.pack(row, {name: value[name] for name in names}), width)
+                  for value in values]
+        base = regs.page(channel, row)
+        for index, word_mask in enumerate(mask):
+            if word_mask:
+                allowed = sorted({image[index] & word_mask for image in images})
+                self.script.command("RANY", f"{base + 4 * index:05x}", f"{word_mask:08x}",
+                                    *[f"{word:08x}" for word in allowed])
+
+    def step_near(self, step):
+        script, life, at = self.script, step.life, step.at
+        channel = life.channel
+        detail = step.detail
+        record = detail["record"]
+        offset = detail["offset"]
+        status = self.page(channel, "STATUS")
+        script.comment(f"channel {channel} life {life.number} disabled at {at}, "
+                       f"{offset:+d} blocks from its dump at {record.blk}")
+        self.wait(at)
+        position = self.page(channel, "DYN")
+        if offset > 0:
+            # the dump's write-back has landed once the row holds the next
+            # sequence number, of which the first word has enough bits
+            word, value, mask = field_words("DYN", "track_seq", record.seq + 1)[0]
+            script.poll(position + 4 * word, value, mask, CYCLE_TIMEOUT)
+            self.checks += 1
+        script.write(self.page(channel, "CMD"), regs.CMD_DISABLE)
+        if offset <= 0:
+            script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{max(at - HEAD_BEHIND, 0):08x}",
+                           f"{record.blk:08x}")
+        else:
+            script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{at:08x}", f"{detail['high']:08x}")
+        script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000006",
+                       "00000007")
+        script.poll(status, cases.STATE_INACTIVE, cases.STATUS_STATE | cases.STATUS_STOPPING,
+                    CYCLE_TIMEOUT)
+        script.read(status, 0, STATUS_FLAGS)
+        low = max(detail["low"], life.start)
+        if offset <= 0:
+            script.command("RANGE", f"{position:05x}", f"{low:08x}", f"{record.blk:08x}")
+        else:
+            script.command("RANGE", f"{position:05x}", f"{record.blk + 1:08x}",
+                           f"{detail['high']:08x}")
+        # the stop ends the life's records at the dump or just after it
+        seq = record.seq if offset <= 0 else record.seq + 1
+        for word, value, mask in field_words("DYN", "track_seq", seq):
+            script.read(position + 4 * word, value, mask)
+        active = regs.ACTIVE_LO if channel < 32 else ACTIVE_HI
+        script.read(active, 0, 1 << (channel % 32))
+        self.stopped_rows(channel, detail["rows"])
+        self.checks += 8
 
     def step_commit(self, step):
         script, life, at = self.script, step.life, step.at
@@ -625,7 +905,7 @@ class Writer:
         self.wait(at)
         script.write(self.page(channel, "RATE"), step.detail["word"], error=True)
         self.head_check(at)
-        rate = self.plan.rate_known(life, at)
+        rate = step.detail["rate"]
         if rate is not None:
             script.read_row(channel, "RATE", rate, ["carr_freq", "code_rate", "band"])
             self.checks += 1
@@ -687,6 +967,77 @@ class Writer:
         script.write(self.acq("HYP_COUNT"), config.hyp_count, error=True)
         self.checks += 4
 
+    def step_records(self, step):
+        script, at = self.script, step.at
+        detail = step.detail
+        arm = detail["arm"]
+        script.comment(f"records read at {at}")
+        self.wait(at)
+        if detail["records"]:
+            self.result_records(at, detail["records"])
+        if arm is not None:
+            model = arm.detail["model"]
+            script.read(cases_meas.MEAS_STATUS, model.status())
+            for index in range(self.build.channels):
+                if index in model.records:
+                    cases_meas.record_lines(script, model.records[index])
+                else:
+                    script.read(cases_meas.record_address(index), 0, 1)
+            self.checks += 1 + self.build.channels
+
+    def result_records(self, at, records):
+        script = self.script
+        # the testbench reads every record on irq_result, and a first word read
+        # between its reads would move the latch of the half
+        script.command("COLLECT", 0)
+        for record in records:
+            base = self.page(record.channel, "TRACK" if record.stream == "T" else "DATA")
+            script.read(base, record.seq | (record.offset << 16))
+            script.read(base + 4, record.blk)
+            for index, value in enumerate(record.values):
+                script.read(base + 8 + 4 * index, tlm.signed24(value))
+            # a second pass from word 0 reads the same half
+            script.read(base + 8, tlm.signed24(record.values[0]))
+            script.read(base, record.seq | (record.offset << 16))
+            self.checks += 1
+        script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{max(at - HEAD_BEHIND, 0):08x}",
+                       f"{at + HEAD_SLACK + RECORD_BLOCKS:08x}")
+        script.command("COLLECT", 1)
+
+    def step_acq_done(self, step):
+        script, at = self.script, step.at
+        searches = step.detail["searches"]
+        self.wait(at)
+        for number, (config, result) in enumerate(searches):
+            script.comment(f"search {number} at {at}: {config.hyp_count} hypotheses, "
+                           f"{config.dopp_count} bins, capture {config.capture}")
+            if number > 0:
+                for offset, value in config.registers():
+                    script.write(acq.BASE + offset, value)
+                script.write(self.acq("CMD"), acq.CMD_START)
+            bound = acq.cycles_bound(config)
+            script.poll(self.acq("STATUS"), acq.STATE_DONE, ACQ_STATUS_STATE | ACQ_STATUS_CAUSE,
+                        bound + CYCLE_TIMEOUT)
+            for offset, value in result.registers():
+                script.read(acq.BASE + offset, value)
+            low = config.passes * config.noncoh * config.coh_len
+            if config.capture:
+                # 5,625 blocks of at least 16 core cycles each, from a START
+                # that found the head at most HEAD_SLACK past its block
+                started = step.detail["started"]
+                blocks = config.start_blk + acq.SNAPSHOT_BLOCKS - (started - HEAD_BEHIND)
+                low += 16 * (config.start_blk + acq.SNAPSHOT_BLOCKS - (started + HEAD_SLACK))
+                bound += 8 * cases.CYCLES_PER_SAMPLE * blocks
+            script.command("RANGE", f"{self.acq('CYCLES'):05x}", f"{low:08x}", f"{bound:08x}")
+            script.read(regs.IRQ_STATUS, IRQ_ACQ, IRQ_ACQ)
+            script.command("IRQ", "acq", 0)
+            script.write(regs.IRQ_STATUS, IRQ_ACQ)
+            script.read(regs.IRQ_STATUS, 0, IRQ_ACQ)
+            script.write(self.acq("CMD"), acq.CMD_ABORT)
+            script.read(self.acq("STATUS"), acq.STATE_DONE, ACQ_STATUS_STATE)
+            self.checks += 5
+        self.head_check(at)
+
     def step_abort(self, step):
         script = self.script
         config = step.detail["search"]
@@ -736,8 +1087,7 @@ class Writer:
             names += list(cases.LFSR_FIELDS)
             script.read_row(channel, "DYN", state["dyn"], names, arms)
             script.read_row(channel, "RATE", state["rate"], ["carr_freq", "code_rate", "band"])
-            loop = {name: state["loop"].get(name, 0) for name in tlm.LOOP_FIELDS}
-            script.read_row(channel, "LOOP", loop, tlm.LOOP_FIELDS)
+            script.read_row(channel, "LOOP", state["loop"], LOOP_NAMES)
             self.checks += 4
         for channel in plan.channels:
             for stream, page_name in (("T", "TRACK"), ("D", "DATA")):
@@ -757,16 +1107,26 @@ class Writer:
         self.checks += 2
 
 
+def field_words(row, name, value):
+    """(word, value, mask) of each row word that a field covers."""
+    lsb, width = regs.LAYOUTS[row][1][name]
+    value &= (1 << width) - 1
+    parts = []
+    for word in range(lsb // 32, (lsb + width - 1) // 32 + 1):
+        low = max(lsb, 32 * word)
+        high = min(lsb + width, 32 * word + 32)
+        bits = (1 << (high - low)) - 1
+        parts.append((word, ((value >> (low - lsb)) & bits) << (low - 32 * word),
+                      bits << (low - 32 * word)))
+    return parts
+
+
 def expected_records(plan):
     """Records in the order the host reads them: by channel, stream, life and block."""
     records = []
     for life in sorted(plan.lives, key=lambda life: (life.channel, life.number)):
-        cut = None
-        if life.stop_at is not None:
-            cut = max(life.stop_at - HEAD_BEHIND - (HALT_LAG - 1), life.start)
-        for record in life.records:
-            if cut is None or record.blk < cut:
-                records.append((life.channel, record.stream, life.number, record.blk, record))
+        for record in life.delivered():
+            records.append((life.channel, record.stream, life.number, record.blk, record))
     records.sort(key=lambda item: item[:4])
     return [item[4] for item in records]
 
@@ -813,9 +1173,12 @@ def write_case(case, directory):
             "lives": [{"channel": life.channel, "life": life.number, "start": life.start,
                        "enable_at": life.enable_at, "stop_at": life.stop_at,
                        "band": life.rows.rate["band"], "track_len": life.setup.track_len,
+                       "loop_mode": life.setup.loop.get("coef_mode", 0),
+                       "loop_updates": len(life.final["loop_log"]), "cut": life.cut,
                        "commits": [{"target": c.target, "mask": c.mask} for c in life.commits],
                        "applied": life.applied} for life in plan.lives],
-            "steps": [[step.kind, step.at] for step in plan.steps]}
+            "steps": [[step.kind, step.at] + ([step.detail["offset"]] if step.kind == "near"
+                                              else []) for step in plan.steps]}
     (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
     return records
 
