@@ -14,7 +14,10 @@ through its ports. A behavioral ADC model plays a sample file of the
 reference model on ``adc_clk`` for both bands, and an AHB-Lite master with
 random idle cycles executes the host script of the same case. Records are
 collected on ``irq_result``: the ready registers are read, every ready record
-is read through its channel page and its ready bit is cleared. A scoreboard
+is read through its channel page and its ready bit is cleared. A script can
+hold the collector (``COLLECT 0``), which first ends a service in progress,
+and release it (``COLLECT 1``), so that its own record reads never fall
+between two reads of the collector. A scoreboard
 compares every record with the model's expected records by channel, stream
 and sequence number, including the block index, the sample offset and every
 dump value. A missing, extra or out-of-order record is a failure, and so is
@@ -193,6 +196,11 @@ bit. Each also reads every field of the final loop row.
    probe_7                          large random channel programming against the    pass
                                           model (section 2.1), seed 7
    probe_11_small                   small the same, seed 11                         pass
+   probe_1188                       large the same, seed 1188, with near-dump       pass
+                                          DISABLEs on both sides of a dump,
+                                          loop-assist lives, a search to DONE and
+                                          record reads during the run
+   probe_1048_small                 small the same, seed 1048                       pass
    probe_early_run                  large RUN written 49 cycles after power-on,     fails,
                                           inside the start-up handshake             known
    secondary_short                  large secondary codes of two and three chips    pass
@@ -323,14 +331,20 @@ indices, two satellites per band on the 127-chip test code, and a plan of 16
 steps at random blocks. Every ENABLE starts a life of the channel, with its
 own band, spacings, integration lengths, sequence numbers, accumulator start
 values and start block. The first channel runs from the start of playback to
-the end, so every case has records. The model runs each life from its rows
-and its accepted commits, and the measurement model latches every armed
-life, so the expected records, register reads and final rows all come from
-the model. The case is an ordinary host script run by the ``case`` test.
+the end, so every case has records. About a third of the lives run the loop
+assist, with ``HW`` and random other mode bits in their loop row, random
+loop bandwidths and integrators seeded from the rate words, and the script
+writes ``IF_L1`` and ``IF_L5`` first. A loop-group commit of such a life
+carries new bandwidths and orders, or the software loop. Every other life
+keeps the software loop. The model runs each life from its rows and its
+accepted commits, with the loop assist after every tracking dump of a
+hardware-loop life, and the measurement model latches every armed life, so
+the expected records, register reads and final rows all come from the
+model. The case is an ordinary host script run by the ``case`` test.
 
 The steps are listed in the table below. Consecutive steps are 96 to 260
-blocks apart, and a step after an ARM waits until the ARM's records are
-settled.
+blocks apart, and a step after an ARM, a near-dump DISABLE or a search that
+runs to DONE waits until its outcome is settled.
 
 .. table:: Probe steps
 
@@ -345,8 +359,18 @@ settled.
             at the row write
    disable  DISABLE of a running or waiting life, ``STATUS`` at once and until
             INACTIVE, cause and flags clear, the stop position, ``ACTIVE``, a
-            refused COMMIT and the rate row. Half of them first store a commit
-            that the stop must cancel
+            refused COMMIT, and the rate and loop rows. Half of them first
+            store a commit that the stop must cancel
+   near     DISABLE of a life at a head offset of -6 to +6 blocks from one of
+            its tracking dumps. At an offset of 0 or less ``HEAD_L1``, read
+            after the write, must not have passed the dump block, so the dump
+            is not delivered and the stop position lies at or before it. At a
+            positive offset the script first polls the dynamic row until
+            ``track_seq`` has passed the dump, so the dump is delivered and
+            the stop position lies after it. Then the checks of disable,
+            ``track_seq`` after the stop, and the rate and loop rows, which
+            for a hardware-loop life stopped after its dump may be those from
+            before or after the dump's loop update
    commit   shadow row and ``COMMIT`` with a random group mask and a target 72
             to 764 blocks ahead (a band change carries the other band's
             carrier word), ``STATUS.COMMIT``, the stored shadow row, a refused
@@ -361,9 +385,20 @@ settled.
             measurement cases before and after DONE
    search   a search whose capture starts 80 to 1,564 blocks ahead,
             ``ACQ_STATUS`` CAPTURING, and a START and a configuration write
-            that must get ERROR
+            that must get ERROR. Half of the searches, with their capture 80
+            to 364 blocks ahead, run to DONE and the others are aborted
+   done     ``ACQ_STATUS`` polled for DONE eight blocks after the capture,
+            every result register against the model's search of the
+            captured samples, ``ACQ_CYCLES`` within its bounds,
+            ``IRQ_STATUS.ACQ`` set and cleared, and an ABORT that leaves DONE.
+            Half of them then search the held snapshot again over a random
+            grid with the same checks
    abort    ABORT, ``ACQ_STATUS`` IDLE, no ``IRQ_STATUS.ACQ``, and a START on
             the aborted band that must be refused for want of a snapshot
+   records  with the collector held, every word of the visible tracking or
+            data record of up to two probe channels, then word 2 and word 0
+            again, followed by ``MEAS_STATUS`` and every measurement record
+            of the last ARM once it is settled
    ======== ====================================================================
 
 The run ends as a model case does. Every life still running is drained to the
@@ -382,7 +417,12 @@ field or a rate row is checked only where it is settled in the same sense,
 and the next commit of a life comes at least 520 blocks after the dump that
 applied the previous one. A life started behind the head has at most one
 dump of each stream while it catches up from the ring, because a second one
-would flip the record before the host has read the first (section 7). The
+would flip the record before the host has read the first (section 7). A
+near-dump DISABLE is drawn only where the life has no other dump from 499
+blocks before it to 226 blocks after it, and only after every commit of the
+life has settled. A record is read during the run only where its channel
+and stream have no dump from 499 blocks before the step to 104 blocks after
+it, so the visible record is the model's last one before that range. The
 script waits 400 core cycles after the core reset before it sets ``RUN``, so
 that the ADC domain has left its own power-on reset (see ``probe_early_run``
 below).
@@ -393,18 +433,62 @@ fails a run on a missing, extra or different record. The case folder's
 
 The rows ``probe_7`` (large build, 5 idle cycles of the AHB master at most
 between transfers) and ``probe_11_small`` (small build, none) run in
-``make test``. Their seeds were picked from the plans of seeds 1 to 12
-because each plan holds every kind of step, a stop with a cancelled commit, a
-life enabled again and (large build) a band change. With ``probe_early_run``
-the three rows take about 17 s of processor time, model cases included.
-``make probe SEEDS=N FIRST_SEED=S`` (outside CI) runs N seeds on both builds
-(``PROBE_BUILDS`` to change), with the master's idle cycles taken from the
-seed, and ends with a summary line. After the fault below had been reduced
-and the script's start wait added, ``make probe SEEDS=50 FIRST_SEED=1000`` passed all
-100 runs (50 seeds on each build) in 12.8 minutes of processor time,
-``make probe SEEDS=100 FIRST_SEED=2000`` passed all 200 runs in 25.1
-minutes, and ``make probe SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in
-12.4 minutes.
+``make test``. Their seeds were picked from the plans of seeds 1 to 12, before
+the near, done and records steps and the loop-assist lives were added,
+because each plan held every kind of step, a stop with a cancelled commit, a
+life enabled again and (large build) a band change. The added draws changed
+both plans, and the rows were kept as they are. The rows ``probe_1188``
+(large build) and ``probe_1048_small`` (small build), both with 5 idle cycles
+at most, were picked from the plans of the ``make probe`` run below because
+each holds a near-dump DISABLE on each side of a dump, hardware-loop lives
+with loop updates, an ARM, a search to DONE followed by a search of the held
+snapshot, and a records step that reads result records. With
+``probe_early_run`` the five rows take PROBE_CI_CPU s of processor time,
+model cases included.
+
+``make probe`` (outside CI) runs ``SEEDS`` seeds (200 unless given) from
+``FIRST_SEED`` (1000 unless given) on both builds (``PROBE_BUILDS`` to
+change), with the master's idle cycles taken from the seed. The runs are
+dealt to ``PROBE_JOBS`` runners (2 unless given) of one job each, so that one
+runner makes its model cases while another simulates, and the target ends
+with a summary line that gives the wall time. A run that fails or leaves no
+result fails the target. Before the near, done and records steps and the
+loop-assist lives were added, ``make probe SEEDS=50 FIRST_SEED=1000`` passed
+all 100 runs in 12.8 minutes of processor time, ``make probe SEEDS=100
+FIRST_SEED=2000`` passed all 200 runs in 25.1 minutes, and ``make probe
+SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in 12.4 minutes.
+
+The last run of ``make probe``, with every draw of this section, gave the
+results below. It took PROBE_WALL minutes of wall time on two cores of a
+machine shared with other jobs.
+
+.. table:: Last run of make probe
+
+   ============ ===== ==== ====== ======
+   Seeds        Build Runs Passed Failed
+   ============ ===== ==== ====== ======
+PROBE_ROWS
+   ============ ===== ==== ====== ======
+
+The plans of that run drew the steps and lives counted below.
+
+.. table:: Draws of the last make probe run
+
+   ======================================== ======== ========
+   Draw                                     large    small
+   ======================================== ======== ========
+   near-dump DISABLE at an offset of 0 or   107      91
+   less
+   near-dump DISABLE at a positive offset   103      86
+   DISABLE away from any dump               238      207
+   hardware-loop lives, of all lives        530/1398 395/1102
+   loop updates in the model                13,454   10,343
+   searches run to DONE                     77       87
+   searches of a held snapshot              35       40
+   records steps                            336      305
+   result records read during the run       304      175
+   measurement record re-reads              258      256
+   ======================================== ======== ========
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found, and it is listed in ``dv/known_issues.txt``. One channel is enabled
@@ -426,15 +510,16 @@ start inside that bound.
 
 The probe leaves these parts alone:
 
-* a DISABLE whose stop may fall before or after a dump, and a DISABLE of an
-  armed channel before its record,
+* a DISABLE that meets the visit holding the dump, whose outcome depends on
+  the schedule. A near-dump DISABLE lands either before the dump block is in
+  the ring or after the dump's write-back,
+* a DISABLE of an armed channel before its record,
 * an ENABLE of a channel that is still stopping,
-* the loop assist, because every loop mode written keeps the software loop,
-* a search that reaches DONE, and an ABORT after the capture,
-* host reads of records during the run. The testbench reads every record on
-  ``irq_result``, and a script read of a record's first word between the
-  collector's reads of another record would move the first-word latch, so
-  the script reads the visible records only after every channel has stopped,
+* an ABORT after the capture,
+* a record read while its stream may dump. While the collector is held, two
+  dumps of one stream would hide the first from it and fail the run, so a
+  step reads two records at most and holds the collector for a few hundred
+  cycles,
 * ``adc_clk`` rates other than ``halfclk=9``, and wait states other than the
   master's idle cycles.
 

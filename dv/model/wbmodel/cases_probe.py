@@ -599,7 +599,13 @@ class Planner:
                 raise AssertionError(f"seed {self.seed}: search of the held snapshot refused: "
                                      f"{refusals}")
             searches.append((again, acq.search(again, snapshot, self.ram)))
-        return Step("acq_done", at, detail={"searches": searches, "started": started})
+        # every search may take its passes, setups and LFSR fill, at no less
+        # than 16 core cycles a block
+        cycles = sum(config.passes * (max(config.noncoh * config.coh_len,
+                                          -(-15 * config.hyp_step // 8)) + acq.PASS_SETUP_MAX)
+                     + config.code["code_len"] for config, _ in searches)
+        return Step("acq_done", at, detail={"searches": searches, "started": started,
+                                            "busy_until": at + DONE_AFTER + -(-cycles // 16)})
 
     def measure(self, step):
         detail = step.detail
@@ -840,7 +846,8 @@ class Writer:
             script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{max(at - HEAD_BEHIND, 0):08x}",
                            f"{record.blk:08x}")
         else:
-            script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{at:08x}", f"{detail['high']:08x}")
+            script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{max(at - HEAD_BEHIND, 0):08x}",
+                           f"{detail['high']:08x}")
         script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000006",
                        "00000007")
         script.poll(status, cases.STATE_INACTIVE, cases.STATUS_STATE | cases.STATUS_STOPPING,
@@ -1008,6 +1015,7 @@ class Writer:
         script, at = self.script, step.at
         searches = step.detail["searches"]
         self.wait(at)
+        self.head_check(at)
         for number, (config, result) in enumerate(searches):
             script.comment(f"search {number} at {at}: {config.hyp_count} hypotheses, "
                            f"{config.dopp_count} bins, capture {config.capture}")
@@ -1036,7 +1044,6 @@ class Writer:
             script.write(self.acq("CMD"), acq.CMD_ABORT)
             script.read(self.acq("STATUS"), acq.STATE_DONE, ACQ_STATUS_STATE)
             self.checks += 5
-        self.head_check(at)
 
     def step_abort(self, step):
         script = self.script
@@ -1177,10 +1184,20 @@ def write_case(case, directory):
                        "loop_updates": len(life.final["loop_log"]), "cut": life.cut,
                        "commits": [{"target": c.target, "mask": c.mask} for c in life.commits],
                        "applied": life.applied} for life in plan.lives],
-            "steps": [[step.kind, step.at] + ([step.detail["offset"]] if step.kind == "near"
-                                              else []) for step in plan.steps]}
+            "steps": [[step.kind, step.at] + step_figures(step) for step in plan.steps]}
     (directory / "case.json").write_text(json.dumps(info, indent=2) + "\n")
     return records
+
+
+def step_figures(step):
+    """Offset of a near-dump DISABLE, result records read, searches run to DONE."""
+    if step.kind == "near":
+        return [step.detail["offset"]]
+    if step.kind == "records":
+        return [len(step.detail["records"])]
+    if step.kind == "acq_done":
+        return [len(step.detail["searches"])]
+    return []
 
 
 def named(name, steps=CI_STEPS):
