@@ -443,8 +443,8 @@ at most, were picked from the plans of the ``make probe`` run below because
 each holds a near-dump DISABLE on each side of a dump, hardware-loop lives
 with loop updates, an ARM, a search to DONE followed by a search of the held
 snapshot, and a records step that reads result records. With
-``probe_early_run`` the five rows take PROBE_CI_CPU s of processor time,
-model cases included.
+``probe_early_run`` the five rows took 46 s of processor time in the last
+run of ``make test_top TB_ONLY='^probe_'``, model cases included.
 
 ``make probe`` (outside CI) runs ``SEEDS`` seeds (200 unless given) from
 ``FIRST_SEED`` (1000 unless given) on both builds (``PROBE_BUILDS`` to
@@ -459,15 +459,26 @@ FIRST_SEED=2000`` passed all 200 runs in 25.1 minutes, and ``make probe
 SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in 12.4 minutes.
 
 The last run of ``make probe``, with every draw of this section, gave the
-results below. It took PROBE_WALL minutes of wall time on two cores of a
-machine shared with other jobs.
+results below. It took 2,264 s of wall time on two cores of a machine shared
+with other jobs, and the simulations took 2,400 s of processor time. An
+earlier run of the same seeds failed one run (seed 1154, small build), in
+which a done step read ``HEAD_L1`` after a search of the held snapshot and
+found it past the step's range. The step now reads it before its searches,
+and the next step keeps clear of them.
 
 .. table:: Last run of make probe
 
    ============ ===== ==== ====== ======
    Seeds        Build Runs Passed Failed
    ============ ===== ==== ====== ======
-PROBE_ROWS
+   1000 to 1049 large 50   50     0
+   1000 to 1049 small 50   50     0
+   1050 to 1099 large 50   50     0
+   1050 to 1099 small 50   50     0
+   1100 to 1149 large 50   50     0
+   1100 to 1149 small 50   50     0
+   1150 to 1199 large 50   50     0
+   1150 to 1199 small 50   50     0
    ============ ===== ==== ====== ======
 
 The plans of that run drew the steps and lives counted below.
@@ -487,7 +498,7 @@ The plans of that run drew the steps and lives counted below.
    searches of a held snapshot              35       40
    records steps                            336      305
    result records read during the run       304      175
-   measurement record re-reads              258      256
+   records steps that re-read the last ARM  258      256
    ======================================== ======== ========
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
