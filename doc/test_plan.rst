@@ -488,8 +488,7 @@ The plans of that run drew the steps and lives counted below.
    ======================================== ======== ========
    Draw                                     large    small
    ======================================== ======== ========
-   near-dump DISABLE at an offset of 0 or   107      91
-   less
+   near-dump DISABLE at offset 0 or less    107      91
    near-dump DISABLE at a positive offset   103      86
    DISABLE away from any dump               238      207
    hardware-loop lives, of all lives        530/1398 395/1102
