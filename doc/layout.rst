@@ -79,7 +79,11 @@ addition to those of the synthesis flow (synthesis results, section 2).
                                 (``TNS_END_PERCENT = 5``), no last-gasp pass
    Incremental repair           skipped in global routing
                                 (``SKIP_INCREMENTAL_REPAIR = 1``)
-   Cores                        4 (``NUM_CORES``), 5 in the second engine run
+   Repair margins               20 ps setup, 60 ps hold
+                                (``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``)
+   Port delays after the tree   from a flop clock pin (``PRE_CTS_TCL``, section 3)
+   Cores                        4 (``NUM_CORES``), 5 in the second and third
+                                engine runs
    ============================ =================================================
 
 The repair limits keep the run time bounded, because a boundary path that
@@ -197,19 +201,23 @@ tree step and the routed netlist.
 4. Results
 ==========
 
-The engine has been laid out twice. The first run used the general port share
-of section 3 on every port and the register-file macros of the accumulator
-start values. It reached the clock tree with a setup WNS of -571 ps on the
-feedthrough of section 3 and +351 ps register to register, and its detailed
-routing was stopped at its third iteration. The second run of ``make pnr
-BLOCK=engine`` used the agreed port budgets, no setup repair limit after the
-clock tree, the flip-flop start values of section 6 and five cores, and it
-was routed to the end with no DRC or antenna violation. The scheduler and
-the acquisition unit have not been laid out. The figures below are those
-that ``make pnr`` printed for the routed engine, timed by OpenSTA on the
-routed netlist with its extracted parasitics.
+The engine has been laid out three times. The first run used the general
+port share of section 3 on every port and the register-file macros of the
+accumulator start values. It reached the clock tree with a setup WNS of -571
+ps on the feedthrough of section 3 and +351 ps register to register, and its
+detailed routing was stopped at its third iteration. The second run of
+``make pnr BLOCK=engine`` used the agreed budgets of the stop mask and the
+RAM ports, the fixed 300 ps port model, no setup repair limit after the
+clock tree, the flip-flop start values of section 6 and five cores. The
+third run adds the register-driven budgets of ``meas_sample`` and
+``visit_start_rate``, times the ports from the block's own tree (section 3)
+and repairs with the margins of section 2. The figures of the routed runs
+below are those that ``make pnr`` printed, timed by OpenSTA on the routed
+netlist with its extracted parasitics.
 
-.. table:: Engine block, routed
+THIRD_RUN_TABLE
+
+.. table:: Engine block, second run, routed
 
    =============================== ============== ==================
    Figure                          Engine         Target
@@ -231,42 +239,23 @@ routed netlist with its extracted parasitics.
    Antenna violations              0              0
    =============================== ============== ==================
 
-Every path that misses setup starts at an input port on the general share
-of 933 ps: 16 from ``meas_sample`` into the measurement latch's code block
-register (``u_meas_latch.code_blk``, 18 levels) and 11 from
-``visit_start_rate`` into the visit setup's carrier register
-(``u_setup.carr_low``), worst -87.4 ps. Register-to-register and
-register-to-output paths meet the clock with 99 ps to spare. The hold misses
-at BC are on register-to-output paths such as ``dump_data_vals``, whose
-minimum output delay of -250 ps stands for the 300 ps clock insertion of the
-receiving block, so the port must hold its value for 250 ps after the clock.
-Both misses are budget misses at the boundary: the setup paths need a larger
-share than 734 ps inside the engine or a register at the port, and the hold
-paths need the top's clock insertion to be balanced as section 3 assumes, or
-hold buffers on the ports. After the clock tree the same run missed setup by
-0.7 ps at one endpoint and met hold with +13.1 ps.
+In the second run every path that missed setup started at an input port on
+the general share of 933 ps: 16 from ``meas_sample`` into the measurement
+latch's code block register (``u_meas_latch.code_blk``, 18 levels) and 11
+from ``visit_start_rate`` into the visit setup's carrier register
+(``u_setup.carr_low``). The hold misses at BC were on register-to-output
+paths such as ``dump_data_vals``, timed against the fixed 300 ps insertion
+that the earlier port model assumed (section 3).
 
-The step times and peak memory of the routed run are listed below. The
-machine was shared with seven other jobs, at a load average of 24 to 35 on
-eight cores until detailed routing began.
-
-.. table:: Engine run time and memory by step, routed run
-
-   ======================== ========== ============
-   Step                     Time (s)   Peak memory
-   ======================== ========== ============
-   Synthesis                241        0.4 GB
-   Floorplan and macros     176        0.5 GB
-   Global placement         807        1.1 GB
-   Resizing                 379        0.7 GB
-   Detailed placement       624        0.9 GB
-   Clock tree               374        1.0 GB
-   Global routing           3,061      1.5 GB
-   Detailed routing         5,637      17.0 GB
-   Fill, merge and report   433        1.9 GB
-   Abstract                 317        1.1 GB
-   Total                    12,049     17.0 GB
-   ======================== ========== ============
+The scheduler was started at the small build's size
+(``make pnr BLOCK=sched_small``, 37,638 cells and 12 macros after
+synthesis), because at the large build's size it has 67,236 cells and 13
+macros, and the engine's detailed routing took the machine's memory. Its
+first start stopped at the clock tree step on an error in the port script
+(since fixed), and its later starts were stopped before detailed routing
+could begin, to leave the machine to the engine's routing. Its clock tree,
+built in the first start, had a mean insertion of 472.7 ps. The acquisition
+unit has not been laid out.
 
 5. Acquisition area by sub-unit
 ===============================
@@ -348,14 +337,13 @@ with the flip-flops.
 
 The following has not been run, and this document gives no figure for it:
 
-- a second routed run of the engine with wider budgets on the failing
-  inputs or registers at those ports
-- the layout of the scheduler and of the acquisition unit, whole or unit by
-  unit
+- the layout of the scheduler to the end, at either size, and of the
+  acquisition unit, whole or unit by unit
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
-  hardened (loop assist, measurement, host, ingest, dump and code RAM)
+  hardened (loop assist, measurement, host, ingest, dump and code RAM), so
+  the agreed budgets and the crossing constraints are shown before
+  placement only
 - the gate-level runs of a routed netlist (``make gls`` with
-  ``GLS_NETLIST``), because no block is routed. The synthesized netlist of
-  the large build passes them, as section 6 of the synthesis results
-  describes.
+  ``GLS_NETLIST``). The synthesized netlist of the large build passes them,
+  as section 6 of the synthesis results describes.
