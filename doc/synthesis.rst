@@ -18,9 +18,9 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run was held to three cores of a shared machine with a load average of about
-28 and took 67 minutes, in which the synthesis of the large build used
-18 minutes of processor time and 1.3 GB. It writes every
+run, on commit 3aecd06, was held to three cores of a shared machine with a
+load average of about 17 and took 67 minutes, in which the synthesis of the
+large build used 17.5 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run, when a report cannot be parsed, or
@@ -60,14 +60,9 @@ without clock latency (``set_max_delay -ignore_clock_latency``), which bounds
 the data words as well as the pointer bits, and hold is not checked across
 the crossing. No other timing exception is set.
 
-The crossing constraints and the ADC clock at half the core clock were
-added after the figures of section 3 were measured. They were timed with
-``syn/sta.tcl`` on the large netlist of that ``make synth`` run only: the
-worst ADC-domain path has +1,863 ps, the worst path from the ADC domain into
-the core +1,381 ps (a FIFO word into the ingest's read register), the worst
-path from the core into the ADC domain +1,511 ps (a read pointer bit into
-its synchronizer), and the core paths are unchanged. The large-32 and small
-netlists were not timed with them.
+``make synth`` times both crossings and the ADC domain in every build and
+fails when one of them has negative slack or is not timed. Section 3 gives
+the figures.
 
 Timing is measured by OpenSTA (``syn/sta.tcl``) on the netlist that Yosys
 writes, with the WC libraries of the flow and the macro libraries. Clocks are
@@ -77,55 +72,68 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on the RTL of release 1.0
-with every unit in place.
+The figures below were measured by ``make synth`` on commit 3aecd06, the
+final RTL of release 1.0, with every unit in place.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            206,200   189,847   156,307
-   Flip-flops                       28,260    27,258    22,722
+   Cells                            204,531   190,603   155,308
+   Flip-flops                       28,264    27,262    22,726
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,485    70,406    49,313
-   Worst setup slack on ``clk``     +456 ps   +497 ps   +530 ps   250 ps or more
+   Chip area from Yosys (um2)       72,309    70,435    49,203
+   Worst setup slack on ``clk``     +431 ps   +458 ps   +398 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
+   ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
+   ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
+   ``adc_clk`` domain               +1,886 ps +1,886 ps +1,898 ps 0 ps or more
+   Worst hold slack, no clock tree  +47 ps    --        --
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (28,260 - 27,258) / 32 = 31.3, against
+The flip-flops per added channel are (28,264 - 27,262) / 32 = 31.3, against
 a limit of 32. The status flip-flops of the scheduler, the selection tree, the
 result flags and the measurement unit's pending flag make up that cost.
 
+The worst crossing path into the core is a FIFO word into the ingest's read
+register (``u_ingest.raw_q``). Out of the core it is a Gray pointer bit of a
+band FIFO into its synchronizer, and the worst path inside the ADC domain has
+over 1.8 ns left in every build.
+
 The table below gives the cells and flip-flops of each unit of the large
 build. A cell is counted in the unit of the register or macro it feeds, so
-the cell figures are estimates. The previous release is given for
-comparison.
+the cell figures are estimates. The earlier run of release 1.0, made before
+its last RTL changes, is given for comparison.
 
 .. table:: Cells and flip-flops per unit, large build
 
-   ============== ======== =========== ================ ===================
-   Unit           Cells    Flip-flops  Cells, previous  Flip-flops, previous
-   ============== ======== =========== ================ ===================
-   ``u_sched``    68,765   9,214       50,993           4,959
-   ``u_acq``      57,334   8,011       68,062           8,136
-   ``u_engine``   49,518   8,077       44,931           6,925
-   ``u_loop``     14,313   1,543       14,354           1,544
-   ``u_meas``     7,621    291         7,787            263
-   ``u_host``     3,245    184         3,315            184
-   ``u_ingest``   2,910    639         2,913            639
-   ``u_dump``     2,018    284         2,022            283
-   ``u_code_ram`` 476      17          453              12
-   ============== ======== =========== ================ ===================
+   ============== ======== =========== =============== ===================
+   Unit           Cells    Flip-flops  Cells, earlier  Flip-flops, earlier
+   ============== ======== =========== =============== ===================
+   ``u_sched``    67,675   9,214       68,765          9,214
+   ``u_acq``      57,139   8,011       57,334          8,011
+   ``u_engine``   49,698   8,077       49,518          8,077
+   ``u_loop``     14,174   1,543       14,313          1,543
+   ``u_meas``     7,169    291         7,621           291
+   ``u_host``     3,242    184         3,245           184
+   ``u_ingest``   2,927    643         2,910           639
+   ``u_dump``     2,018    284         2,018           284
+   ``u_code_ram`` 489      17          476             17
+   ============== ======== =========== =============== ===================
+
+Only the ingest unit changed its flip-flops, by four. Its band FIFO words now
+sit behind the register-file wrapper ``wb_regfile_2clk``, and its overflow
+report crosses as a request and an acknowledge. The units whose own RTL did
+not change (acquisition, engine, loop, measurement, results and code RAM)
+moved by up to 452 cells, which is how far the mapper's area recovery varies
+from run to run.
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
-accumulator start values (3 rows of 288 bits) are flip-flop arrays again,
-because they take less placed area that way than as 26 register-file macros
-with their halos (``doc/layout.rst``, section 6). They account for the growth
-of both units and for the 24 fewer macros. The acquisition unit lost 10,700
-cells with its rebuilt replica delay lines, in which each tap takes the
-previous tap's history and shifts it once.
+accumulator start values (3 rows of 288 bits) are flip-flop arrays, because
+they take less placed area that way than as 26 register-file macros with
+their halos (Whitebeam-GNSS Layout Results, section 6).
 
 4. Channel banks
 ================
@@ -169,26 +177,37 @@ scheduler's selection root (now followed by a candidate and an issue
 register, section 5.3 of the interface specification), the worst-lag compare
 and the channel register checks, the code and carrier NCO measurement adds of
 the engine, and the acquisition unit's NCOs, multiplies, power sums and head
-compares. The five worst endpoint groups of the large build are listed
-below.
+compares. The five worst endpoint groups on ``clk`` of the large build are
+listed below, with the worst of the small build after them.
 
-.. table:: Worst paths, large build
+.. table:: Worst paths on ``clk``
 
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +456 ps  23    data code window to the code RAM enable
-   +483 ps  17    dump channel of the accumulators to the tracking
-                  results RAM read address
-   +504 ps  22    CORDIC step count to the CORDIC y register
-   +505 ps  22    scheduler head copy to the selection tree stage 1
-   +506 ps  21    acquisition I square to the power sum, low half
+   +431 ps  24    large: acquisition last hypothesis register to the
+                  span register
+   +444 ps  15    large: ``HADDR`` input to the AHB read data register
+   +454 ps  27    large: measurement row select to the written flags
+   +464 ps  25    large: scheduler head copy to the selection tree
+                  stage 1
+   +465 ps  25    large: engine setup channel to the data code window
+   +398 ps  25    small: carry through the engine's accumulator
+                  final state, bit 96 to bit 118
+   +420 ps  25    small: acquisition noncoherent count to the K N
+                  register
    ======== ===== ====================================================
 
-The code RAM enable path now also carries the fill's forced slot. The mapper
-recovers area on every path that is not critical, so a single long path
-anywhere in the design lengthens the others, and a change to any unit should
-be judged by a run of the whole design.
+The worst paths differ from those of the earlier run (+456 ps from the data
+code window to the code RAM enable in the large build) although those units
+did not change. The mapper recovers area on every path that is not critical,
+so a single long path anywhere in the design lengthens the others, and a
+change to any unit should be judged by a run of the whole design.
+
+The table of the five worst endpoint groups in ``build/syn_report.txt``
+lists the crossing paths first, because their ``set_max_delay`` group is
+sorted apart from the clock's own group. The table above was sorted by slack
+from ``build/syn_<build>/sta/paths.tsv``.
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any path misses the clock.
