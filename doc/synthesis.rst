@@ -227,9 +227,12 @@ netlist or cell model, a build error, a time-out, a record that differs from
 the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
-``make gls_top``. The figures of this section were measured by ``make gls``
-on the netlist of release 1.0, in which the write-back buffer and the
-accumulator start values are flip-flops.
+``make gls_top``. The reset from X (section 6.3) was repeated by
+``make gls_reset`` on the netlist of commit 3aecd06. The top-level runs of
+section 6.2 were measured by ``make gls`` on the netlist of an earlier
+commit of release 1.0, before the band FIFO words moved into
+``wb_regfile_2clk`` and the overflow report became a request and an
+acknowledge, and they have not been repeated on the final netlist.
 
 6.1 Macro models
 ----------------
@@ -333,20 +336,21 @@ The control outputs of section 2 of the interface specification are
 ``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
 checked as well, because section 3.2 requires it to be zero while ``rst_n``
 is low and it comes from a register with a reset. The figures below were
-measured by ``make gls_reset``, as part of ``make gls``, on the netlist of
-release 1.0 and on a shared machine with a load average of about 25.
+measured by ``make gls_reset`` on the netlist of commit 3aecd06, on three
+cores of a shared machine with a load average of about 17.
 
 .. table:: Reset from X in Icarus
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Compile (``iverilog``)         71 s         2.0 GB
-   Run (``vvp``)                  117 s        0.7 GB       pass
+   Compile (``iverilog``)         90 s         2.1 GB
+   Run (``vvp``)                  154 s        0.7 GB       pass
    ============================== ============ ============ ======
 
 A run of a copy of the testbench that never asserts either reset ends with
-every output X and fails, so the check can fail. A copy that releases
+every output X and fails, so the check can fail. Both copies were run on the
+earlier netlist. A copy that releases
 ``rst_n`` after a single ``clk`` edge also leaves every output known, so the
 256 cycles are a margin and not the minimum.
 
@@ -355,8 +359,10 @@ every output X and fails, so the check can fail. A copy that releases
 
 The following has not been run, and the figures above say nothing about it:
 
-- routing, DRC and antenna checks and routed timing at WC and BC of any
-  block, and the layout of the scheduler, the acquisition unit and the top
-  (``make pnr``, whose engine run reached the clock tree, ``doc/layout.rst``)
+- the layout of the scheduler, the acquisition unit and the top, and routed
+  timing of anything but the engine block (Whitebeam-GNSS Layout Results,
+  section 4)
+- the top-level gate-level runs of section 6.2 on the netlist of commit
+  3aecd06
 - gate-level runs of the small build, of a routed netlist and of any other
   top-level test
