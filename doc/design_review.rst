@@ -162,12 +162,12 @@ README.
          channel retires left STOPPING set on the           same cycle.
          inactive channel, and a later ENABLE
          retired it again at once.
-   CR-14 The FIFO data words cross from           moderate  Every path between the clocks gets one   Closed before placement: timed with
-         ``adc_clk`` to ``clk`` without a timed             core period without clock latency, and   ``syn/sta.tcl`` on the large netlist of
-         path, and the constraints time the ADC             the ADC clock is timed at half the core  ``make synth`` (+1,381 ps into the core,
-         domain at 45 MHz although the                      clock (``syn/constraint.sdc``).          +1,511 ps out of it, +1,863 ps in the
-         specification allows half the core                                                          ADC domain). No layout of the top has
-         clock.                                                                                      been run with it.
+   CR-14 The FIFO data words cross from           moderate  Every path between the clocks gets one   Closed before placement: ``make synth``
+         ``adc_clk`` to ``clk`` without a timed             core period without clock latency, and   times both crossings and the ADC domain
+         path, and the constraints time the ADC             the ADC clock is timed at half the core  in every build (+1,381 ps into the core,
+         domain at 45 MHz although the                      clock (``syn/constraint.sdc``).          +1,511 ps out of it, at least +1,886 ps
+         specification allows half the core                                                          in the ADC domain, commit 3aecd06). No
+         clock.                                                                                      layout of the top has been run with it.
    CR-15 The scheduler's stop mask reaches the    moderate  Budgets agreed between the blocks in     Closed for the engine: routed with
          sample ring's read enable through the              ``syn/blocks/block.sdc``. The stop mask  these budgets, the feedthrough from
          engine in one cycle, which no boundary             leaves the scheduler straight from its   ``visit_stop_mask`` to ``ring_rd_en``

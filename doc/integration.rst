@@ -483,8 +483,9 @@ only while the data path is shorter than that. The bits of a Gray pointer
 likewise need a skew below one period of the receiving clock. The maximum
 delay of one ``clk`` period between the clocks (section 6.1) bounds both, and
 the chip's own constraints must keep a bound of at most that. Before
-placement the worst crossing path of the large build has +1,381 ps against
-it (synthesis results, section 2).
+placement the worst crossing path has +1,381 ps against it in every build,
+measured by ``make synth`` on commit 3aecd06 (Whitebeam-GNSS Synthesis
+Results, section 3).
 
 6.4 Hardened blocks
 -------------------
