@@ -856,7 +856,9 @@ on the loop assist of the small build (``tb_loop`` with ``+replay``), which
 compares every row write bit for bit. The target fails on a jitter ratio
 outside 1 ± 0.2, on any mismatch, on a missing write and on an update that is
 not served. ``unit_loop`` replays the first 250 updates of the same run in
-``make test``. The results are listed in the table below.
+``make test``. The results are listed in the table below. Both rows of
+``make loop_jitter`` were measured on commit 3aecd06, in 29 minutes on a
+shared machine.
 
 .. table:: Jitter and replay
 
@@ -1111,7 +1113,9 @@ with no signal. The rates are defined as follows.
 * A false alarm is a search with no signal whose peak power is at least twice
   the second peak power.
 
-The rates of the last run are listed in the table below.
+The rates of the last run, on commit 3aecd06, are listed in the table
+below. The model changed since the run before it only in cases that this
+grid does not use, and the rates came out the same.
 
 .. table:: Detection and false-alarm rates of the model
 
