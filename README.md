@@ -132,27 +132,27 @@ configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 
 ## Measured results
 
-Every figure below was measured on the RTL of release 1.0. The runs outside
-CI (`make synth`, `make gls`, `make accept`, `make loop_jitter`, `make
-unit_acq_full`, `make coverage`) were made before the last RTL changes,
-which moved the start block check of a refused ENABLE to its place in the
-cause order, put the words of each band FIFO behind the register-file
-wrapper `wb_regfile_2clk`, refuse `RUN` during the start-up handshake and
-return the written state of `IF_L1`, `IF_L5` and `WORST_LAG` to a read in
-the write's data phase, and they were not repeated after them. A figure
-taken from the model rather than the RTL says so.
+Every figure below was measured on the RTL of release 1.0. The rows that
+name commit 3aecd06 were measured on the final RTL of the release. The other
+rows were measured before its last RTL changes, which moved the start block
+check of a refused ENABLE to its place in the cause order, put the words of
+each band FIFO behind the register-file wrapper `wb_regfile_2clk`, refuse
+`RUN` during the start-up handshake, return the written state of `IF_L1`,
+`IF_L5` and `WORST_LAG` to a read in the write's data phase and report a FIFO
+overflow as a request and an acknowledge, and they say so. A figure taken
+from the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 670 passed, 0 failed, 1 known failure (`probe_early_run`) | all pass | `make test` |
+| Top-level and unit tests, proofs | 670 passed, 0 failed, 1 known failure (`probe_early_run`), before the last RTL changes; `dv/known_issues.txt` now lists no test | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
 | Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept` (outside CI, about 49 minutes of processor time) |
 | Pull-in from a 50 Hz carrier offset on L1 C/A | frequency error below 2 Hz after 60 ms; after 300 ms 0.87 Hz, 3.9 degrees, 0.021 chips; the 20 ms short form passes its bounds. The 300 ms run was not repeated on release 1.0 | lock bounds of the test plan | `make pull_in` (outside CI), `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
-| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter` (outside CI) |
-| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect` (outside CI) |
+| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 3aecd06 (outside CI) |
+| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 3aecd06 (outside CI) |
 | Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full` (outside CI) |
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
@@ -161,14 +161,14 @@ taken from the model rather than the RTL says so.
 | Measurement record word read wait states | 8 by design, at most 5 seen | a constant | `make test` (`unit_meas`, `meas_scan_margin`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +456 ps large, +497 ps large-32, +530 ps small, no endpoint under 250 ps | 250 ps or more | `make synth` |
-| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core, +1,511 ps out of it, +1,863 ps inside the ADC domain, large build only | 0 ps or more | `syn/sta.tcl` on the large netlist of `make synth` |
-| Flip-flops per added channel | 31.3 (28,260 at 64 channels, 27,258 at 32) | at most 32 | `make synth` |
-| Cells and macros | 206,200 cells and 49 macros large, 189,847 and 49 large-32, 156,307 and 37 small | | `make synth` |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +431 ps large, +458 ps large-32, +398 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 3aecd06 |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,886 ps inside the ADC domain in the large and large-32 builds, +1,898 ps in the small build | 0 ps or more | `make synth`, commit 3aecd06 |
+| Flip-flops per added channel | 31.3 (28,264 at 64 channels, 27,262 at 32) | at most 32 | `make synth`, commit 3aecd06 |
+| Cells and macros | 204,531 cells and 49 macros large, 190,603 and 49 large-32, 155,308 and 37 small | | `make synth`, commit 3aecd06 |
 | Layout of the engine block with the agreed port budgets, routed | setup WNS -87.4 ps at WC (27 endpoints, all from the `meas_sample` and `visit_start_rate` inputs; +99.2 ps register to register), hold WNS -45.0 ps at BC on register-to-output paths, 0 DRC and 0 antenna violations, skew 38 ps, 57,021 cells, no macros, 17.0 GB peak, 3.3 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
-| Gate-level runs of the synthesized large netlist | `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks); reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known | pass | `make gls` (outside CI, build 38 minutes and 4.4 GB) |
+| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) on the netlist of an earlier commit, not repeated on the final netlist | pass | `make gls_reset`, commit 3aecd06 (outside CI); `make gls` on the earlier netlist (build 38 minutes and 4.4 GB) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
-| Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason | 90 % lines and branches | `make coverage` (outside CI) |
+| Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason; measured before the last RTL changes and not repeated on the final RTL | 90 % lines and branches | `make coverage` (outside CI) |
 | Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case, `probe_early_run`, kept in `make test` | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 3 waived as equivalent by reading (M09, M69, M84) | every row | `make mutants-ci` (in `.ci/run`) |
 | CI on 2 cores | 43.5 minutes on a clean clone with an empty HOME: lint 0.5, elab 0.3, test 29.9 and mutants 12.8, pinned to two cores beside a layout run on five others | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
@@ -192,8 +192,8 @@ These are the open items of release 1.0, a line and a reason each.
    of logic from their macros) hold only while the top keeps those far sides
    as they are. The top has not been assembled to show it.
 3. The clock-crossing constraints and the ADC clock at half the core clock
-   were timed on the large netlist only, before placement. The large-32 and
-   small netlists were not timed with them.
+   have been timed only before placement, on the netlists of `make synth`.
+   No layout of the top has been run with them.
 4. The acquisition unit is still larger than the tracking engine, although
    the rebuilt delay line took 11,162 cells out.
 5. The code window budget of the engine against the host and fill slots at
@@ -203,7 +203,8 @@ These are the open items of release 1.0, a line and a reason each.
    refusal pattern.
 6. Coverage was measured before the enable cause order fix and before the
    unit test of the write-only `CMD` and `COMMIT` reads was added, so the
-   report still lists those reads as not covered. 21 covergroup bins are not
+   report still lists those reads as not covered. `make coverage` has not
+   been run on the final RTL of the release. 21 covergroup bins are not
    hit (test plan, section 6.6), among them an ENABLE or COMMIT to a stopping
    channel, a commit target one block after the dump block and an ADC FIFO
    overflow at the top level. The top-level build has no toggle coverage.
