@@ -23,8 +23,12 @@ load average of about 17 and took 67 minutes, in which the synthesis of the
 large build used 17.5 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
-The target fails when a step cannot run, when a report cannot be parsed, or
-when a target below is missed.
+The target fails when a step cannot run or a report cannot be parsed, and
+when a path on ``clk`` has negative slack, a crossing or the ADC domain has
+negative slack or is not timed, a latch is found, a channel bank is not
+built from 64-deep macros or an added channel costs more than 32
+flip-flops. The 250 ps margin is not a failure of the target. It is read
+from the list of endpoints under 250 ps that the report prints.
 
 2. Flow settings
 ================
