@@ -139,8 +139,8 @@ check of a refused ENABLE to its place in the cause order, put the words of
 each band FIFO behind the register-file wrapper `wb_regfile_2clk`, refuse
 `RUN` during the start-up handshake, return the written state of `IF_L1`,
 `IF_L5` and `WORST_LAG` to a read in the write's data phase and report a FIFO
-overflow as a request and an acknowledge, and they say so. A figure taken
-from the model rather than the RTL says so.
+overflow as a request and an acknowledge. A figure taken from the model
+rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
