@@ -18,13 +18,17 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run was held to three cores of a shared machine with a load average of about
-28 and took 67 minutes, in which the synthesis of the large build used
-18 minutes of processor time and 1.3 GB. It writes every
+run, on commit 3aecd06, was held to three cores of a shared machine with a
+load average of about 17 and took 67 minutes, in which the synthesis of the
+large build used 17.5 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
-The target fails when a step cannot run, when a report cannot be parsed, or
-when a target below is missed.
+The target fails when a step cannot run or a report cannot be parsed, and
+when a path on ``clk`` has negative slack, a crossing or the ADC domain has
+negative slack or is not timed, a latch is found, a channel bank is not
+built from 64-deep macros or an added channel costs more than 32
+flip-flops. The 250 ps margin is not a failure of the target. It is read
+from the list of endpoints under 250 ps that the report prints.
 
 2. Flow settings
 ================
@@ -60,14 +64,9 @@ without clock latency (``set_max_delay -ignore_clock_latency``), which bounds
 the data words as well as the pointer bits, and hold is not checked across
 the crossing. No other timing exception is set.
 
-The crossing constraints and the ADC clock at half the core clock were
-added after the figures of section 3 were measured. They were timed with
-``syn/sta.tcl`` on the large netlist of that ``make synth`` run only: the
-worst ADC-domain path has +1,863 ps, the worst path from the ADC domain into
-the core +1,381 ps (a FIFO word into the ingest's read register), the worst
-path from the core into the ADC domain +1,511 ps (a read pointer bit into
-its synchronizer), and the core paths are unchanged. The large-32 and small
-netlists were not timed with them.
+``make synth`` times both crossings and the ADC domain in every build and
+fails when one of them has negative slack or is not timed. Section 3 gives
+the figures.
 
 Timing is measured by OpenSTA (``syn/sta.tcl``) on the netlist that Yosys
 writes, with the WC libraries of the flow and the macro libraries. Clocks are
@@ -77,55 +76,68 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on the RTL of release 1.0
-with every unit in place.
+The figures below were measured by ``make synth`` on commit 3aecd06, the
+final RTL of release 1.0, with every unit in place.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            206,200   189,847   156,307
-   Flip-flops                       28,260    27,258    22,722
+   Cells                            204,531   190,603   155,308
+   Flip-flops                       28,264    27,262    22,726
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,485    70,406    49,313
-   Worst setup slack on ``clk``     +456 ps   +497 ps   +530 ps   250 ps or more
+   Chip area from Yosys (um2)       72,309    70,435    49,203
+   Worst setup slack on ``clk``     +431 ps   +458 ps   +398 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
+   ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
+   ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
+   ``adc_clk`` domain               +1,886 ps +1,886 ps +1,898 ps 0 ps or more
+   Worst hold slack, no clock tree  +47 ps    --        --
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (28,260 - 27,258) / 32 = 31.3, against
+The flip-flops per added channel are (28,264 - 27,262) / 32 = 31.3, against
 a limit of 32. The status flip-flops of the scheduler, the selection tree, the
 result flags and the measurement unit's pending flag make up that cost.
 
+The worst crossing path into the core is a FIFO word into the ingest's read
+register (``u_ingest.raw_q``). Out of the core it is a Gray pointer bit of a
+band FIFO into its synchronizer, and the worst path inside the ADC domain has
+over 1.8 ns left in every build.
+
 The table below gives the cells and flip-flops of each unit of the large
 build. A cell is counted in the unit of the register or macro it feeds, so
-the cell figures are estimates. The previous release is given for
-comparison.
+the cell figures are estimates. The earlier run of release 1.0, made before
+its last RTL changes, is given for comparison.
 
 .. table:: Cells and flip-flops per unit, large build
 
-   ============== ======== =========== ================ ===================
-   Unit           Cells    Flip-flops  Cells, previous  Flip-flops, previous
-   ============== ======== =========== ================ ===================
-   ``u_sched``    68,765   9,214       50,993           4,959
-   ``u_acq``      57,334   8,011       68,062           8,136
-   ``u_engine``   49,518   8,077       44,931           6,925
-   ``u_loop``     14,313   1,543       14,354           1,544
-   ``u_meas``     7,621    291         7,787            263
-   ``u_host``     3,245    184         3,315            184
-   ``u_ingest``   2,910    639         2,913            639
-   ``u_dump``     2,018    284         2,022            283
-   ``u_code_ram`` 476      17          453              12
-   ============== ======== =========== ================ ===================
+   ============== ======== =========== =============== ===================
+   Unit           Cells    Flip-flops  Cells, earlier  Flip-flops, earlier
+   ============== ======== =========== =============== ===================
+   ``u_sched``    67,675   9,214       68,765          9,214
+   ``u_acq``      57,139   8,011       57,334          8,011
+   ``u_engine``   49,698   8,077       49,518          8,077
+   ``u_loop``     14,174   1,543       14,313          1,543
+   ``u_meas``     7,169    291         7,621           291
+   ``u_host``     3,242    184         3,245           184
+   ``u_ingest``   2,927    643         2,910           639
+   ``u_dump``     2,018    284         2,018           284
+   ``u_code_ram`` 489      17          476             17
+   ============== ======== =========== =============== ===================
+
+Only the ingest unit changed its flip-flops, by four. Its band FIFO words now
+sit behind the register-file wrapper ``wb_regfile_2clk``, and its overflow
+report crosses as a request and an acknowledge. The units whose own RTL did
+not change (acquisition, engine, loop, measurement, results and code RAM)
+moved by up to 452 cells, which is how far the mapper's area recovery varies
+from run to run.
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
-accumulator start values (3 rows of 288 bits) are flip-flop arrays again,
-because they take less placed area that way than as 26 register-file macros
-with their halos (``doc/layout.rst``, section 6). They account for the growth
-of both units and for the 24 fewer macros. The acquisition unit lost 10,700
-cells with its rebuilt replica delay lines, in which each tap takes the
-previous tap's history and shifts it once.
+accumulator start values (3 rows of 288 bits) are flip-flop arrays, because
+they take less placed area that way than as 26 register-file macros with
+their halos (Whitebeam-GNSS Layout Results, section 6).
 
 4. Channel banks
 ================
@@ -169,26 +181,37 @@ scheduler's selection root (now followed by a candidate and an issue
 register, section 5.3 of the interface specification), the worst-lag compare
 and the channel register checks, the code and carrier NCO measurement adds of
 the engine, and the acquisition unit's NCOs, multiplies, power sums and head
-compares. The five worst endpoint groups of the large build are listed
-below.
+compares. The five worst endpoint groups on ``clk`` of the large build are
+listed below, with the worst of the small build after them.
 
-.. table:: Worst paths, large build
+.. table:: Worst paths on ``clk``
 
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +456 ps  23    data code window to the code RAM enable
-   +483 ps  17    dump channel of the accumulators to the tracking
-                  results RAM read address
-   +504 ps  22    CORDIC step count to the CORDIC y register
-   +505 ps  22    scheduler head copy to the selection tree stage 1
-   +506 ps  21    acquisition I square to the power sum, low half
+   +431 ps  24    large: acquisition last hypothesis register to the
+                  span register
+   +444 ps  15    large: ``HADDR`` input to the AHB read data register
+   +454 ps  27    large: measurement row select to the written flags
+   +464 ps  25    large: scheduler head copy to the selection tree
+                  stage 1
+   +465 ps  25    large: engine setup channel to the data code window
+   +398 ps  25    small: carry through the engine's accumulator
+                  final state, bit 96 to bit 118
+   +420 ps  25    small: acquisition noncoherent count to the K N
+                  register
    ======== ===== ====================================================
 
-The code RAM enable path now also carries the fill's forced slot. The mapper
-recovers area on every path that is not critical, so a single long path
-anywhere in the design lengthens the others, and a change to any unit should
-be judged by a run of the whole design.
+The worst paths differ from those of the earlier run (+456 ps from the data
+code window to the code RAM enable in the large build) although those units
+did not change. The mapper recovers area on every path that is not critical,
+so a single long path anywhere in the design lengthens the others, and a
+change to any unit should be judged by a run of the whole design.
+
+The table of the five worst endpoint groups in ``build/syn_report.txt``
+lists the crossing paths first, because their ``set_max_delay`` group is
+sorted apart from the clock's own group. The table above was sorted by slack
+from ``build/syn_<build>/sta/paths.tsv``.
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any path misses the clock.
@@ -208,9 +231,12 @@ netlist or cell model, a build error, a time-out, a record that differs from
 the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
-``make gls_top``. The figures of this section were measured by ``make gls``
-on the netlist of release 1.0, in which the write-back buffer and the
-accumulator start values are flip-flops.
+``make gls_top``. The reset from X (section 6.3) was repeated by
+``make gls_reset`` on the netlist of commit 3aecd06. The top-level runs of
+section 6.2 were measured by ``make gls`` on the netlist of an earlier
+commit of release 1.0, before the band FIFO words moved into
+``wb_regfile_2clk`` and the overflow report became a request and an
+acknowledge, and they have not been repeated on the final netlist.
 
 6.1 Macro models
 ----------------
@@ -314,20 +340,21 @@ The control outputs of section 2 of the interface specification are
 ``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
 checked as well, because section 3.2 requires it to be zero while ``rst_n``
 is low and it comes from a register with a reset. The figures below were
-measured by ``make gls_reset``, as part of ``make gls``, on the netlist of
-release 1.0 and on a shared machine with a load average of about 25.
+measured by ``make gls_reset`` on the netlist of commit 3aecd06, on three
+cores of a shared machine with a load average of about 17.
 
 .. table:: Reset from X in Icarus
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Compile (``iverilog``)         71 s         2.0 GB
-   Run (``vvp``)                  117 s        0.7 GB       pass
+   Compile (``iverilog``)         90 s         2.1 GB
+   Run (``vvp``)                  154 s        0.7 GB       pass
    ============================== ============ ============ ======
 
 A run of a copy of the testbench that never asserts either reset ends with
-every output X and fails, so the check can fail. A copy that releases
+every output X and fails, so the check can fail. Both copies were run on the
+earlier netlist. A copy that releases
 ``rst_n`` after a single ``clk`` edge also leaves every output known, so the
 256 cycles are a margin and not the minimum.
 
@@ -336,8 +363,10 @@ every output X and fails, so the check can fail. A copy that releases
 
 The following has not been run, and the figures above say nothing about it:
 
-- routing, DRC and antenna checks and routed timing at WC and BC of any
-  block, and the layout of the scheduler, the acquisition unit and the top
-  (``make pnr``, whose engine run reached the clock tree, ``doc/layout.rst``)
+- the layout of the scheduler, the acquisition unit and the top, and routed
+  timing of anything but the engine block (Whitebeam-GNSS Layout Results,
+  section 4)
+- the top-level gate-level runs of section 6.2 on the netlist of commit
+  3aecd06
 - gate-level runs of the small build, of a routed netlist and of any other
   top-level test

@@ -951,7 +951,9 @@ on the loop assist of the small build (``tb_loop`` with ``+replay``), which
 compares every row write bit for bit. The target fails on a jitter ratio
 outside 1 ± 0.2, on any mismatch, on a missing write and on an update that is
 not served. ``unit_loop`` replays the first 250 updates of the same run in
-``make test``. The results are listed in the table below.
+``make test``. The results are listed in the table below. Both rows of
+``make loop_jitter`` were measured on commit 3aecd06, in 29 minutes on a
+shared machine.
 
 .. table:: Jitter and replay
 
@@ -1062,9 +1064,11 @@ section 5.3. The model's own errors are in each case's ``case.json``.
    50 Hz
    ======================== ================= ======================== =============================== ==========================
 
-The run of ``make accept`` with these checks passed with a ``WORST_LAG`` of
-65 blocks, 66 by the testbench and an engine busy fraction of 0.593, and took
-49 minutes of processor time. A run of ``loop_pull_in_20ms`` with its
+The run of ``make accept`` with these checks on commit 3aecd06 passed with a
+``WORST_LAG`` of 65 blocks, 66 by the testbench and an engine busy fraction
+of 0.593, and took about 53 minutes of processor time. Its largest errors
+were the same as those of the run before the last RTL changes. The other
+rows of the table were measured before those changes. A run of ``loop_pull_in_20ms`` with its
 frequency truth moved by 20 Hz failed on the check, as it must. ``make
 pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
 21 minutes of processor time. In the last run of the two tests by
@@ -1206,7 +1210,9 @@ with no signal. The rates are defined as follows.
 * A false alarm is a search with no signal whose peak power is at least twice
   the second peak power.
 
-The rates of the last run are listed in the table below.
+The rates of the last run, on commit 3aecd06, are listed in the table
+below. The model changed since the run before it only in cases that this
+grid does not use, and the rates came out the same.
 
 .. table:: Detection and false-alarm rates of the model
 
