@@ -505,22 +505,27 @@ closed against that budget and not against its neighbours.
    inside the driving block                         733 ps
    top-level wire                                   200 ps
    inside the receiving block                       734 ps
-   clock insertion delay at the flops of each block 300 ps
    ================================================ ========
 
-The top must balance its clock tree to the same insertion delay at every
-block, because the port delays are given from the clock at the flops of the
-neighbouring block. Some ports have an agreed budget in place of the
+Each block's port delays are given from the clock at its own flops, so the
+top must balance its clock tree to one insertion delay at the flops of every
+block, adding the insertion that each block's abstract carries at its clock
+pin. The engine's own tree has a mean insertion of 367.5 ps at WC, measured
+after its clock tree step. Some ports have an agreed budget in place of the
 733 ps share, listed below, and the top must keep its part of each.
 
-.. table:: Agreed port budgets of the engine block
+.. table:: Agreed port budgets of the engine and scheduler blocks
 
    ========================================= ========= ======================= ===============================================
    Ports                                     Direction Budget                  Top must keep
    ========================================= ========= ======================= ===============================================
-   ``visit_stop_mask``                       input     arrives 300 ps after    a direct connection from the scheduler's
-                                                       the clock               stopping register (100 ps clock to output)
-                                                                               with at most 200 ps of wire
+   ``visit_stop_mask``,                      input     arrives 300 ps after    a direct connection from the scheduler's
+   ``visit_start_rate``                                the clock               register (100 ps clock to output) with at most
+                                                                               200 ps of wire; the scheduler block drives
+                                                                               both within 100 ps of its clock
+   ``meas_sample``                           input     arrives 300 ps after    a direct connection from the measurement
+                                                       the clock               unit's ``arm_sample_q`` with at most 200 ps of
+                                                                               wire
    ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
    ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
    ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
@@ -529,5 +534,5 @@ neighbouring block. Some ports have an agreed budget in place of the
 
 The path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is
 combinational, so the stop mask budget and the ring budget together bound it
-within one cycle. The engine block has not yet been laid out with these
-budgets, so it is not shown to meet them.
+within one cycle. Whitebeam-GNSS Layout Results, section 4, gives how far the
+engine block meets these budgets after routing.

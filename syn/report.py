@@ -241,7 +241,8 @@ def analyse(work, classes):
     instances, connected = read_instances(paths["netlist"], classes)
     units = cell_units(connected)
     summary = read_summary(paths["summary"])
-    timing_paths = read_paths(paths["paths"])
+    # path groups come sorted one by one, so the worst of all are sorted here
+    timing_paths = sorted(read_paths(paths["paths"]), key=lambda row: row[0])
     near_paths = read_paths(paths["near"])
     if len(near_paths) != int(summary["near_endpoints"]):
         raise ReportError(f"{build}: {len(near_paths)} near paths listed, timing counted "
