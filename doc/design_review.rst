@@ -169,13 +169,12 @@ README.
          specification allows half the core                                                          in the ADC domain, commit 3aecd06). No
          clock.                                                                                      layout of the top has been run with it.
    CR-15 The scheduler's stop mask reaches the    moderate  Budgets agreed between the blocks in     Closed for the engine: routed with
-         sample ring's read enable through the              ``syn/blocks/block.sdc``. The stop mask  these budgets, the feedthrough from
-         engine in one cycle, which no boundary             leaves the scheduler straight from its   ``visit_stop_mask`` to ``ring_rd_en``
-         budget of the hardened blocks meets.               stopping register, 300 ps after the      has +129 ps and ``code_addr`` +154 ps
-                                                            clock, and the sample ring and code RAM  (``make pnr BLOCK=engine``, layout
-                                                            ports of the engine get 400 ps to their  results section 4). The engine's other
-                                                            macros.                                  misses are on other inputs, and the top
-                                                                                                     has not been assembled to show the far
+         sample ring's read enable through the              ``syn/blocks/block_ports.tcl``. The      these budgets and ports timed from its
+         engine in one cycle, which no boundary             stop mask and start rate leave the       own tree, the engine meets setup with
+         budget of the hardened blocks meets.               scheduler straight from its registers,   +60.8 ps at WC and hold with +48.6 ps
+                                                            300 ps after the clock, and the sample   at BC (``make pnr BLOCK=engine``,
+                                                            ring and code RAM ports of the engine    layout results section 4). The top has
+                                                            get 400 ps to their macros.              not been assembled to show the far
                                                                                                      sides.
    CR-16 An ENABLE whose rows fail the start      minor     The channel registers keep the causes    Closed. ``enable_checks`` and
          block check and also the SEC_LEN check             before START_BLK ahead of the start      ``enable_checks_small`` enable rows

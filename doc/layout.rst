@@ -215,7 +215,57 @@ and repairs with the margins of section 2. The figures of the routed runs
 below are those that ``make pnr`` printed, timed by OpenSTA on the routed
 netlist with its extracted parasitics.
 
-THIRD_RUN_TABLE
+.. table:: Engine block, third run, routed
+
+   =============================== ============== ==================
+   Figure                          Engine         Target
+   =============================== ============== ==================
+   Setup WNS at WC                 +60.8 ps       0 ps or more
+   Setup TNS at WC                 0 ps
+   Setup WNS from registers        +141.2 ps
+   Setup WNS from inputs           +60.8 ps
+   Setup WNS to outputs            +141.2 ps
+   Endpoints failing setup         0
+   Hold WNS at BC                  +48.6 ps       0 ps or more
+   Hold TNS at BC                  0 ps
+   Clock skew                      44.3 ps
+   Mean clock insertion at WC      256.0 ps
+   Cells                           62,308
+   Macros                          0
+   Utilization                     44.2%
+   Core area (um2)                 18,378.4
+   DRC violations                  0              0
+   Antenna violations              0              0
+   =============================== ============== ==================
+
+The third run meets every target of the block. After its clock tree step it
+had +40.3 ps of setup slack and +60.0 ps of hold slack, with a mean
+insertion of 367.5 ps estimated from placement, and the hold repair inserted
+5,729 buffers, most of them on short paths from inputs and to outputs that
+the 50 ps hold share and the 60 ps margin cover. After global routing it had
++9.7 ps and +47.5 ps. The routed netlist has 256.0 ps of mean insertion at
+WC, which the sign-off timing reports but does not use, because the port
+delays follow the clock pin of one flop at each corner. The run took 3.0
+hours on five cores beside other jobs, at a load average of 12 to 17 on
+eight cores, and its detailed routing peaked at 17.3 GB, as listed below.
+
+.. table:: Engine run time and memory by step, third run
+
+   ======================== ========== ============
+   Step                     Time (s)   Peak memory
+   ======================== ========== ============
+   Synthesis                241        0.4 GB
+   Floorplan and macros     143        0.5 GB
+   Global placement         681        1.1 GB
+   Resizing                 201        0.7 GB
+   Detailed placement       252        0.8 GB
+   Clock tree               355        0.9 GB
+   Global routing           1,973      1.5 GB
+   Detailed routing         5,964      17.3 GB
+   Fill, merge and report   497        1.9 GB
+   Abstract                 381        1.2 GB
+   Total                    10,687     17.3 GB
+   ======================== ========== ============
 
 .. table:: Engine block, second run, routed
 

@@ -1,8 +1,10 @@
 # Whitebeam-GNSS
 
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
-baseband in SystemVerilog. This is release 1.0, and its `ID` register reads
-0x5742_0100. One time-multiplexed correlator engine at 600 MHz serves every
+baseband in SystemVerilog. This is the candidate for release 1.0, and its
+`ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
+lays out only the engine block, which meets its targets, and not the
+scheduler, the acquisition unit or the top (known issue 1). One time-multiplexed correlator engine at 600 MHz serves every
 channel, eight samples of one channel per cycle, and every channel's state
 lives in SRAM banks between visits. The large build has 64 channels, six arms
 (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands. The small
@@ -145,7 +147,7 @@ rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 670 passed, 0 failed, 1 known failure (`probe_early_run`), before the last RTL changes; `dv/known_issues.txt` now lists no test | all pass | `make test` |
+| Top-level and unit tests, proofs | 712 passed, 0 failed, no known failure, commit ae852cd (the final RTL) | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -166,35 +168,32 @@ rather than the RTL says so.
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,886 ps inside the ADC domain in the large and large-32 builds, +1,898 ps in the small build | 0 ps or more | `make synth`, commit 3aecd06 |
 | Flip-flops per added channel | 31.3 (28,264 at 64 channels, 27,262 at 32) | at most 32 | `make synth`, commit 3aecd06 |
 | Cells and macros | 204,531 cells and 49 macros large, 190,603 and 49 large-32, 155,308 and 37 small | | `make synth`, commit 3aecd06 |
-| Layout of the engine block with the agreed port budgets, routed | setup WNS -87.4 ps at WC (27 endpoints, all from the `meas_sample` and `visit_start_rate` inputs; +99.2 ps register to register), hold WNS -45.0 ps at BC on register-to-output paths, 0 DRC and 0 antenna violations, skew 38 ps, 57,021 cells, no macros, 17.0 GB peak, 3.3 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
+| Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours; the scheduler and the acquisition unit are not laid out and the top is not assembled | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) on the netlist of an earlier commit, not repeated on the final netlist | pass | `make gls_reset`, commit 3aecd06 (outside CI); `make gls` on the earlier netlist (build 38 minutes and 4.4 GB) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason; measured before the last RTL changes and not repeated on the final RTL | 90 % lines and branches | `make coverage` (outside CI) |
-| Channel programming probe, random against the model | 400 of 400 runs passed (200 seeds per build); one reduced case, `probe_early_run`, kept in `make test` | all pass | `make probe` (outside CI), `make test` (`probe_7`, `probe_11_small`) |
+| Channel programming probe, random against the model, with DISABLEs next to dumps, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), before the start-up `RUN` refusal and the overflow handshake were merged; `probe_early_run`, `probe_7`, `probe_11_small`, `probe_1188` and `probe_1048_small` pass in `make test` on the final RTL | all pass | `make probe` (outside CI, 38 minutes on 2 cores), `make test` |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
-| CI on 2 cores | 43.5 minutes on a clean clone with an empty HOME: lint 0.5, elab 0.3, test 29.9 and mutants 12.8, pinned to two cores beside a layout run on five others | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI on 2 cores | passed in 67.5 minutes on a clean clone of ae852cd with an empty HOME: lint 1.8, elab 1.5, test 46.3 and mutants 17.9, pinned to two cores of a machine at a load average of 12 to 17 on eight cores (a layout and three other jobs); not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
 These are the open items of release 1.0, a line and a reason each.
 
-1. Layout: only the engine block is routed, and it misses its targets.
-   Its second attempt, with the agreed budgets, routed with 0 DRC and 0
-   antenna violations but missed setup by 87.4 ps at WC on 27 paths from
-   the `meas_sample` and `visit_start_rate` inputs (the general 933 ps port
-   share), and hold by 45.0 ps at BC on register-to-output paths whose
-   budget assumes a balanced 300 ps clock insertion (layout results,
-   section 4). The first attempt stopped at the clock tree with -571 ps. The
-   scheduler and the acquisition unit have not been laid out, the top is
-   not assembled from the blocks, and the routed netlist has not been run
-   in `make gls`.
-2. The agreed port budgets of `syn/blocks/block.sdc` (the stop mask from
-   the scheduler's register, the engine's ring and code RAM ports one level
-   of logic from their macros) hold only while the top keeps those far sides
-   as they are. The top has not been assembled to show it.
+1. Layout: `make pnr` is not met as a whole. The engine block meets every
+   target in its third run (setup +60.8 ps at WC, hold +48.6 ps at BC, 0
+   DRC and 0 antenna violations, layout results section 4). The scheduler
+   was started at the small build's size and stopped before detailed
+   routing, so that the engine's routing had the machine's memory, and the
+   acquisition unit has not been laid out. The top is not assembled from
+   the blocks, and no routed netlist has been run in `make gls`.
+2. The agreed port budgets (the stop mask and start rate from the
+   scheduler's registers, `meas_sample` from the measurement unit's
+   register, the engine's ring and code RAM ports one level of logic from
+   their macros) hold only while the top keeps those far sides as they are.
+   The top has not been assembled to show them after placement.
 3. The clock-crossing constraints and the ADC clock at half the core clock
-   have been timed only before placement, on the netlists of `make synth`.
-   No layout of the top has been run with them.
+   are timed before placement only (`make synth`, every build).
 4. The acquisition unit is still larger than the tracking engine, although
    the rebuilt delay line took 11,162 cells out.
 5. The code window budget of the engine against the host and fill slots at
@@ -202,13 +201,13 @@ These are the open items of release 1.0, a line and a reason each.
    the AHB slave taking a code RAM access at most once in five cycles. The
    worst alignment is shown by reasoning, and the stress run uses a fixed
    refusal pattern.
-6. Coverage was measured before the enable cause order fix and before the
-   unit test of the write-only `CMD` and `COMMIT` reads was added, so the
-   report still lists those reads as not covered. `make coverage` has not
-   been run on the final RTL of the release. 21 covergroup bins are not
-   hit (test plan, section 6.6), among them an ENABLE or COMMIT to a stopping
-   channel, a commit target one block after the dump block and an ADC FIFO
-   overflow at the top level. The top-level build has no toggle coverage.
+6. Coverage was not repeated on the final RTL, so its figures predate the
+   enable cause order fix, the write-only `CMD` and `COMMIT` read test, the
+   tests of this release's last changes and those changes themselves. The
+   new cases `loop_stopping`, `commit_edges`, `secondary_offsets`,
+   `meas_boundary_near`, `meas_boundary_far` and `overflow` were written for
+   bins the last full run did not hit, and each hit its bins in a run of
+   its own. The top-level build has no toggle coverage.
 7. The scheduler proofs run a harness of 4 channels, one band and 8-bit
    block indices (test plan, section 2.2). Every harness assumption is
    asserted in the top-level tests, but the proofs are not repeated at full
@@ -221,14 +220,21 @@ These are the open items of release 1.0, a line and a reason each.
 8. A `RUN` written in the few `clk` cycles between the start of an ADC
    reset and the moment the core sees it (three `clk` edges) is still
    accepted, and capture then starts when the handshake ends rather than at
-   the latency of section 4.2 (interface specification, section 3.4). The
-   probe waits 400 cycles before `RUN` instead of polling `CAPTURE_READY`.
-9. The probe places a DISABLE only away from dumps, never uses the loop
-   assist, never runs a search to DONE and reads records only at the end of
-   a run (test plan, section 2.1).
-10. In `accept_short` the L5 phase bound is 157 degrees and the 20 ms
-    pull-in checks no phase, so the short runs say little about carrier
-    phase lock.
+   the latency of section 4.2 (interface specification, section 3.4). No
+   test times the opening of the refusal window after an ADC reset exactly.
+   The probe waits 400 cycles before `RUN` instead of polling
+   `CAPTURE_READY`.
+9. The probe never lands a DISABLE inside the visit that holds the dump,
+   because its outcome depends on the schedule, and for a loop-assist
+   channel stopped right after its dump it accepts each row word from
+   before or after that dump's update (test plan, section 2.1). Its 400
+   runs were made before the start-up `RUN` refusal and the overflow
+   handshake were merged. The CI cases `probe_7`, `probe_11_small`,
+   `probe_1188` and `probe_1048_small` pass on the final RTL.
+10. The 20 ms pull-in case is set mostly by the FLL: a doubled PLL gain
+    passes it, and a loop at a random phase passes its 25.5 degree bound
+    about 28 % of the time. `accept_short` fails a doubled PLL gain on all
+    64 channels (test plan, section 5.3).
 11. The acquisition unit's split adds register their carry into the next
     cycle and are not carry-select adders, so they do not use the shared
     adder `wb_add_split`.
@@ -238,7 +244,9 @@ These are the open items of release 1.0, a line and a reason each.
     and M84 survive their unit tests and are proved equivalent by eqy on both
     builds (`make mutant_eqy`, section 7 of the test plan). The proof of M09
     relies on the step register of the channel registers topping out at the
-    last enable step, which holds for both builds.
+    last enable step, which holds for both builds. The row of M76 lost its
+    line to the overflow handshake and was pointed at the new send logic
+    under the same name, where `unit_ingest` kills it.
 13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
@@ -249,3 +257,18 @@ These are the open items of release 1.0, a line and a reason each.
 15. The mutant runner checks that a mutated copy still elaborates with
     slang, so a mutant that slang accepts and the unit's Verilator build
     refuses is reported as not built rather than killed.
+16. The 14 `adc_clk` cycles from a FIFO drop to its status bits
+    (interface specification, section 4.4) are worked out by hand. No make
+    target measures the wait, and a drop that falls while an earlier report
+    is in its handshake can be lost at an ADC reset. The capture side's
+    report flops are cleared with the FIFO pointers, not by `adc_rst_n`.
+17. The band FIFO's register-file wrapper reads without a clock, so a
+    register-file macro that reads on a clock would need the FIFO to read
+    one word ahead.
+18. `make synth` fails on negative slack only. Its 250 ps margin before
+    placement is read from the list of endpoints under 250 ps that it
+    prints.
+19. The last `.ci/run` took 67.5 minutes on two cores of a loaded machine,
+    above the 60-minute aim, and it was not repeated on an idle machine. The
+    proofs, the two eqy proofs and the new top-level cases added about 15
+    minutes of processor time since the run of 43.5 minutes.
