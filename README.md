@@ -135,7 +135,7 @@ configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 
 ## Measured results
 
-Every figure below was measured on the RTL of release 1.0. The rows that
+Every figure below was measured on the RTL of the release 1.0 candidate. The rows that
 name commit 3aecd06 were measured on the final RTL of the release. The other
 rows were measured before its last RTL changes, which moved the start block
 check of a refused ENABLE to its place in the cause order, put the words of
@@ -178,7 +178,7 @@ rather than the RTL says so.
 
 ## Known issues
 
-These are the open items of release 1.0, a line and a reason each.
+These are the open items of the release 1.0 candidate, a line and a reason each.
 
 1. Layout: `make pnr` is not met as a whole. The engine block meets every
    target in its third run (setup +60.8 ps at WC, hold +48.6 ps at BC, 0
