@@ -93,6 +93,19 @@ class wb_tb_ahb_master;
     if (error) tb_error($sformatf("read %05h got ERROR", addr));
   endtask
 
+  // RUN is refused until the FIFO handshake after a reset has ended. Ready is
+  // clear when the read that would have shown it ended past the timeout.
+  task automatic wait_capture_ready(int timeout, output bit ready);
+    bit [31:0] value;
+    longint limit = cycle + timeout;
+    ready = 1'b0;
+    do begin
+      rd(32'(REG_ADC_STATUS), value);
+      if (cycle > limit) return;
+    end while (!(value & CAPTURE_READY));
+    ready = 1'b1;
+  endtask
+
   function automatic bit idle();
     return queue.size() == 0 && addr_phase == null && data_phase == null;
   endfunction

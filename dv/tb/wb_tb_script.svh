@@ -439,16 +439,9 @@ class wb_tb_script;
   endtask
 
   task automatic wait_capture_ready(int number);
-    bit [31:0] value;
-    longint limit = master.cycle + 10_000;
-    forever begin
-      master.rd(32'(REG_ADC_STATUS), value);
-      if ((value & CAPTURE_READY) != 0) return;
-      if (master.cycle > limit) begin
-        tb_error($sformatf("%s: CAPTURE_READY not set before RUN", where(number)));
-        return;
-      end
-    end
+    bit ready;
+    master.wait_capture_ready(10_000, ready);
+    if (!ready) tb_error($sformatf("%s: CAPTURE_READY not set before RUN", where(number)));
   endtask
 
   function automatic void bad(int number, output bit go_on);

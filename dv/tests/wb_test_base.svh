@@ -40,17 +40,10 @@ class wb_test_base;
     if (!error) tb_error($sformatf("read %05h size %0d got OKAY", addr, size));
   endtask
 
-  // RUN is refused until the FIFO handshake after a reset has ended
   task automatic wait_capture_ready(int timeout = 10_000);
-    bit [31:0] value;
-    longint limit = env.master.cycle + timeout;
-    do begin
-      env.master.rd(32'(REG_ADC_STATUS), value);
-      if (env.master.cycle > limit) begin
-        tb_error($sformatf("CAPTURE_READY not set within %0d cycles", timeout));
-        return;
-      end
-    end while (!(value & CAPTURE_READY));
+    bit ready;
+    env.master.wait_capture_ready(timeout, ready);
+    if (!ready) tb_error($sformatf("CAPTURE_READY not set within %0d cycles", timeout));
   endtask
 
   task automatic status(int channel, output bit [31:0] value);
