@@ -24,11 +24,10 @@ large build used 17.5 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
-when a path on ``clk`` has negative slack, a crossing or the ADC domain has
-negative slack or is not timed, a latch is found, a channel bank is not
-built from 64-deep macros or an added channel costs more than 32
-flip-flops. The 250 ps margin is not a failure of the target. It is read
-from the list of endpoints under 250 ps that the report prints.
+when an endpoint on ``clk`` has less than 250 ps of slack, a crossing or
+the ADC domain has negative slack or is not timed, a latch is found, a
+channel bank is not built from 64-deep macros or an added channel costs more
+than 32 flip-flops. The report lists every endpoint under 250 ps.
 
 2. Flow settings
 ================
@@ -214,7 +213,7 @@ sorted apart from the clock's own group. The table above was sorted by slack
 from ``build/syn_<build>/sta/paths.tsv``.
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
-``build/syn_report.txt`` shows, and fails while any path misses the clock.
+``build/syn_report.txt`` shows, and fails while any is listed.
 
 6. Gate-level runs
 ==================

@@ -342,6 +342,9 @@ def main(argv):
         if float(summary["worst_setup_slack_ps"]) < 0:
             misses.append(f"{figures['build']}: setup slack {summary['worst_setup_slack_ps']} ps "
                           f"at WC against {CLOCK_PERIOD_PS} ps")
+        if figures["near"]:
+            misses.append(f"{figures['build']}: {len(figures['near'])} endpoints under the "
+                          f"{figures['margin']:.0f} ps margin before placement")
     table("Synthesis and timing at WC",
           ["build", "cells", "flops", "latches", "macros", "WNS ps", "WNS reg ps",
            "failing", "TNS ps"], rows)
