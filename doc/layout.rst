@@ -166,6 +166,14 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``meas_sample``         measurement as above                      input 300 ps
                            unit's
                            ``arm_sample_q``
+   ``mix_valid``,          acquisition as above                      input 300 ps on the
+   ``mix_flags``,          mixer's                                   correlators
+   ``mix_ctx``,            output
+   ``mix_i``, ``mix_q``    stage
+   ``taps``                replica     as above                      input 300 ps on the
+                           stream's                                  correlators, output on a
+                           tap                                       replica stream 1,567 ps
+                           registers
    ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 ps
    ``ring_rd_band``,                   select and 50 ps of setup
    ``ring_rd_addr``,

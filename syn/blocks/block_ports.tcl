@@ -59,7 +59,10 @@ proc wb_block_ports {{reference ""}} {
   #   visit_stop_mask  : the scheduler's stopping register
   #   visit_start_rate : the scheduler's visit context register (ctx_rate_q)
   #   meas_sample      : the measurement unit's arm_sample_q
-  foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample}] {
+  #   mix_*            : the acquisition mixer's output stage
+  #   taps             : the replica stream's tap registers
+  foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample \
+    mix_valid mix_flags mix_ctx mix_i mix_q taps}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 300 $port $reference
     } else {
