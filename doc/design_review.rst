@@ -39,12 +39,20 @@ in parentheses is one result line of its unit target. ``make synth``,
    DR-2  An epoch-adjust commit under the         serious   The commit carries a field-group mask    ``loop_dr2`` (epoch adjust under the
          hardware loop also wrote the stale                 and only the selected groups apply       hardware loop keeps the loop's words)
          shadow carrier word.                               (section 5.5).                           and ``shadow_commit``.
-   DR-3  One sample file and one commit gave      serious   A commit carries a target block that     ``multi8`` against ``multi8_only0`` and
-         different records at 4 and at 64                   must be ahead of the head and applies at ``multi8_only7`` (identical records),
-         channels, because the dump that applied            the first tracking dump at or after it   ``shadow_commit`` (target on the dump
-         the commit depended on the lag.                    (section 5.5).                           block) and ``acq_track64`` (64 channels
-                                                                                                     with a search running, records
-                                                                                                     unchanged).
+   DR-3  One sample file and one commit gave      serious   A commit carries a target block that     ``formal_shadow_shadow_prove`` (a
+         different records at 4 and at 64                   must be ahead of the head and applies at pending commit applies once, at the
+         channels, because the dump that applied            the first tracking dump at or after it   first tracking dump at or after its
+         the commit depended on the lag.                    (section 5.5).                           target, in every schedule of the
+                                                                                                     4-channel harness), ``loop_shadow``
+                                                                                                     against ``sched_cx_loop_after_landing``
+                                                                                                     (the same four commits at
+                                                                                                     ``THRESHOLD`` 32 and 1, one set of
+                                                                                                     expected records) and
+                                                                                                     ``shadow_commit``. No test runs one
+                                                                                                     commit at 4 and at 64 channels.
+                                                                                                     ``multi8`` against ``multi8_only0``
+                                                                                                     and ``multi8_only7``, and
+                                                                                                     ``acq_track64``, hold no commit.
    DR-4  A measurement just after a rate change   moderate  The code part is latched when the        ``meas_rate_change`` (commit at the dump
          gave a prompt code phase computed with             leading NCO crosses the index less the   before the index, VE/VL spacing 16) and
          the new rate.                                      prompt offset (section 13.1).            ``meas_visit`` (index across a visit
@@ -69,8 +77,11 @@ in parentheses is one result line of its unit target. ``make synth``,
                                                                                                      model) and ``shadow_commit``.
    DR-10 A code-phase slew in the shadow would    moderate  No code-phase change on an active        ``illegal`` (a dynamic row write of an
          make an LFSR jump hundreds of chips in             channel. The host re-initializes an      active channel gets ERROR and changes
-         one write-back.                                    inactive channel instead.                nothing) and ``disable`` (re-enable
-                                                                                                     after re-initialization).
+         one write-back.                                    inactive channel instead.                nothing) and
+                                                                                                     ``sched_cx_disable_during_apply``
+                                                                                                     (re-enable with the rows of another
+                                                                                                     satellite after a disable, records
+                                                                                                     and rows against the model).
    ===== ======================================== ========= ======================================== ========================================
 
 2. Findings of the second review

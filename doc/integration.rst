@@ -510,11 +510,18 @@ closed against that budget and not against its neighbours.
 Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
 block, adding the insertion that each block's abstract carries at its clock
-pin. The engine's own tree has a mean insertion of 367.5 ps at WC, measured
-after its clock tree step. Some ports have an agreed budget in place of the
-733 ps share, listed below, and the top must keep its part of each.
+pin. The routed engine block has a mean insertion of 256.0 ps at WC, against
+367.5 ps estimated from placement after its clock tree step. The tree that
+the scheduler built at the small build's size had 472.7 ps, and the
+acquisition unit has no tree yet (Whitebeam-GNSS Layout Results, section 4).
+Every block port also carries a minimum external delay of 50 ps for hold, so
+the part of a path between two blocks that lies outside a block must take at
+least 50 ps. Some ports have an agreed budget in place of the 733 ps share,
+listed below, and the top must keep its part of each. The budgets apply to
+every block that has such a port, so the code RAM port of the acquisition
+unit has the same budget as that of the engine.
 
-.. table:: Agreed port budgets of the engine and scheduler blocks
+.. table:: Agreed port budgets of the blocks
 
    ========================================= ========= ======================= ===============================================
    Ports                                     Direction Budget                  Top must keep
@@ -529,7 +536,8 @@ after its clock tree step. Some ports have an agreed budget in place of the
    ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
    ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
    ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
-   ``code_wdata``                                      edge                    50 ps setup of the code RAM's macro
+   ``code_wdata`` of the engine and the                edge                    50 ps setup of the code RAM's macro
+   acquisition unit
    ========================================= ========= ======================= ===============================================
 
 The path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is

@@ -759,7 +759,8 @@ the build does not have, read as zero and are ignored on write.
                               [21:16] code RAM slots
    0x008  CTRL           RW   [0] RUN, [2:1] L1 format, [4:3] L5 format
                               (reads 0 in the small build); a format value
-                              of 3 gets ERROR, and so does RUN set while
+                              of 3 in either field gets ERROR, in the small
+                              build too, and so does RUN set while
                               ``CAPTURE_READY`` is clear (section 3.4)
    0x00C  BAND_STATUS    W1C  [0] L1 overflow, [1] L1 gap, [2] L5 overflow,
                               [3] L5 gap
@@ -903,10 +904,11 @@ other fields of the row behave as in the large build.
 ==========
 
 Reads of global registers complete with zero wait states. Writes whose value
-is checked, and every access routed to a unit, insert wait states. The bound
-on the wait states of every access is given in the table below, and the
-top-level tests measure it. An ERROR response adds its two cycles after the
-wait states.
+is checked, and every access routed to a unit, insert wait states. The bounds
+on the wait states are given in the table below. The table gives none for the
+acquisition registers of section 14.5. The top-level tests measure every
+bound of the table except those of ``COMMIT``, the ``STATUS`` read and
+``CMD`` DISABLE. An ERROR response adds its two cycles after the wait states.
 
 .. table:: Wait-state bounds
 

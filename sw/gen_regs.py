@@ -143,6 +143,9 @@ ROWS = [
 # A width given as a name or an expression of names is taken from the package
 # parameters or enums, so a field that the packages size cannot drift from them.
 REG_FIELDS = [
+    ("ID", "MINOR", 0, 8),
+    ("ID", "MAJOR", 8, 8),
+    ("ID", "TAG", 16, 16),
     ("BUILD", "CHANNELS", 0, 8),
     ("BUILD", "ARMS", 8, 4),
     ("BUILD", "BANDS", 12, 2),

@@ -89,6 +89,12 @@
 #define WB_ACQ_CYCLES                           0x00A8u
 
 /* Register fields, shift and mask in place */
+#define WB_ID_MINOR_SHIFT                       0u
+#define WB_ID_MINOR_MASK                        0x000000FFu
+#define WB_ID_MAJOR_SHIFT                       8u
+#define WB_ID_MAJOR_MASK                        0x0000FF00u
+#define WB_ID_TAG_SHIFT                         16u
+#define WB_ID_TAG_MASK                          0xFFFF0000u
 #define WB_BUILD_CHANNELS_SHIFT                 0u
 #define WB_BUILD_CHANNELS_MASK                  0x000000FFu
 #define WB_BUILD_ARMS_SHIFT                     8u
