@@ -510,10 +510,11 @@ closed against that budget and not against its neighbours.
 Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
 block, adding the insertion that each block's abstract carries at its clock
-pin. The routed engine block has a mean insertion of 256.0 ps at WC, against
-367.5 ps estimated from placement after its clock tree step. The tree that
-the scheduler built at the small build's size had 472.7 ps, and the
-acquisition unit has no tree yet (Whitebeam-GNSS Layout Results, section 4).
+pin. The routed engine block has a mean insertion of 256.0 ps at WC
+(``make pnr BLOCK=engine``), against 367.5 ps estimated from placement after
+its clock tree step. The tree that the scheduler built at the small build's
+size (``make pnr BLOCK=sched_small``) had 472.7 ps, and the acquisition unit
+has no tree yet (Whitebeam-GNSS Layout Results, section 4).
 Every block port also carries a minimum external delay of 50 ps for hold, so
 the part of a path between two blocks that lies outside a block must take at
 least 50 ps. Some ports have an agreed budget in place of the 733 ps share,
