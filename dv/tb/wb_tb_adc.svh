@@ -35,6 +35,9 @@ class wb_tb_adc;
   bit                        hold;
   longint                    hold_until;
 
+  // a test that times a write against an ADC reset keeps the clock running
+  bit                        ignore_hold;
+
   function new(virtual wb_tb_adc_if vif);
     this.vif = vif;
     void'($value$plusargs("adc_halfclk=%d", period_half));
@@ -167,7 +170,7 @@ class wb_tb_adc;
     #416;
     forever begin
       #(low);
-      if (hold || $time < hold_until) continue;
+      if (!ignore_hold && (hold || $time < hold_until)) continue;
       // A stopped clock stays low. The pins were set for the edge that is
       // skipped, which is harmless because nothing samples them.
       if (state == STOPPED) continue;

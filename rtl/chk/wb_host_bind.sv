@@ -29,6 +29,7 @@ bind wb_host wb_host_chk #(
     .results_done (results.done),
     .code_req     (code.req),
     .code_done    (code.done),
+    .ctrl_run     (u_regs.run_q),
     .run          (csr.run),
     .capture_ready(csr.capture_ready),
     .if_word      (csr.if_word)

@@ -43,6 +43,7 @@ module wb_host_chk
     input logic code_done,
 
     // control and status
+    input logic                             ctrl_run,
     input logic                             run,
     input logic                             capture_ready,
     input logic [NUM_BANDS-1:0][FREQ_W-1:0] if_word
@@ -120,6 +121,10 @@ module wb_host_chk
   a_run_after_handshake :
   assert property (disable iff (!rst_n) $rose(run) |-> $past(capture_ready))
   else $error("RUN set while the FIFO handshake was running");
+
+  a_capture_enable_waits_ready :
+  assert property (disable iff (!rst_n) run == (ctrl_run && $past(capture_ready)))
+  else $error("capture enable differs from RUN gated by the last CAPTURE_READY");
 
   logic        read_taken;
   logic [31:0] fast_wdata_q;

@@ -35,6 +35,7 @@ bind wb_ingest wb_ingest_chk #(
     .fifo_drop        (u_capture.overflow),
     .overflow_req     (overflow_req),
     .overflow_ack_sync(u_capture.overflow_ack_sync),
+    .report_clear_sync(u_capture.report_clear_sync),
     .rd_live          (rd_live),
     .pop              (pop),
     .pop_q            (pop_q),

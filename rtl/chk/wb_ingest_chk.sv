@@ -18,6 +18,7 @@ module wb_ingest_chk
     input logic                              fifo_drop,
     input logic                              overflow_req,
     input logic                              overflow_ack_sync,
+    input logic                              report_clear_sync,
 
     input logic                                rd_live,
     input logic                                pop,
@@ -124,11 +125,11 @@ module wb_ingest_chk
   // Overflow report handshake
   // ---------------------------------------------------------------------------
   a_overflow_req_held :
-  assert property (@(posedge adc_clk) disable iff (!wr_ptr_rst_n)
+  assert property (@(posedge adc_clk) disable iff (report_clear_sync)
       overflow_req && !overflow_ack_sync |=> overflow_req);
 
   a_overflow_req_after_ack_low :
-  assert property (@(posedge adc_clk) disable iff (!wr_ptr_rst_n)
+  assert property (@(posedge adc_clk) disable iff (report_clear_sync)
       !overflow_req && overflow_ack_sync |=> !overflow_req);
 
   a_overflow_ack_follows_req :
@@ -141,7 +142,7 @@ module wb_ingest_chk
   // Every dropped word is followed by an overflow event. One event covers all
   // words dropped before it. ADC cycles in which the core clock did not tick
   // are not counted, because a held core clock only delays the event. A core
-  // reset or a FIFO clear discards the report with the words.
+  // reset discards the report, and an ADC reset with its FIFO clear does not.
   /* verilator lint_off BLKSEQ */
   int  clk_ticks;
   bit  report_owed;
@@ -157,7 +158,7 @@ module wb_ingest_chk
   always @(posedge adc_clk) begin
     if (report_owed && clk_ticks != 0) report_wait = report_wait + 1;
     clk_ticks = 0;
-    if (!wr_ptr_rst_n) report_owed = 1'b0;
+    if (report_clear_sync) report_owed = 1'b0;
     else if (fifo_drop) begin
       if (!report_owed) report_wait = 0;
       report_owed = 1'b1;

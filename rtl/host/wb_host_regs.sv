@@ -136,6 +136,8 @@ module wb_host_regs
   // Register state
   // ---------------------------------------------------------------------------
   logic                                   run_q;
+  logic                                   run_d;
+  logic                                   capture_en_q;
   logic    [   MAX_BANDS-1:0][ FMT_W-1:0] fmt_q;
   logic    [ BAND_STAT_W-1:0]             band_status_q;
   logic    [ BAND_STAT_W-1:0]             band_status_d;
@@ -164,6 +166,7 @@ module wb_host_regs
   logic                                   local_write;
   logic                                   local_ok;
   logic                                   ctrl_ok;
+  logic                                   ctrl_write;
   logic                                   threshold_ok;
 
   // ---------------------------------------------------------------------------
@@ -227,11 +230,21 @@ module wb_host_regs
   assign local_ok = (bus.addr[11:0] == REG_CTRL) ? ctrl_ok : threshold_ok;
 
   // ---------------------------------------------------------------------------
+  // Capture enable
+  // ---------------------------------------------------------------------------
+  // The enable sent to capture is held low while CAPTURE_READY is clear, so a
+  // RUN accepted as an ADC reset begins waits for the handshake and then starts
+  // at the usual latency. It is a flop because it feeds a synchronizer.
+  assign ctrl_write = local_write && local_ok && (bus.addr[11:0] == REG_CTRL);
+  assign run_d = ctrl_write ? bus.wdata[0] : run_q;
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       run_q         <= 1'b0;
+      capture_en_q  <= 1'b0;
       fmt_q         <= '0;
       band_status_q <= '0;
       threshold_q   <= THRESH_W'(THRESH_RESET);
@@ -245,6 +258,7 @@ module wb_host_regs
       irq_mask_q    <= irq_mask_d;
       irq_q         <= irq_status_q & irq_mask_q;
       if_word_q     <= if_word_d;
+      capture_en_q  <= run_d && csr.capture_ready;
 
       if (local_write && local_ok) begin
         if (bus.addr[11:0] == REG_CTRL) begin
@@ -364,7 +378,7 @@ module wb_host_regs
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign csr.run           = run_q;
+  assign csr.run           = capture_en_q;
   assign csr.threshold     = threshold_q;
   assign csr.worst_lag_clr = write_worst_lag;
 

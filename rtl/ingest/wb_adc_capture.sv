@@ -11,7 +11,7 @@ module wb_adc_capture
     input  logic [NUM_BANDS-1:0][SAMPLE_W-1:0] adc_in,
     input  logic                               run,
     input  logic                               fifo_live,
-    input  logic                               fifo_ptr_rst_n,
+    input  logic                               report_clear,
     input  logic [NUM_BANDS-1:0]               fifo_full,
     output logic                               fifo_wr_en,
     output logic [NUM_BANDS-1:0][ BLOCK_W-1:0] fifo_wr_data,
@@ -31,6 +31,8 @@ module wb_adc_capture
   logic                                                     overflow;
   logic                                                     overflow_held;
   logic                                                     overflow_ack_sync;
+  logic                                                     report_clear_sync;
+  logic                                                     report_rst_n;
   logic                                                     overflow_send;
 
   // ---------------------------------------------------------------------------
@@ -99,16 +101,27 @@ module wb_adc_capture
   // ---------------------------------------------------------------------------
   // A four-phase request carries the overflow to the core, and drops made
   // while a request is out are held and sent as one more request. The report
-  // is cleared with the FIFO pointers and never by the ADC reset, so a request
-  // already raised survives an ADC reset and reaches the core. A stale
-  // acknowledge after a clear is harmless, because the FIFO needs eight blocks
-  // to fill again.
+  // is cleared only by a core reset, passed over as a level that the core
+  // holds until CAPTURE_READY is set. Neither the ADC reset nor the FIFO clear
+  // touches it, so a drop held across an ADC reset is still reported.
+  wb_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_sync_report_clear (
+      .clk  (adc_clk),
+      .rst_n(adc_rst_n),
+      .d    (report_clear),
+      .q    (report_clear_sync)
+  );
+
+  assign report_rst_n = !report_clear_sync;
+
   wb_sync_2ff #(
       .WIDTH      (1),
       .RESET_VALUE(1'b0)
   ) u_sync_overflow_ack (
       .clk  (adc_clk),
-      .rst_n(fifo_ptr_rst_n),
+      .rst_n(report_rst_n),
       .d    (overflow_ack),
       .q    (overflow_ack_sync)
   );
@@ -116,7 +129,7 @@ module wb_adc_capture
   assign overflow_send = !overflow_req && !overflow_ack_sync && (overflow_held || overflow);
 
   always_ff @(posedge adc_clk) begin
-    if (!fifo_ptr_rst_n) begin
+    if (!report_rst_n) begin
       overflow_req  <= 1'b0;
       overflow_held <= 1'b0;
     end else begin

@@ -38,6 +38,7 @@ module wb_ingest
   logic    [NUM_BANDS-1:0][      BLOCK_W-1:0] fifo_rd_data;
   logic    [NUM_BANDS-1:0]                    fifo_empty;
   logic                                       overflow_req;
+  logic                                       report_clear;
 
   logic                                       pop;
   logic                                       pop_q;
@@ -83,17 +84,17 @@ module wb_ingest
   wb_adc_capture #(
       .NUM_BANDS(NUM_BANDS)
   ) u_capture (
-      .adc_clk       (adc_clk),
-      .adc_rst_n     (adc_rst_n),
-      .adc_in        (adc_in),
-      .run           (csr.run),
-      .fifo_live     (wr_live),
-      .fifo_ptr_rst_n(wr_ptr_rst_n),
-      .fifo_full     (fifo_full),
-      .fifo_wr_en    (fifo_wr_en),
-      .fifo_wr_data  (fifo_wr_data),
-      .overflow_req  (overflow_req),
-      .overflow_ack  (overflow_ack)
+      .adc_clk     (adc_clk),
+      .adc_rst_n   (adc_rst_n),
+      .adc_in      (adc_in),
+      .run         (csr.run),
+      .fifo_live   (wr_live),
+      .report_clear(report_clear),
+      .fifo_full   (fifo_full),
+      .fifo_wr_en  (fifo_wr_en),
+      .fifo_wr_data(fifo_wr_data),
+      .overflow_req(overflow_req),
+      .overflow_ack(overflow_ack)
   );
 
   // ---------------------------------------------------------------------------
@@ -208,10 +209,16 @@ module wb_ingest
       .q    (overflow_req_sync)
   );
 
-  // A request is acknowledged even while the FIFO is not live, so the ADC side
-  // never waits. Such a request dates from before a core reset, which cleared
-  // the status, and raises no event.
-  assign overflow_event = rd_live && overflow_req_sync && !overflow_ack;
+  // Reports survive an ADC reset and its FIFO clear, because BAND_STATUS does.
+  // A core reset clears the status, so from then until CAPTURE_READY is set
+  // the capture side clears its report and requests still in flight are
+  // acknowledged without an event.
+  always_ff @(posedge clk) begin
+    if (!rst_n) report_clear <= 1'b1;
+    else if (rd_peer_live) report_clear <= 1'b0;
+  end
+
+  assign overflow_event = !report_clear && overflow_req_sync && !overflow_ack;
   assign gap_event      = rd_peer_reset && captured && csr.run;
 
   always_ff @(posedge clk) begin

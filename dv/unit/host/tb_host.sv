@@ -188,6 +188,12 @@ module tb_host
   model_t m;
   logic [3:0] irq_after[longint];
 
+  // CAPTURE_READY as the last rising edge saw it, which gates the run sent to
+  // capture
+  bit ready_at_edge;
+
+  always @(posedge clk) ready_at_edge = csr.capture_ready;
+
   function automatic model_t model_reset_value();
     model_t r;
     r.run         = 1'b0;
@@ -629,7 +635,7 @@ module tb_host
       irq_after[cycle] = m.irq_status & m.irq_mask;
 
       // control outputs follow the model in the same cycle
-      if (csr.run !== m.run || csr.threshold !== m.threshold || csr.fmt[0] !== m.fmt_l1
+      if (csr.run !== (m.run && ready_at_edge) || csr.threshold !== m.threshold || csr.fmt[0] !== m.fmt_l1
           || (NUM_BANDS > 1 && csr.fmt[NUM_BANDS-1] !== m.fmt_l5)) begin
         fail("control outputs differ from the model");
       end
@@ -961,6 +967,18 @@ module tb_host
     if (result.error || result.rdata != 32'd1) fail("ADC_STATUS not set while ready");
     access (A_CTRL, 1'b1, 32'h1, result);
     if (result.error) fail("RUN refused while ready");
+
+    // a RUN taken before the ready bit falls stays set and waits for it
+    @(negedge clk);
+    csr.capture_ready = 1'b0;
+    @(negedge clk);
+    if (csr.run !== 1'b0) fail("capture run still set with the ready bit clear");
+    access (A_CTRL, 1'b0, '0, result);
+    if (result.rdata != 32'd1) fail("RUN cleared by the ready bit");
+    @(negedge clk);
+    csr.capture_ready = 1'b1;
+    @(negedge clk);
+    if (csr.run !== 1'b1) fail("capture run not set one edge after the ready bit");
     access (A_CTRL, 1'b1, 32'h0, result);
     read_globals();
     verdict("capture_ready", start);

@@ -9,11 +9,15 @@ module tb_ingest;
   localparam int NUM_BANDS = 2;
   localparam int CORE_HALF_PS = 833;
   localparam int ADC_HALF_PS = 11111;
-  localparam int MAX_ADC_CYCLES = 40000;
+  localparam int MAX_ADC_CYCLES = 48000;
   localparam int MAX_CORE_CYCLES = 700000;
   localparam int READ_WINDOW = 508;
   localparam int START_LATENCY_MAX = 24;
   localparam int SEARCH_LIMIT = 2000;
+
+  // drop to overflow status bits, in adc_clk cycles, from the interface
+  // specification
+  localparam int OVERFLOW_REPORT_BOUND = 14;
 
   // ---------------------------------------------------------------------------
   // Clocks, resets and DUT
@@ -48,9 +52,12 @@ module tb_ingest;
   // a held core clock stays low
   always #(CORE_HALF_PS) if (clk || !clk_held) clk = !clk;
 
+  // the overflow timing changes the half period between runs of the clock
+  int adc_half_ps = ADC_HALF_PS;
+
   initial begin
     #(7001);
-    forever #(ADC_HALF_PS) adc_clk = !adc_clk;
+    forever #(adc_half_ps) adc_clk = !adc_clk;
   end
 
   // ---------------------------------------------------------------------------
@@ -93,7 +100,9 @@ module tb_ingest;
   int                      err_overflow;
   int                      err_head;
   int                      err_held;
+  int                      err_report;
 
+  bit                      check_paused;
   bit                      edge_reset;
   bit                      read_now;
   bit                      read_pending;
@@ -237,7 +246,12 @@ module tb_ingest;
         $display("ERROR output active during core reset");
       end
     end else begin
-      if (snap.valid) check_block(int'(snap.blk), snap.data);
+      if (snap.valid && check_paused) begin
+        expect_blk = int'(snap.blk) + 1;
+        captured   = 1'b1;
+      end else if (snap.valid) begin
+        check_block(int'(snap.blk), snap.data);
+      end
       for (int band = 0; band < NUM_BANDS; band++) begin
         if (ring.head[band] != BLK_IDX_W'(expect_blk)) begin
           err_head++;
@@ -372,6 +386,131 @@ module tb_ingest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Drop to overflow status
+  // ---------------------------------------------------------------------------
+  // Every drop is tagged with the request that carries it, and requests and
+  // events pair off in order. The wait runs from the drop, or from the first
+  // clk edge after a hold of the core clock, to the clk edge at which the
+  // event sets the status bits. The drop and the request are taken from the
+  // capture side, because the pins do not show them.
+  bit     measure_on;
+  longint drops_waiting  [$];
+  longint drops_sent     [$];
+  int     drops_request  [$];
+  int     requests_sent;
+  int     events_seen;
+  int     drops_measured;
+  int     drops_held;
+  int     resets_owing;
+  real    wait_max_ratio;
+  real    wait_max;
+  longint last_clk_edge;
+
+  always @(posedge adc_clk) begin
+    if (measure_on) begin
+      if (u_dut.u_capture.overflow) begin
+        drops_waiting.push_back($time);
+        if (!u_dut.u_capture.overflow_send) drops_held++;
+      end
+      if (u_dut.u_capture.overflow_send) begin
+        requests_sent++;
+        foreach (drops_waiting[i]) begin
+          drops_sent.push_back(drops_waiting[i]);
+          drops_request.push_back(requests_sent);
+        end
+        drops_waiting.delete();
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    real wait_cycles;
+    if (measure_on) begin
+      // the first edge after a hold restarts the count of drops made during it
+      if ($time - last_clk_edge > 3 * CORE_HALF_PS) begin
+        foreach (drops_waiting[i]) if (drops_waiting[i] < $time) drops_waiting[i] = $time;
+        foreach (drops_sent[i]) if (drops_sent[i] < $time) drops_sent[i] = $time;
+      end
+      if (rst_n && csr.ev_overflow[0]) begin
+        events_seen++;
+        while (drops_sent.size() > 0 && drops_request[0] <= events_seen) begin
+          if (drops_request[0] < events_seen) begin
+            err_report++;
+            $display("ERROR overflow request %0d raised no event", drops_request[0]);
+          end
+          wait_cycles = real'($time - drops_sent[0]) / real'(2 * adc_half_ps);
+          if (wait_cycles > wait_max_ratio) wait_max_ratio = wait_cycles;
+          drops_measured++;
+          void'(drops_sent.pop_front());
+          void'(drops_request.pop_front());
+        end
+      end
+    end
+    last_clk_edge = $time;
+  end
+
+  // Isolated drops with the pop stalled, then drops piled up behind a hold of
+  // the core clock, optionally followed by an ADC reset while a drop is still
+  // owed. Block data are not checked here, and the model picks up the stream
+  // again afterwards.
+  task automatic overflow_timing(int half_ps, bit reset_after_hold);
+    int    drops_before;
+    string note;
+    adc_half_ps = half_ps;
+    wait_adc(4);
+    check_paused     = 1'b1;
+    overflow_allowed = 1;
+    requests_sent    = 0;
+    events_seen      = 0;
+    wait_max_ratio   = 0.0;
+    drops_before     = drops_measured;
+    measure_on       = 1'b1;
+
+    force u_dut.pop = 1'b0;
+    wait_adc(8 * 20);
+    release u_dut.pop;
+    wait_adc(40);
+
+    @(negedge clk);
+    clk_held = 1'b1;
+    wait_adc(8 * 11);
+    clk_held = 1'b0;
+    if (reset_after_hold) begin
+      @(negedge adc_clk);
+      if (drops_waiting.size() != 0 || drops_sent.size() != 0) resets_owing++;
+      adc_rst_n = 1'b0;
+      if (captured && csr.run && rst_n) gaps_expected++;
+      wait_adc(2);
+      adc_rst_n = 1'b1;
+    end
+    wait_adc(60);
+
+    measure_on = 1'b0;
+    if (drops_waiting.size() != 0 || drops_sent.size() != 0) begin
+      err_report++;
+      $display("ERROR %0d dropped words never reported", drops_waiting.size() + drops_sent.size());
+      drops_waiting.delete();
+      drops_sent.delete();
+      drops_request.delete();
+    end
+    if (wait_max_ratio > wait_max) wait_max = wait_max_ratio;
+    if (wait_max_ratio > real'(OVERFLOW_REPORT_BOUND)) begin
+      err_report++;
+      $display("ERROR overflow reported %0.2f adc_clk cycles after the drop, bound %0d",
+               wait_max_ratio, OVERFLOW_REPORT_BOUND);
+    end
+    if (reset_after_hold) note = ", ADC reset after the hold";
+    $display(
+        "overflow report at clock ratio %0.2f: longest wait %0.2f adc_clk cycles over %0d drops%s",
+        real'(half_ps) / real'(CORE_HALF_PS), wait_max_ratio, drops_measured - drops_before, note);
+
+    overflow_allowed = 0;
+    check_paused     = 1'b0;
+    restart_model(adc_cycle - 64, 400);
+    wait_blocks(30);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -456,6 +595,17 @@ module tb_ingest;
       hold_core(blocks);
       wait_blocks(100);
     end
+
+    // drop to status wait over the clock ratios that the specification allows
+    overflow_timing(1666, 1'b1);
+    overflow_timing(1667, 1'b0);
+    overflow_timing(1750, 1'b1);
+    overflow_timing(2083, 1'b0);
+    overflow_timing(2500, 1'b1);
+    overflow_timing(3331, 1'b0);
+    overflow_timing(5831, 1'b1);
+    overflow_timing(ADC_HALF_PS, 1'b0);
+    adc_half_ps = ADC_HALF_PS;
     stop_run();
 
     // ---------------------------------------------------------------------------
@@ -481,6 +631,11 @@ module tb_ingest;
     report("ingest_ring_readback", err_ring == 0 && reads_checked > 1000);
     report("ingest_overflow_stalled_pop", err_overflow == 0 && overflow_seen > 0);
     report("ingest_overflow_core_held", err_overflow == 0 && err_held == 0 && holds == 4);
+    report("ingest_overflow_report_wait",
+           err_report == 0 && drops_measured > 100 && drops_held > 8 && wait_max > 0.0);
+    report("ingest_overflow_adc_reset", err_report == 0 && err_gap == 0 && resets_owing == 4);
+    $display("overflow report: longest wait %0.2f adc_clk cycles, bound %0d, %0d drops, %0d held",
+             wait_max, OVERFLOW_REPORT_BOUND, drops_measured, drops_held);
     $display("blocks %0d, restarts %0d, ring reads %0d, gaps %0d, overflow events %0d",
              blocks_checked, restarts, reads_checked, gaps_expected, overflow_seen);
     if (failures != 0) $fatal(1, "%0d test(s) failed", failures);
