@@ -466,13 +466,14 @@ merge them. Instance names are given before flattening, with b the band.
    ================================================================= ============== ==== =========================================
    Synchronizer or path                                              Direction      Bits Signal
    ================================================================= ============== ==== =========================================
-   ``u_ingest.u_capture.u_sync_run``                                 clk to adc_clk 1    ``CTRL.RUN``, a level
+   ``u_ingest.u_capture.u_sync_run``                                 clk to adc_clk 1    capture enable, a level
    ``u_ingest.u_rst_sync.u_sync_wr``                                 clk to adc_clk 1    FIFO clear request of the reset handshake
    ``u_ingest.u_rst_sync.u_sync_rd``                                 adc_clk to clk 2    clear acknowledge and ADC-side reset
    ``u_ingest.g_fifo[b].u_fifo.u_sync_rd_ptr``                       clk to adc_clk 4    FIFO read pointer, Gray coded
    ``u_ingest.g_fifo[b].u_fifo.u_sync_wr_ptr``                       adc_clk to clk 4    FIFO write pointer, Gray coded
    ``u_ingest.u_sync_overflow``                                      adc_clk to clk 1    overflow request, a four-phase level
    ``u_ingest.u_capture.u_sync_overflow_ack``                        clk to adc_clk 1    overflow acknowledge, a four-phase level
+   ``u_ingest.u_capture.u_sync_report_clear``                        clk to adc_clk 1    overflow report clear, a level
    ``u_ingest.g_fifo[b].u_fifo.u_regfile.mem`` to ``u_ingest.raw_q`` adc_clk to clk 16   FIFO word, read without a synchronizer
    ================================================================= ============== ==== =========================================
 

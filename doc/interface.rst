@@ -93,10 +93,10 @@ The core domain contains everything except the ADC side of the ingest, which
 runs on ``adc_clk`` and holds only the input registers, the packer and the
 write side of the two FIFOs. Control registers live in the core domain. The
 signals that cross between the domains each pass a two-flop synchronizer:
-the ``run`` bit, the FIFO clear request and the overflow acknowledge into
-the ADC domain, the acknowledge of that clear and the overflow request into
-the core domain, and the Gray-coded write and read pointers of each FIFO
-towards the other side. The FIFO data words are read on ``clk`` from
+the ``run`` bit, the FIFO clear request, the overflow acknowledge and the
+overflow report clear into the ADC domain, the acknowledge of that clear and
+the overflow request into the core domain, and the Gray-coded write and read
+pointers of each FIFO towards the other side. The FIFO data words are read on ``clk`` from
 registers written on ``adc_clk`` and are stable from the write until the
 synchronized write pointer shows them.
 
@@ -127,8 +127,9 @@ boundary if ``CTRL.RUN`` is set. The missing samples form a sample gap. The
 block counter does not advance over a gap, both bands flag it
 (``BAND_STATUS``), and ``IRQ_STATUS.ERROR`` is set. The two bands remain
 aligned, because they share the reset, the packer and the pop. The gap is
-flagged once per ADC reset, and only if at least one block was popped since
-the last core reset while ``RUN`` was set.
+flagged once per ADC reset that the core sees while capture is enabled
+(section 3.4), and only if at least one block was popped since the last core
+reset.
 
 .. table:: Reset of one domain alone, seen at each port
 
@@ -193,12 +194,27 @@ synchronizers. In silicon each synchronizer can add one edge.
    ========================= ========================================== ==========================================
 
 The bound of 12 ``adc_clk`` cycles holds at any clock ratio that section 2
-allows. With the extra synchronizer edges of silicon it is 15 cycles. A
-``RUN`` write whose last wait state ends at the opening edge of an ADC reset,
-or before it, is accepted although the ADC domain may already be in reset. Such
-a ``RUN`` takes effect when the handshake ends, at a block boundary, like a
-``RUN`` that was set before the ADC reset (section 3.3), and the latency of
-section 4.2 does not hold for it.
+allows. With the extra synchronizer edges of silicon it is 15 cycles.
+
+The opening edge after an ADC reset is counted in ``clk`` edges and does not
+depend on the clock ratio. The first ``adc_clk`` edge at which ``adc_rst_n``
+is low sets a flip-flop of the ADC domain, the next two ``clk`` edges pass it
+through the two synchronizer stages, and ``CAPTURE_READY`` clears at the
+third. At the largest ratio, ``adc_clk`` at half the ``clk`` frequency, this
+is 1 to 1.5 ``adc_clk`` cycles after that first ``adc_clk`` edge.
+
+Capture is enabled while ``CTRL.RUN`` is set and the previous ``clk`` edge
+found ``CAPTURE_READY`` set, and only this enable passes into the ADC domain.
+A ``RUN`` write whose last wait state ends at the opening edge of an ADC
+reset, or before it, is accepted although the ADC domain is already in reset.
+``CTRL.RUN`` then reads 1, and the enable clears with ``CAPTURE_READY`` and
+sets again one ``clk`` edge after it rises. Capture starts at the latency of
+section 4.2 counted from that edge, the first ``clk`` edge that finds
+``CAPTURE_READY`` set, so the sample on the pins at the third rising
+``adc_clk`` edge after it is sample 0 of the next block. A ``RUN`` that was
+set before an ADC reset resumes capture in the same way (section 3.3). A
+``RUN`` write refused in the window changes nothing, and capture does not
+start until ``RUN`` is written again.
 
 4. Sample input
 ===============
@@ -228,17 +244,18 @@ code is converted on the core side to the levels {+-1, +-3}.
 4.2 Blocks and the block index
 ------------------------------
 
-A register write takes effect at the ``clk`` edge that ends its data phase.
 A ``RUN`` write is accepted only while ``ADC_STATUS.CAPTURE_READY`` is set
-(section 3.4). ``CTRL.RUN`` passes a two-flop synchronizer into the ADC
-domain, and the sample on the pins at the third rising edge of ``adc_clk``
-after the write takes effect is sample 0 of block 0. In silicon the synchronizer can add one
-edge, so software never relies on this latency. Testbenches do. Eight
-consecutive samples form a block. Capture stops at the next block boundary
-after ``RUN`` clears, and a partial block is dropped. Both bands are packed
-by one packer and written in the same ``adc_clk`` cycle, and the core pops
-both FIFOs together, so block k holds the same ``adc_clk`` cycles in both
-bands.
+(section 3.4). The capture enable, ``CTRL.RUN`` while ``CAPTURE_READY`` is
+set, passes a two-flop synchronizer into the ADC domain. The enable is set
+at the ``clk`` edge that ends the last wait state of the ``RUN`` write,
+which is one edge before the edge that ends its data phase, and the sample
+on the pins at the third rising edge of ``adc_clk`` after that edge is
+sample 0 of block 0. In silicon the synchronizer can add one edge, so
+software never relies on this latency. Testbenches do. Eight consecutive
+samples form a block. Capture stops at the next block boundary after ``RUN``
+clears, and a partial block is dropped. Both bands are packed by one packer
+and written in the same ``adc_clk`` cycle, and the core pops both FIFOs
+together, so block k holds the same ``adc_clk`` cycles in both bands.
 
 Blocks are numbered by a 32-bit block counter that starts at zero after a
 core reset and counts every block popped from the FIFOs. It wraps modulo
@@ -278,9 +295,14 @@ dropped word sets the overflow bit of every band in ``BAND_STATUS`` and
 extra edge that each synchronizer can add in silicon. When ``clk`` has been
 held, the time counts from its first edge after the hold. Drops closer
 together than this can be reported by one setting of the bits, and any number
-of drops during one hold sets them at least once. A drop not yet reported
-when a reset starts the FIFO clear of section 3.4 can be discarded with the
-FIFO contents.
+of drops during one hold sets them at least once.
+
+An ADC reset clears neither ``BAND_STATUS`` nor a report on its way, so a
+drop made before an ADC reset sets the bits within the same 14 cycles,
+although the FIFO clear of section 3.4 discards the words. A core reset
+clears the bits, and with them every drop not yet reported. The report path
+is then held clear until ``CAPTURE_READY`` is set, a time in which no word
+can be dropped because capture waits for a new ``RUN``.
 
 5. Channels
 ===========

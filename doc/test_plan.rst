@@ -63,7 +63,9 @@ which only the test ``overflow`` does.
 
 The ADC model holds ``adc_clk`` low from the address phase of a ``CTRL``
 write until four ``clk`` cycles after its data phase, so that no ``adc_clk``
-edge meets the update of ``RUN``. Sample 0 of block 0 is then driven for the
+edge meets the update of ``RUN``. A test can keep the clock running instead,
+which only ``run_edge`` and ``run_edge_slow`` do, around the write that they
+time against an ADC reset. Sample 0 of block 0 is then driven for the
 third rising ``adc_clk`` edge (``+adc_lat=3``). After the last line of a file
 the model gives seven more edges and stops ``adc_clk``, so the head ends at
 the line count divided by 8.
@@ -150,6 +152,13 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              by its own ``RUN`` with every record against the
                              model
    run_window_slow     large the same at ``halfclk=9``                             pass
+   run_edge            large ``RUN`` with its last wait state ending at ``clk``    pass
+                             edges 1 to 6 after the first ``adc_clk`` edge of an
+                             ADC reset, at ``halfclk=4``: OKAY up to edge 3 and
+                             the case's records from the start of section 3.4,
+                             ERROR from edge 4 with ``CTRL`` and the head
+                             unchanged, then the case by its own ``RUN``
+   run_edge_slow       large the same for edges 2 to 5 at ``halfclk=9``           pass
    write_read          large a read in the data phase of a write to the same      pass
                              register, for every writable global register and
                              a row word, each read against the state after
@@ -315,6 +324,45 @@ and later ones between the two bands, as in ``reset_adc``. In the last run
 and each one set the bits. On the RTL before the overflow report was fixed
 the same run dropped the same blocks and three of the four holds set neither
 bit.
+
+``unit_ingest`` measures the wait from a drop to the clock edge at which the
+event sets the status bits, at eight ratios of the ``clk`` frequency to the
+``adc_clk`` frequency, from exactly 2 up to 13.34 (the 45 MHz sample clock).
+At each ratio it stalls the pop for 20 blocks, then holds ``clk`` for 11
+blocks, and at four of the ratios drives ``adc_rst_n`` low for two cycles at
+the first ``adc_clk`` falling edge after the hold, while a drop made during
+the hold is still owed. The testbench tags every drop with the request that
+carries it and pairs requests with events in order, so a drop that shares an
+event with an earlier one is not counted as reported by it. The wait runs from
+the drop, or for a drop during a hold from the first ``clk`` edge after the
+hold, and a drop left unreported fails the test. The drop and the request are
+taken from the capture side, because the pins do not show them. The bound is
+the 14 cycles of section 4.4 of the interface specification, which include one
+extra edge per synchronizer that simulation does not add. The table below
+gives the longest wait at each ratio in one run of ``make unit_ingest`` (both
+seeds gave the same figures) on commit d5eef9b.
+
+.. table:: Drop to overflow status
+
+   ============ ============ ===== ========================
+   Clock ratio  ADC reset    Drops Longest wait (adc_clk)
+   ============ ============ ===== ========================
+   2.00         after hold   15    9.00
+   2.00         none         16    8.99
+   2.10         after hold   16    9.04
+   2.50         none         16    8.00
+   3.00         after hold   15    7.66
+   4.00         none         16    7.25
+   7.00         after hold   15    6.00
+   13.34        none         15    5.77
+   ============ ============ ===== ========================
+
+Of the 124 drops, 19 were made while an earlier report was in its
+handshake. On the RTL before the report was carried across an ADC reset, the
+two drops owed at each of the four ADC resets were never reported, and
+``ingest_overflow_report_wait`` and ``ingest_overflow_adc_reset`` failed. The
+ingest checker's ``a_overflow_reported`` keeps a drop owed across an ADC reset
+as well, and releases it only at a core reset.
 
 The far end of the target range is run on its own by
 ``chan_regs_target_far_edge``. With a steady head, and with the head stepping
@@ -644,10 +692,32 @@ the first eight rising edges of ``adc_clk``.
 each reset and then poll ``CAPTURE_READY`` back to back. In their last runs
 the bit was read set 9 to 10 ``adc_clk`` cycles after the reset ended at
 ``halfclk=4`` and 7 to 8 cycles at ``halfclk=9``, the polling delay included,
-against the bound of 12. The opening edge of the window after an ADC reset
-is not timed by a test, because the ADC model stops ``adc_clk`` around every
-``CTRL`` write. The tests write ``RUN`` twelve ``adc_clk`` cycles into the ADC
-reset instead, where it must be refused.
+against the bound of 12. They also write ``RUN`` twelve ``adc_clk`` cycles
+into an ADC reset, where it must be refused.
+
+``run_edge`` and ``run_edge_slow`` time the opening edge of the window after
+an ADC reset. Each point of the sweep starts from a core reset, runs the
+script of ``smoke_lfsr`` up to ``PLAY`` without its ``CTRL`` writes, and keeps
+``adc_clk`` running. The test drives ``adc_rst_n`` low for six ``adc_clk``
+rises and pushes the ``RUN`` write so that its last wait state ends at the
+chosen ``clk`` edge after the first ``adc_clk`` edge of the reset. Both edges
+are measured on the pins, and a point that misses its edge fails. The
+expected response comes from the window table of section 3.4 of the
+interface specification: OKAY up to edge 3 and ERROR from edge 4. The test
+then reads ``ADC_STATUS`` in back-to-back transfers. The first read that
+returns 1 marks the first ``clk`` edge that finds ``CAPTURE_READY`` set, and
+after an accepted ``RUN`` the ADC model drives sample 0 for the third
+``adc_clk`` rise after that edge. After a refused one, ``CTRL`` and
+``HEAD_L1`` must still read zero, and the case is started by a ``RUN`` of its
+own with the ``adc_clk`` hold back on. The rest of the script then runs, and
+every record is compared with the model. In the run on commit d5eef9b
+(``make test_top TB_ONLY='^(run_edge|run_edge_slow)$'``) every point landed
+on its edge, the writes ending at edges 1 to 3 were accepted and those ending
+at edges 4 to 6 refused, and every record matched. On the RTL before the
+capture enable was gated by ``CAPTURE_READY``, ``run_edge`` failed at its first
+point. The accepted ``RUN`` started capture as soon as the ADC side went
+live, the head ended one block past the 2,400 blocks of the case, and the
+records did not match.
 
 The probe leaves these parts alone:
 
@@ -845,11 +915,15 @@ times that, so a loaded machine does not fail a long case. The following limits 
 10. An ADC FIFO overflow can be reached at the top level only by holding
     ``clk`` while ``adc_clk`` runs. All drops of one hold are reported by the
     first request after it, so ``overflow`` cannot tell whether a drop made
-    while an earlier report is still in its handshake is reported too. The
-    ingest checker's ``a_overflow_reported`` checks every drop, in
-    ``unit_ingest`` and in every top-level test, and only the holds of
-    ``unit_ingest`` make such a drop. A drop discarded by a FIFO clear
-    (section 4.4 of the interface specification) is made by no test.
+    while an earlier report is still in its handshake is reported too. Such
+    drops, and drops owed across an ADC reset, are made and timed only in
+    ``unit_ingest``. The ingest checker's ``a_overflow_reported`` checks every
+    drop in ``unit_ingest`` and in every top-level test.
+11. The window in which ``RUN`` is refused is timed edge by edge only at its
+    opening after an ADC reset. Its opening after a core reset is the reset
+    itself, and its closing edge is checked against its bound, not edge by
+    edge. The sweep runs at ``halfclk=4`` and ``halfclk=9`` and does not add
+    the extra synchronizer edge of silicon.
 
 4. Measurement and acquisition tests
 ====================================

@@ -334,6 +334,7 @@ class wb_test_run_window extends wb_test_base;
       end
     end
     env.wait_idle();
+    // one rise of slack for the step of the loop that saw the reset end
     if (adc_rises - ready_rises > READY_ADC_CYCLES + 1)
       tb_error($sformatf("%s: CAPTURE_READY after %0d adc_clk rises", what, adc_rises - ready_rises
                ));
