@@ -39,20 +39,21 @@ in parentheses is one result line of its unit target. ``make synth``,
    DR-2  An epoch-adjust commit under the         serious   The commit carries a field-group mask    ``loop_dr2`` (epoch adjust under the
          hardware loop also wrote the stale                 and only the selected groups apply       hardware loop keeps the loop's words)
          shadow carrier word.                               (section 5.5).                           and ``shadow_commit``.
-   DR-3  One sample file and one commit gave      serious   A commit carries a target block that     ``formal_shadow_shadow_prove`` (a
-         different records at 4 and at 64                   must be ahead of the head and applies at pending commit applies once, at the
-         channels, because the dump that applied            the first tracking dump at or after it   first tracking dump at or after its
-         the commit depended on the lag.                    (section 5.5).                           target, in every schedule of the
+   DR-3  One sample file and one commit gave      serious   A commit carries a target block that     ``acq_track64`` against
+         different records at 4 and at 64                   must be ahead of the head and applies at ``acq_track_only0`` (one sample file, a
+         channels, because the dump that applied            the first tracking dump at or after it   search running, rate commits whose
+         the commit depended on the lag.                    (section 5.5).                           target is a tracking dump block, at 64
+                                                                                                     channels and at one, records identical
+                                                                                                     and equal to the model),
+                                                                                                     ``formal_shadow_shadow_prove`` (a
+                                                                                                     pending commit applies once, at the
+                                                                                                     first tracking dump at or after its
+                                                                                                     target, in every schedule of the
                                                                                                      4-channel harness), ``loop_shadow``
                                                                                                      against ``sched_cx_loop_after_landing``
                                                                                                      (the same four commits at
-                                                                                                     ``THRESHOLD`` 32 and 1, one set of
-                                                                                                     expected records) and
-                                                                                                     ``shadow_commit``. No test runs one
-                                                                                                     commit at 4 and at 64 channels.
-                                                                                                     ``multi8`` against ``multi8_only0``
-                                                                                                     and ``multi8_only7``, and
-                                                                                                     ``acq_track64``, hold no commit.
+                                                                                                     ``THRESHOLD`` 32 and 1) and
+                                                                                                     ``shadow_commit``.
    DR-4  A measurement just after a rate change   moderate  The code part is latched when the        ``meas_rate_change`` (commit at the dump
          gave a prompt code phase computed with             leading NCO crosses the index less the   before the index, VE/VL spacing 16) and
          the new rate.                                      prompt offset (section 13.1).            ``meas_visit`` (index across a visit

@@ -959,7 +959,10 @@ reference model.
    acq_l1ca_small             small the same in the small build                                            pass
    acq_e1                     large E1 pilot and data codes from the code RAM with BOC(1,1) at 45 dB-Hz    pass
    acq_l5                     large both bands captured, L5 searched, then C/A on the held L1 snapshot     pass
-   acq_track64                large a search while 64 channels track, records unchanged (DR-3)             pass
+   acq_track64                large a search while 64 channels track, with rate commits on the dump        pass
+                                    blocks of channels 0 and 6, records against the model (DR-3)
+   acq_track_only0            large the same case with channel 0 alone, its records identical to those of  pass
+                                    ``acq_track64`` (DR-3)
    acq_gap                    large an ADC gap during capture ends the search with ERROR, ABORT of a       pass
                                     search and of a capture
    meas_enable_pending        large ENABLE refused while the channel's missed record is pending, STATUS    pass

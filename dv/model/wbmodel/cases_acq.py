@@ -209,10 +209,23 @@ def acq_track():
     code = acq.code_config(codes.gps_ca_code(1))
     config, truth = grid(sat, base.scenario.intermediate_hz[BAND_L1], 16, code, 11, 32, 45000,
                          500.0, 5)
-    return replace(base, name="acq_track", description="eight channels tracking while "
-                   "the first satellite is searched",
-                   scenario=replace(base.scenario, seed=noise_seed("acq_track"))), \
-        [Search(config, truth)]
+    case = replace(base, name="acq_track", description="eight channels tracking while "
+                   "the first satellite is searched, with rate commits on dump blocks",
+                   scenario=replace(base.scenario, seed=noise_seed("acq_track")))
+
+    # rate commits that land on a tracking dump block of two L1 C/A channels
+    dumps = {}
+    for record in cases.model_records(case):
+        if record.stream == "T":
+            dumps.setdefault(record.channel, []).append(record.blk)
+    for index, dump, step in ((0, 0, 9544), (6, 0, -4772)):
+        setup = case.setups[index]
+        carr_freq, code_rate = program.rate_words(setup,
+                                                  case.scenario.intermediate_hz[BAND_L1])
+        shadow = {"carr_freq": (carr_freq + step) % (1 << 32), "code_rate": code_rate + 1}
+        setup.commits = [tlm.Commit(dumps[index][dump], tlm.GRP_CARR_FREQ | tlm.GRP_CODE_RATE,
+                                    shadow)]
+    return case, [Search(config, truth)]
 
 
 # -----------------------------------------------------------------------------
