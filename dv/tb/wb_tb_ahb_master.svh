@@ -15,6 +15,12 @@ class wb_tb_ahb_master;
   // core clock periods to hold clk low, taken at the next bus cycle
   int                         hold_cycles;
 
+  // a core reset of cut_cycles cycles that starts after cut_waits wait states
+  // of cut_txn
+  wb_tb_txn                   cut_txn;
+  int                         cut_waits;
+  int                         cut_cycles;
+
   // last CTRL value that the slave accepted, to spot a RUN rising edge
   bit                  [31:0] ctrl_value;
 
@@ -233,9 +239,41 @@ class wb_tb_ahb_master;
         end
       end else if (data_phase != null && !resp) begin
         data_phase.waits++;
+        if (data_phase == cut_txn && data_phase.waits >= cut_waits) cut_by_reset();
       end
       drive();
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Core reset in the wait states of a transfer
+  // ---------------------------------------------------------------------------
+  // The transfer in its address phase goes back to the queue, so it is offered
+  // again in the first cycle after the reset.
+  task automatic cut_by_reset();
+    wb_tb_txn reset = new(wb_tb_txn::CORE_RESET);
+    wb_tb_txn t = data_phase;
+    reset.reset_cycles = cut_cycles;
+    if (addr_phase != null) queue.push_front(addr_phase);
+    addr_phase   = null;
+    data_phase   = null;
+    cut_txn      = null;
+    t.reset_cut  = 1'b1;
+    t.done_cycle = cycle;
+    if (t.write && t.addr[17:0] == 18'(REG_CTRL)) adc.hold = 1'b0;
+    if (log_file != 0)
+      $fdisplay(
+          log_file,
+          "%0d %s %05h %08h CUT %0d",
+          cycle,
+          t.write ? "W" : "R",
+          t.addr[17:0],
+          t.wdata,
+          t.waits
+      );
+    core_reset(reset);
+    t.done     = 1'b1;
+    addr_phase = next_txn();
   endtask
 
   // ---------------------------------------------------------------------------

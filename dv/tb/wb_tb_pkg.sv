@@ -205,4 +205,9 @@ package wb_tb_pkg;
   `include "wb_test_accept.svh"
   `include "wb_test_run_window.svh"
   `include "wb_test_write_read.svh"
+  `include "wb_test_reset_mid.svh"
+  `include "wb_test_reset_adc_mid.svh"
+  `include "wb_test_busy_channel.svh"
+  `include "wb_test_reset_acq.svh"
+  `include "wb_test_record_contend.svh"
 endpackage

@@ -25,6 +25,9 @@ class wb_tb_txn;
   // bus reset only
   int            reset_cycles;
 
+  // ended by a core reset during its wait states, with no response
+  bit            reset_cut;
+
   function new(kind_e kind = ACCESS, bit [31:0] addr = '0, bit write = 1'b0, bit [31:0] wdata = '0,
                bit [2:0] size = 3'd2);
     this.kind  = kind;

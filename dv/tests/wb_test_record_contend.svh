@@ -1,0 +1,66 @@
+// =============================================================================
+// wb_test_record_contend.svh : host record reads against the loop's reads
+// =============================================================================
+class wb_test_record_contend extends wb_test_base;
+  localparam string RECORD_CLASS = "record";
+
+  function new(wb_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Back-to-back reads of the later record words, which leave the first-word
+  // latch of the collector alone (section 7). The loop reads of the same
+  // half go second, and the loop results and records stay exact (section 10).
+  virtual task run();
+    int channels[$];
+    int reads;
+    int bound;
+    int stop_block;
+    int saved_idle;
+    if (!env.load_case()) return;
+    case_channels(channels);
+    if (channels.size() == 0) begin
+      tb_error("the case has no records");
+      return;
+    end
+    bound = env.master.bound.exists(RECORD_CLASS) ? env.master.bound[RECORD_CLASS] : -1;
+    if (bound < 0) begin
+      tb_error("no wait-state bound for record reads");
+      return;
+    end
+
+    fork
+      env.script.run();
+    join_none
+    #(CLK_PS);
+    while (!env.script.played && env.script.running) #(CLK_PS);
+    stop_block = env.adc.blocks() * 15 / 16;
+    saved_idle = env.master.idle_max;
+    env.master.idle_max = 0;
+    while (env.adc.lines_sampled < stop_block * BLOCK_SAMPLES && !env.adc.finished() &&
+           env.script.running) begin
+      int channel = channels[reads%channels.size()];
+      bit [31:0] value;
+      env.master.rd(chan_addr(channel, PAGE_TRACK) + 4 * (1 + reads % (TRACK_WORDS - 1)), value);
+      reads++;
+    end
+    env.master.idle_max = saved_idle;
+    tb_note($sformatf("%0d record reads during playback", reads));
+    if (reads == 0) tb_error("no record read during playback");
+
+    while (env.script.running) #(CLK_PS);
+    if (!env.script.ended) tb_error("host script stopped before END");
+    env.scoreboard.check_state(env.master);
+    if (env.master.max_waits[RECORD_CLASS] > bound)
+      tb_error(
+          $sformatf(
+          "record read took %0d wait states, bound %0d", env.master.max_waits[RECORD_CLASS], bound
+          ));
+    else
+      tb_note($sformatf(
+              "record reads at most %0d wait states, bound %0d",
+              env.master.max_waits[RECORD_CLASS],
+              bound
+              ));
+  endtask
+endclass
