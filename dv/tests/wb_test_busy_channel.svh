@@ -80,8 +80,9 @@ class wb_test_busy_channel extends wb_test_base;
       hit_e kind = hit_e'(k);
       tb_note($sformatf("%-12s %0d requests", kind.name(), hits[k]));
     end
-    tb_note($sformatf("%0d requests, %0d of them met a visit in flight", iteration, inflight_hits));
-    if (inflight_hits == 0) tb_error("no request met a visit in flight");
+    tb_note($sformatf(
+            "%0d requests, %0d issued after STATUS read INFLIGHT", iteration, inflight_hits));
+    if (inflight_hits == 0) tb_error("no request issued after STATUS read INFLIGHT");
     if (iteration < 2 * (HIT_CODE + 1)) tb_error($sformatf("only %0d requests", iteration));
 
     while (env.script.running) #(CLK_PS);
