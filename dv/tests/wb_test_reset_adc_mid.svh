@@ -2,7 +2,7 @@
 // wb_test_reset_adc_mid.svh : ADC resets in mid-traffic, one access after each
 // =============================================================================
 class wb_test_reset_adc_mid extends wb_test_reset_adc;
-  localparam int RESET_RISES = 64;
+  localparam int RESET_RISES = 96;
   localparam int RESUME_BLOCKS = 40;
 
   typedef enum {
