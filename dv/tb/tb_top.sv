@@ -94,6 +94,7 @@ module tb_top;
       "busy_channel":   test = wb_test_busy_channel::new(env);
       "reset_acq":      test = wb_test_reset_acq::new(env);
       "record_contend": test = wb_test_record_contend::new(env);
+      "reset_loop":     test = wb_test_reset_loop::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();
