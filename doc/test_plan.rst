@@ -793,6 +793,157 @@ covers the design's head of at most one step in 16 cycles. Its core reset
 is asserted only in the first cycle, while the top-level tests also reset
 the core under traffic, where the checker restarts with the design.
 
+2.3 Resets and meeting requests
+-------------------------------
+
+The tests of this section reset one clock domain while channels run and make
+an access in the first cycle after the reset ends, and they make host
+requests that meet a running channel, the loop assist or the acquisition
+unit. The expected outcomes come from the interface specification, and every
+record and final row from the reference model. The register map has no soft
+reset and no channel reset bit, so the resets are ``rst_n`` and
+``adc_rst_n``, with DISABLE and ABORT as the stops of a channel and of the
+acquisition unit. The tests are listed in the table below.
+
+.. table:: Reset and meeting-request tests
+
+   ==================== ===== ============================================================ ======
+   Test                 Build Checks                                                       Status
+   ==================== ===== ============================================================ ======
+   reset_mid            large ``smoke_lfsr`` reset eleven times from block 120 on with     pass
+                              ``irq_result`` pending, interrupt outputs low in the reset.
+                              In the first cycle after ``rst_n`` rises: ``STATUS``
+                              INACTIVE, a config row write accepted, the config row and
+                              a code RAM word as written before the reset, a ``CTRL``
+                              format write accepted, ENABLE giving IDLE with
+                              ``WAITING`` for the surviving start block, a record read
+                              with every ready bit clear. Four resets cut the wait states
+                              of ENABLE, a row write, COMMIT and ARM, and ``STATUS`` or
+                              ``MEAS_STATUS`` reads zero in the first cycle. Reset values
+                              after each, then the whole case against the model
+   reset_mid_small      small the same on ``smoke_small``                                  pass
+   reset_adc_mid        large five ADC resets in ``l1_l5_mirror``. In each reset:          pass
+                              ``CAPTURE_READY`` clear, ``RUN`` with other formats
+                              refused and ``CTRL`` unchanged, channels active, a row
+                              write refused, the head frozen. In the first ``clk`` cycle
+                              after it: ``CTRL`` read, ``RUN`` refused, ``STATUS`` read,
+                              a row write refused or ``ADC_STATUS`` read. Capture resumes
+                              with ``RUN`` still set, both gap bits, ``IRQ_STATUS.ERROR``
+                              and ``irq_error`` set again, heads aligned, records as in
+                              ``reset_adc``
+   reset_adc_mid_small  small the same on ``smoke_small``, records after the first gap     pass
+                              checked by sequence number
+   busy_channel         large requests on ``smoke_lfsr`` issued as ``STATUS`` reads        pass
+                              INFLIGHT: writes of the config, rate, dynamic (first and
+                              last word), loop and secondary rows and ENABLE refused, a
+                              shadow write accepted, a code RAM word rewritten with its
+                              own value, config and secondary rows unchanged, a DISABLE
+                              of an inactive channel without effect, every record and
+                              the final rows against the model
+   busy_channel_small   small the same on ``smoke_small``                                  pass
+   busy_channel_e1      large the same on ``e1_boc``, whose memory codes fill the          pass
+                              rewritten slots 0 and 1
+   reset_acq            large core resets in the capture of ``acq_l1ca`` and in a search   pass
+                              of the held snapshot: ``ACQ_STATUS`` IDLE in the first
+                              cycle, every acquisition register zero, a START without
+                              capture refused after each reset
+   reset_acq_small      small the same in the small build                                  pass
+   record_contend       large back-to-back reads of the later tracking record words of     pass
+                              the two hardware-loop channels of ``loop_simultaneous``
+                              during playback, loop rows and records against the model,
+                              record reads within their bound of 3 wait states
+   record_contend_small small the same on ``loop_pull_in``                                 pass
+   reset_loop           large core reset of ``loop_sync64`` (64 channels) at the real      pass
+                              sample rate, after ``STATUS`` shows a channel in APPLY
+                              behind the loop work of the shared dump: that ``STATUS``
+                              INACTIVE in the first cycle, rate and loop rows of every
+                              channel unchanged over 20,000 cycles, then the whole case
+                              against the model
+   reset_loop_small     small the same on ``loop_pull_in``                                 pass
+   ==================== ===== ============================================================ ======
+
+The status is that of one run of ``make test_top`` with ``TB_ONLY`` set to
+these thirteen tests, on commit 2f3c841. In that run the row write cut after
+one wait state left the word unchanged in both builds. ``busy_channel``,
+``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79 and 770
+requests, and ``record_contend`` and ``record_contend_small`` made 48,363 and
+128,672 record reads with at most 2 wait states. The reset of ``reset_loop``
+came 64 cycles after the APPLY read, well inside the loop work of 64 dumps.
+In ``reset_loop_small`` it came 79 cycles after the read, and the one update
+of its channel takes up to 120 cycles, so that reset may have landed after
+the loop work.
+
+A first form of ``reset_loop`` played ``loop_sync64`` at ``halfclk=5``,
+where 64 channels need more engine cycles than the ADC clock leaves. After
+the reset, 45 channels were halted with OVERRUN at block 192, as section 5.4
+of the interface specification requires, so the test runs at the real
+sample rate.
+
+The first access after an ADC reset is queued at the ``adc_clk`` edge that
+first samples ``adc_rst_n`` high, so its address phase is sampled at the
+second ``clk`` edge after that ``adc_clk`` edge. The first access after a
+core reset is sampled at the first ``clk`` edge with ``rst_n`` high.
+
+Each reset and each meeting of requests for which the interface
+specification gives an outcome is listed in the table below with the tests
+that check it.
+
+.. table:: Resets and meeting requests against their tests
+
+   ============================================ ======= ======================================
+   Item                                         Section Tests
+   ============================================ ======= ======================================
+   ``rst_n`` alone, slave and register values   3.2     ``reset_core``, ``reset_mid``
+   access in the first cycle after ``rst_n``    3.2     ``reset_core``, ``reset_mid``,
+                                                        ``run_window``, ``reset_acq``,
+                                                        ``reset_loop``
+   core reset in the wait states of a transfer  3.2     ``reset_mid``
+   interrupt outputs low in a core reset        3.3     ``reset_mid``
+   ``adc_rst_n`` alone, gap, heads aligned      3.3     ``reset_adc``, ``reset_adc_mid``
+   first-cycle access after ``adc_rst_n``       3.4     ``run_window`` (``RUN`` only),
+                                                        ``reset_adc_mid``
+   both resets overlapping                      3.4     ``run_window``
+   core reset while armed                       13.1    ``meas_reset``
+   core reset in an acquisition                 14.4    ``reset_acq``
+   core reset with loop work queued             3.2     ``reset_loop``
+   ADC reset in an acquisition capture          14.4    ``acq_gap``
+   host and engine on one bank                  10, 11  ``wait_states``, ``busy_channel``
+   row write or ENABLE of an active channel     5.1     ``illegal`` (IDLE), ``busy_channel``
+   host write to a code slot in use             10      ``busy_channel_e1`` (same word)
+   code fill against engine and host            10      ``acq_busy_fill``
+   commit and dump                              5.5     ``shadow_commit``, ``commit_edges``,
+                                                        ``head_age``
+   disable and visit                            5.4     ``disable``, probe
+   ENABLE or COMMIT of a stopping channel       5.2     ``loop_stopping``
+   ENABLE and a pending missed record           5.2     ``meas_enable_pending``
+   host record read and dump                    7       ``first_word``
+   loop record read and host record read        7, 10   ``record_contend``
+   ARM and the scan of the previous ARM         13.1    ``meas_scan_arm``
+   disable and a measurement latch              10      ``meas_race``, ``meas_visit_disable``
+   host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
+   START or a configuration write while busy    14.4    ``acq_gap``
+   ============================================ ======= ======================================
+
+The following meetings are not tested at the top level.
+
+* A write-one-to-clear of ``IRQ_STATUS``, ``BAND_STATUS`` or a ready register
+  in the cycle of the event that sets the bit, and a ``WORST_LAG`` write
+  against a new lag (section 8.1). The cycle of the event cannot be seen at
+  the ports.
+* A host record read in the cycle of a measurement record write, and two
+  dumps of one stream within one host read of a record.
+* ``record_contend`` cannot show at the ports that one of its reads met a
+  loop read of the same half in the same cycle.
+* A host write of a new word to a code slot that an active channel or the
+  code fill reads. The engine may fetch either word (section 10), and the
+  specification gives no outcome for the code fill.
+* The specification gives no outcome for a row write cut by a core reset,
+  and ``reset_mid`` accepts the old or the new word.
+* An ADC reset after ``RUN`` was cleared following a run. Section 3.3 flags
+  the gap when a block was popped with ``RUN`` set since the last core reset,
+  while the band error table of section 4.4 names an ADC reset while the
+  core runs, so the expected flag is not clear.
+
 3. Known issues
 ===============
 
@@ -809,6 +960,8 @@ times that, so a loaded machine does not fail a long case. The following limits 
    the bit is not tested at the top level.
 3. In the ADC reset test the first bus access after the reset ends lands one
    or two core cycles after the release, not in exactly the first cycle.
+   ``reset_adc_mid`` makes its accesses in the first ``clk`` cycle after the
+   ``adc_clk`` edge that ends the reset (section 2.3).
 4. Records after an ADC reset gap cannot be predicted by the model. They are
    checked by comparing the L1 and L5 copies of one channel with each other
    and by their sequence numbers.
