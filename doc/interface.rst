@@ -284,7 +284,8 @@ status.
    ================ =============================== ==============================
    FIFO overflow    a word written while full       word dropped in both bands,
                                                     sticky bit, ``IRQ_STATUS.ERROR``
-   Sample gap       ADC reset while the core runs   sticky bit, ``IRQ_STATUS.ERROR``
+   Sample gap       ADC reset seen while capture is sticky bit, ``IRQ_STATUS.ERROR``
+                    enabled (section 3.3)
    ================ =============================== ==============================
 
 The core pops a word in the cycle after it becomes visible and never stalls
