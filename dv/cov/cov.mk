@@ -48,7 +48,13 @@ $(addprefix cov_,$(COV_TARGETS)): cov_%: $(COV_DIR)/verilator_unit $(COV_DIR)/ve
 coverage_runs: $(addprefix cov_,$(COV_TARGETS))
 
 # A failing test still counts its coverage, and the report lists its target.
+# A testbench top without its bind in wb_cov_file.sv writes coverage.dat in
+# the working folder, where the report would never read it.
 coverage:
+	@rm -f coverage.dat
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage_runs
+	@if [ -e coverage.dat ]; then \
+	  echo "coverage: a run wrote coverage.dat, so a testbench top has no bind in dv/cov/wb_cov_file.sv"; \
+	  exit 1; fi
 	@$(PYTHON) dv/cov/cov_report.py --data $(COV_DIR)/data \
 	  --out $(COV_DIR) $(COV_TARGETS)

@@ -13,6 +13,7 @@ endmodule
 // Testbench tops of the unit and top-level tests. A bind to a module that a
 // build does not have is ignored.
 bind tb_acq wb_cov_file u_cov_file ();
+bind tb_chan_regs wb_cov_file u_cov_file ();
 bind tb_code_ram wb_cov_file u_cov_file ();
 bind tb_dump wb_cov_file u_cov_file ();
 bind tb_engine wb_cov_file u_cov_file ();
