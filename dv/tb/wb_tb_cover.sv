@@ -181,6 +181,7 @@ module wb_tb_cover
     CAUSE_ADDR_CODE,
     CAUSE_ADDR_RESERVED,
     CAUSE_CTRL_FORMAT,
+    CAUSE_RUN_NOT_READY,
     CAUSE_THRESHOLD,
     CAUSE_RECORD_WORD,
     CAUSE_CODE_WORD,
@@ -223,6 +224,7 @@ module wb_tb_cover
       bins addr_code = {CAUSE_ADDR_CODE};
       bins addr_reserved = {CAUSE_ADDR_RESERVED};
       bins ctrl_format = {CAUSE_CTRL_FORMAT};
+      bins run_not_ready = {CAUSE_RUN_NOT_READY};
       bins threshold = {CAUSE_THRESHOLD};
       bins record_word = {CAUSE_RECORD_WORD};
       bins code_word = {CAUSE_CODE_WORD};
@@ -278,7 +280,11 @@ module wb_tb_cover
         18'(bus_addr)
     ))
       REGION_GLOBAL: begin
-        if (bus_addr[11:0] == wb_regs_pkg::REG_CTRL) return CAUSE_CTRL_FORMAT;
+        if (bus_addr[11:0] == wb_regs_pkg::REG_CTRL) begin
+          if ((bus_wdata[2:1] == 2'b11) || (bus_wdata[4:3] == 2'b11)) return CAUSE_CTRL_FORMAT;
+          if (bus_wdata[0]) return CAUSE_RUN_NOT_READY;
+          return CAUSE_UNKNOWN;
+        end
         if (bus_addr[11:0] == wb_regs_pkg::REG_THRESHOLD) return CAUSE_THRESHOLD;
         return CAUSE_RECORD_WORD;
       end
