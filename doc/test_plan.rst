@@ -1245,9 +1245,12 @@ compile on three cores. Every run writes its own data file, which is created
 empty when the run starts, so a run that dies leaves an empty file. The
 report fails on a target without data files, an empty or unreadable data
 file, a line of the merged file that it cannot parse, and an RTL unit without
-data. Coverage is not part of CI, and the coverage options are never given to
-the builds of ``make test``. ``COV_JOBS`` (default 3) sets how many targets,
-top-level runs and compile jobs run at once.
+data. ``make coverage`` also fails when a run writes ``coverage.dat`` in the
+working folder, which shows a testbench top without the file hook of
+``dv/cov/wb_cov_file.sv``. Coverage is not part of CI, and the coverage
+options are never given to the builds of ``make test``. ``COV_JOBS``
+(default 3) sets how many targets, top-level runs and compile jobs run at
+once.
 
 6.1 Figures
 -----------
@@ -1314,30 +1317,37 @@ found by reading the source, and no proof was run.
 6.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` (``COV_JOBS=2``) over
-the unit tests of ``make test`` (both builds, every seed) and the 76
-top-level tests of ``dv/tests/top_tests.txt``, all of which passed. The net
-columns leave out the lines of 6.2. Every unit meets the target after the
-exclusions. The toggle figures come from the unit tests only. The figures
-were taken before the words of the band FIFOs moved from ``wb_async_fifo``
-into the register-file wrapper ``wb_regfile_2clk``, which moves their lines
-from ingest to common, and they have not been measured again since.
+The figures below were measured with ``make coverage`` (``COV_JOBS=3``) on
+commit d76dd7f over the unit tests of ``make test`` (both builds, every seed)
+and the 91 top-level tests of ``dv/tests/top_tests.txt``, all of which
+passed. In that run the channel register testbench of ``unit_sched``
+(``tb_chan_regs``) had no file hook bound into it, so its runs wrote
+``coverage.dat`` in the working folder and the report never read them. The
+scheduler runs were therefore repeated with ``make cov_unit_sched`` on commit
+be326b7, which adds the bind and leaves the RTL unchanged, and the figures
+merge that data with the rest of the run. The net columns leave out the lines
+of 6.2. Every unit meets the target after the exclusions. The lowest net
+figures are 96.3 % of the lines (host) and 97.6 % of the branches (host and
+common). The run took 71 minutes on a shared machine at a load average of
+about 30 on eight cores. The words of the band FIFOs are held in
+``wb_regfile_2clk``, so their lines count under common. The toggle figures
+come from the unit tests only.
 
 .. table:: Coverage per unit
 
    ======== ===================== ===================== ===================== ===================== =====================
    Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
    ======== ===================== ===================== ===================== ===================== =====================
-   ingest   96/96 (100.0 %)       38/38 (100.0 %)       96/96 (100.0 %)       38/38 (100.0 %)       1669/1678 (99.5 %)
-   common   47/90 (52.2 %)        36/71 (50.7 %)        47/48 (97.9 %)        36/37 (97.3 %)        4950/4954 (99.9 %)
-   sched    456/511 (89.2 %)      258/266 (97.0 %)      456/466 (97.9 %)      258/266 (97.0 %)      24751/26588 (93.1 %)
+   ingest   100/100 (100.0 %)     41/41 (100.0 %)       100/100 (100.0 %)     41/41 (100.0 %)       1423/1432 (99.4 %)
+   common   52/95 (54.7 %)        40/75 (53.3 %)        52/53 (98.1 %)        40/41 (97.6 %)        5290/5294 (99.9 %)
+   sched    463/514 (90.1 %)      261/267 (97.8 %)      463/469 (98.7 %)      261/267 (97.8 %)      24805/26614 (93.2 %)
    engine   912/913 (99.9 %)      318/319 (99.7 %)      912/912 (100.0 %)     318/318 (100.0 %)     18819/19154 (98.3 %)
-   host     155/161 (96.3 %)      78/80 (97.5 %)        155/161 (96.3 %)      78/80 (97.5 %)        1780/1800 (98.9 %)
+   host     157/163 (96.3 %)      81/83 (97.6 %)        157/163 (96.3 %)      81/83 (97.6 %)        1920/1928 (99.6 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
    loop     485/486 (99.8 %)      288/290 (99.3 %)      485/486 (99.8 %)      288/290 (99.3 %)      11355/11602 (97.9 %)
    meas     227/227 (100.0 %)     110/110 (100.0 %)     227/227 (100.0 %)     110/110 (100.0 %)     4447/5006 (88.8 %)
    acq      871/871 (100.0 %)     392/392 (100.0 %)     871/871 (100.0 %)     392/392 (100.0 %)     22520/24694 (91.2 %)
-   if       -                     -                     -                     -                     10249/10606 (96.6 %)
+   if       -                     -                     -                     -                     10283/10634 (96.7 %)
    ======== ===================== ===================== ===================== ===================== =====================
 
 6.4 Lines and branches not covered
@@ -1354,7 +1364,7 @@ exclusions, is listed below with its reason.
    rtl/common/wb_rst_sync.sv:63,          ``default`` arm of a case on a state
    rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
    rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
-   rtl/sched/wb_chan_regs.sv:579,         reached
+   rtl/sched/wb_chan_regs.sv:583,         reached
    rtl/sched/wb_sched_status.sv:194,
    rtl/sched/wb_sched_visit.sv:408,
    rtl/sched/wb_state_banks.sv:299
@@ -1367,12 +1377,6 @@ exclusions, is listed below with its reason.
    rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
                                           of levels, built only at 32 channels (the
                                           large-32 build), which no test simulates
-   rtl/sched/wb_chan_regs.sv:459-460,     a host read of the write-only ``CMD`` and
-   rtl/sched/wb_chan_regs.sv:470-471      ``COMMIT`` registers of a channel page;
-                                          reachable, but no test reads them,
-                                          although section 8.3 of the interface
-                                          specification states that such a read
-                                          returns zero
    ====================================== ============================================
 
 6.5 Functional coverage
@@ -1461,7 +1465,9 @@ The table below lists the groups and where they sample.
    ==================== ==================================== ====================================
 
 The bins of ``cg_error_cause`` follow the causes of an ERROR response in
-sections 5 and 8 to 14 of the interface specification, as listed below.
+sections 3.4, 5 and 8 to 14 of the interface specification, as listed below.
+A refused ``CTRL`` write that sets a format of 3 counts as ``ctrl_format``
+whatever its ``RUN`` bit.
 
 .. table:: ERROR causes
 
@@ -1476,6 +1482,8 @@ sections 5 and 8 to 14 of the interface specification, as listed below.
    ``addr_code``       a code RAM word beyond ``CODE_SLOTS`` times 128
    ``addr_reserved``   a reserved region
    ``ctrl_format``     an ADC format of 3 written to ``CTRL``
+   ``run_not_ready``   ``RUN`` written to ``CTRL`` while ``CAPTURE_READY`` is
+                       clear (section 3.4)
    ``threshold``       a ``THRESHOLD`` outside 1 to 64
    ``record_word``     a record or ready register address that the results
                        unit refuses
@@ -1508,19 +1516,19 @@ sections 5 and 8 to 14 of the interface specification, as listed below.
 6.6 Functional coverage results
 -------------------------------
 
-The runs of 6.3 hit 303 of the 325 bins. One of the bins not hit is the
-``cg_error_unknown`` bin, which must stay empty, so 303 of the 324 bins that
-should be hit were hit. The table below gives the bins hit per group in those
-runs and the reason for every bin not hit. Every bin not hit can be reached
-unless its reason says otherwise.
-
-The tests ``loop_stopping``, ``commit_edges``, ``secondary_offsets``,
-``meas_boundary_near``, ``meas_boundary_far`` and ``overflow`` were written
-after the runs of 6.3 for the bins that a user can reach. Each was run alone
-on the coverage build of the large testbench, with its own data folder, and
-the table names the bins that it hit there. They are not yet in the figures
-of 6.3 or in the column of bins hit, which ``make coverage`` gives on its next
-run.
+The runs of 6.3 hit 321 of the 325 bins that the covergroups had on commit
+d76dd7f. Commit ec43587 adds the bin ``run_not_ready`` to ``cg_error_cause``,
+which until then counted a refused ``RUN`` as ``ctrl_format``. The ten
+top-level tests that write ``CTRL`` in an ERROR case or near a reset
+(``illegal``, ``illegal_small``, ``run_window``, ``run_window_slow``,
+``write_read``, ``write_read_small``, ``enable_checks``,
+``enable_checks_small``, ``reset_core`` and ``reset_adc``) were run again on
+that commit with ``make COV_DIR=build/cov2 cov_test_top`` (``TB_ONLY``
+selecting them), and all passed. Their data merged with that of 6.3 hits 322
+of the 326 bins. The ``cg_error_unknown`` bin must stay empty, so 322 of the
+325 bins that should be hit were hit. Of the other three, two cannot be
+reached and one has not been decided. The table below gives the bins hit per
+group in the merged data and the reason for every bin not hit.
 
 .. table:: Covergroup bins hit
 
@@ -1528,65 +1536,39 @@ run.
    Group                Hit      Bins not hit
    ==================== ======== ==============================================
    ``cg_error``         20 of 20
-   ``cg_error_cause``   29 of 32 ``enable_stopping`` and ``commit_stopping``:
-                                 no test of 6.3 wrote ENABLE or COMMIT while a
-                                 channel was stopping. ``loop_stopping`` hits
-                                 both. ``code_word``: cannot be reached,
-                                 because the host decode refuses every code RAM
-                                 word that the code RAM would refuse, and
-                                 ``addr_code`` counts those
+   ``cg_error_cause``   32 of 33 ``code_word``: cannot be reached, because the
+                                 host decode refuses every code RAM word that
+                                 the code RAM would refuse, and ``addr_code``
+                                 counts those
    ``cg_error_unknown`` 0 of 1   empty, as it must be
    ``cg_irq``           4 of 4
    ``cg_irq_error``     2 of 2
-   ``cg_irq_error_l1``, 2 of 4   the overflow of either band: no test of 6.3
-   ``cg_irq_error_l5``           overflowed the ADC FIFO. At the top level it
-                                 can be reached only by holding ``clk``
-                                 (known issue 10 of section 3). In this
-                                 run, made before the overflow report was
-                                 fixed, ``overflow`` hit both bins once, at
-                                 the one hold of four that raised the flags
+   ``cg_irq_error_l1``, 4 of 4
+   ``cg_irq_error_l5``
    ``cg_fmt_l1``        3 of 3
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23
    ``cg_band_change``   2 of 2
    ``cg_forward``       1 of 2   ``write_back``: no top-level visit read its
-                                 state from the write-back buffer in 332,556
+                                 state from the write-back buffer in 378,639
                                  visits. The forwarding arm is covered by the
                                  scheduler's unit tests, and whether the top
                                  level can reach it has not been decided
-   ``cg_commit_target`` 8 of 11  ``block_after`` and its cross with the carrier
-                                 group, and the carrier group with a target
-                                 one block before the dump block: no test of
-                                 6.3 set such a target. ``commit_edges`` hits
-                                 all three
-   ``cg_commit_groups`` 9 of 11  BAND alone and all five groups in one commit:
-                                 no test of 6.3 committed such a mask.
-                                 ``commit_edges`` hits both
+   ``cg_commit_target`` 11 of 11
+   ``cg_commit_groups`` 11 of 11
    ``cg_epoch``         8 of 8
    ``cg_epoch_arm``     62 of 62
    ``cg_track_dump``    8 of 8
    ``cg_data_dump``     8 of 8
-   ``cg_dump_kind``     32 of 35 a secondary-code boundary on samples 0, 5 and
-                                 6: the wraps of ``secondary_short`` come
-                                 every two or three code periods of 558.7
-                                 samples, which repeat a few positions only.
-                                 ``secondary_offsets`` hits the boundary on
-                                 all eight samples
+   ``cg_dump_kind``     35 of 35
    ``cg_dump_period``   3 of 3
    ``cg_meas``          8 of 8
-   ``cg_meas_cross``    28 of 35 a record block on the first block of a visit
-                                 at samples 0, 1, 2 and 7, and a code part
-                                 from an earlier visit at samples 0, 2 and 5:
-                                 no test of 6.3 placed a measurement there.
-                                 ``meas_boundary_near`` hits the first at
-                                 samples 1, 2 and 7, and
-                                 ``meas_boundary_far`` the second at samples
-                                 0, 2 and 5. The first at sample 0 cannot be
-                                 reached, because the prompt delay is at least
-                                 one sample in both builds, so m - d_P of an
-                                 index on sample 0 lies in an earlier visit
-                                 and the bin of a code part from an earlier
-                                 visit counts it
+   ``cg_meas_cross``    34 of 35 a record block on the first block of a visit
+                                 at sample 0: cannot be reached, because the
+                                 prompt delay is at least one sample in both
+                                 builds, so m - d_P of an index on sample 0
+                                 lies in an earlier visit and the bin of a
+                                 code part from an earlier visit counts it
    ``cg_loop``          15 of 15
    ``cg_loop_mode``     2 of 2
    ``cg_sat_read``      3 of 3
@@ -1609,7 +1591,7 @@ also the subject of a directed top-level test (``corner_epoch_first``,
 ``corner_epoch_last``, ``corner_stretch``, ``shadow_commit``, ``loop_shadow``,
 ``meas_visit``, ``secondary_short``, ``acq_l5_only``, ``loop_stopping``,
 ``commit_edges``, ``secondary_offsets``, ``meas_boundary_near``,
-``meas_boundary_far``, ``overflow``). Some bins record a narrower event than
+``meas_boundary_far``, ``overflow``, ``run_window``). Some bins record a narrower event than
 the words of the plan, as follows.
 
 * The epoch of an arm is worked out from the leading epochs of the code NCO
