@@ -1376,8 +1376,19 @@ exclusions, is listed below with its reason.
                                           by one cycle, so the arm cannot be reached
    rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
                                           of levels, built only at 32 channels (the
-                                          large-32 build), which no test simulates
+                                          large-32 build), which no test of
+                                          ``make test`` simulates. One run of the
+                                          scheduler testbench at 32 channels,
+                                          three seeds, covered both arms and
+                                          passed (see below)
    ====================================== ============================================
+
+The scheduler testbench was run once at 32 channels on commit ec43587 with
+``make COV_DIR=build/cov3 SCHED_RUNS=32 CHAN_REGS_RUNS= cov_unit_sched``. All
+three seeds passed, and with its data merged into that of 6.3 the root of the
+selection tree is covered and the scheduler reaches 99.2 % of its lines and
+98.5 % of its branches, net. The run is not part of ``make test`` or
+``make coverage``, so the figures of 6.3 leave it out.
 
 6.5 Functional coverage
 -----------------------
