@@ -1554,8 +1554,8 @@ group in the merged data and the reason for every bin not hit.
    ``cg_error_unknown`` 0 of 1   empty, as it must be
    ``cg_irq``           4 of 4
    ``cg_irq_error``     2 of 2
-   ``cg_irq_error_l1``, 4 of 4
-   ``cg_irq_error_l5``
+   ``cg_irq_error_l1``  2 of 2
+   ``cg_irq_error_l5``  2 of 2
    ``cg_fmt_l1``        3 of 3
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23
@@ -1565,6 +1565,7 @@ group in the merged data and the reason for every bin not hit.
                                  visits. The forwarding arm is covered by the
                                  scheduler's unit tests, and whether the top
                                  level can reach it has not been decided
+                                 (see below)
    ``cg_commit_target`` 11 of 11
    ``cg_commit_groups`` 11 of 11
    ``cg_epoch``         8 of 8
@@ -1587,6 +1588,18 @@ group in the merged data and the reason for every bin not hit.
    ``cg_acq_event``     2 of 2
    ``cg_acq_peak``      8 of 8
    ==================== ======== ==============================================
+
+A forward needs the next decision for a channel while the write-back of its
+last visit is still in the buffer. By reading the source, the earliest such
+decision is accepted five cycles after the visit ends in the large build and
+four in the small build (the comparison tree, then the candidate register),
+while the write-back of an empty buffer lands two or three cycles after the
+visit ends. A forward therefore needs older write-backs, a commit merge or a
+visit decision in the cycles before it, with the channel still above its
+threshold after its own visit. Three runs made to look for it on the large
+coverage build, ``shadow_commit``, ``commit_edges`` and ``loop_shadow`` on 64
+channels (``+replicate=8``), passed and hit the bin in none of their 23,851
+visits. No proof was run.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
