@@ -7,8 +7,13 @@ class wb_tb_record;
   bit     [15:0] seq;
   bit     [31:0] blk;
   bit     [ 2:0] offset;
-  bit     [23:0] values  [$];
+  bit     [23:0] values   [$];
   longint        cycle;
+
+  // an expected record that the specification allows to be missing, and
+  // whether the script found it written (1), not written (0) or not yet (-1)
+  bit            optional;
+  int            kept          = -1;
 
   function automatic string key();
     return $sformatf("%s%0d", data ? "D" : "T", channel);

@@ -30,6 +30,7 @@ class wb_tb_scoreboard;
     string line;
     string tokens[$];
     int number;
+    bit optional;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error($sformatf("cannot open expected file %s", path));
@@ -41,18 +42,25 @@ class wb_tb_scoreboard;
       number++;
       split(line, tokens);
       if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      if (tokens.size() > 1 && tokens[0] == "OPTIONAL" && tokens[1] inside {"T", "D"}) begin
+        optional = 1'b1;
+        void'(tokens.pop_front());
+      end else begin
+        optional = 1'b0;
+      end
       if (tokens[0] == "T" || tokens[0] == "D") begin
         wb_tb_record record = new();
         int arms;
         int first;
-        record.data    = tokens[0] == "D";
-        record.channel = tokens[1].atoi();
-        record.seq     = 16'(tokens[2].atohex());
-        record.blk     = tokens[3].atohex();
-        record.offset  = 3'(tokens[4].atohex());
+        record.optional = optional;
+        record.data     = tokens[0] == "D";
+        record.channel  = tokens[1].atoi();
+        record.seq      = 16'(tokens[2].atohex());
+        record.blk      = tokens[3].atohex();
+        record.offset   = 3'(tokens[4].atohex());
         // a data line may carry its arm count, which is always one
-        arms           = record.data ? 1 : tokens[5].atoi();
-        first          = (record.data && tokens.size() == 7) ? 5 : 6;
+        arms            = record.data ? 1 : tokens[5].atoi();
+        first           = (record.data && tokens.size() == 7) ? 5 : 6;
         if (tokens.size() != first + 2 * arms) begin
           tb_error($sformatf("%s:%0d: malformed record line", path, number));
           continue;
@@ -81,12 +89,13 @@ class wb_tb_scoreboard;
     for (int copy = 1; copy < count; copy++)
     for (int i = 0; i < size; i++) begin
       wb_tb_record record = new();
-      record.channel = expected[i].channel + copy * stride;
-      record.data    = expected[i].data;
-      record.seq     = expected[i].seq;
-      record.blk     = expected[i].blk;
-      record.offset  = expected[i].offset;
-      record.values  = expected[i].values;
+      record.channel  = expected[i].channel + copy * stride;
+      record.data     = expected[i].data;
+      record.seq      = expected[i].seq;
+      record.blk      = expected[i].blk;
+      record.offset   = expected[i].offset;
+      record.values   = expected[i].values;
+      record.optional = expected[i].optional;
       expected.push_back(record);
     end
   endfunction
@@ -101,6 +110,19 @@ class wb_tb_scoreboard;
     foreach (received[i]) earlier.push_back(received[i]);
     received.delete();
     state_checked = 0;
+  endfunction
+
+  // The script tells whether an optional record was written, once it has
+  // read the state that shows it.
+  function automatic bit settle(int channel, bit data, bit [31:0] blk, bit kept);
+    bit found;
+    foreach (expected[i])
+    if (expected[i].optional && expected[i].channel == channel && expected[i].data == data &&
+        expected[i].blk == blk) begin
+      expected[i].kept = kept;
+      found = 1'b1;
+    end
+    return found;
   endfunction
 
   function automatic bit expects(int channel);
@@ -135,10 +157,19 @@ class wb_tb_scoreboard;
     int channel = -1;
     int reported;
     bit has_cut;
+    bit unsettled;
     foreach (expected[i])
     if (expected[i].key() == key) begin
       channel = expected[i].channel;
-      if (!(cut.exists(channel) && expected[i].blk >= cut[channel])) want.push_back(expected[i]);
+      if (cut.exists(channel) && expected[i].blk >= cut[channel]) continue;
+      if (expected[i].optional && expected[i].kept < 0) begin
+        if (final_check)
+          tb_error($sformatf("optional record never settled by the script: %s", expected[i].image()
+                   ));
+        unsettled = 1'b1;
+        continue;
+      end
+      if (!expected[i].optional || expected[i].kept == 1) want.push_back(expected[i]);
     end
     foreach (received[i])
     if (received[i].key() == key) begin
@@ -154,6 +185,8 @@ class wb_tb_scoreboard;
         got.push_back(received[i]);
       end
     end
+    // the order of the stream is known only once the script has settled it
+    if (unsettled && !final_check) return;
     for (int i = 0; i < got.size() && i < want.size(); i++) begin
       if (!got[i].same(want[i]) && reported < 5) begin
         tb_error(

@@ -40,6 +40,9 @@ class wb_tb_script;
   // cycle of the last MARK
   longint          mark;
 
+  // outcome of each PICK by name, or -1 where the ON that held it was not taken
+  int              picked[string];
+
   bit              abort;
   bit              running;
   bit              ended;
@@ -96,6 +99,7 @@ class wb_tb_script;
       if (abort) break;
       split(lines[n], tokens);
       if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      if (tokens[0] == "ON" && !taken(tokens, n + 1)) continue;
       for (int copy = 0; copy < copies(tokens); copy++) begin
         if (copy > 0) tokens[1] = $sformatf("%0h", tokens[1].atohex() + stride * 32'h400);
         command(tokens, n + 1, go_on);
@@ -105,6 +109,27 @@ class wb_tb_script;
     end
     running = 1'b0;
   endtask
+
+  // An ON line runs its command when the named PICK took the given outcome,
+  // and its tokens are cut down to that command.
+  function automatic bit taken(ref string tokens[$], input int number);
+    string name;
+    int choice;
+    if (tokens.size() < 4) begin
+      tb_error($sformatf("%s: cannot parse script line", where(number)));
+      return 0;
+    end
+    name   = tokens[1];
+    choice = tokens[2].atoi();
+    if (!picked.exists(name)) begin
+      tb_error($sformatf("%s: ON %s before its PICK", where(number), name));
+      return 0;
+    end
+    repeat (3) void'(tokens.pop_front());
+    if (picked[name] == choice) return 1;
+    if (tokens[0] == "PICK" && tokens.size() > 1) picked[tokens[1]] = -1;
+    return 0;
+  endfunction
 
   // channel page accesses are repeated on the copies of the channel
   function automatic int copies(string tokens[$]);
@@ -354,6 +379,47 @@ class wb_tb_script;
         master.queue.push_back(reset);
         while (!reset.done) #(CLK_PS);
         collector.enabled = collecting;
+      end
+      // One of the outcomes that the specification allows, told by a word
+      // read back. ON lines then check that outcome alone.
+      "PICK": begin
+        int choice = -1;
+        if (tokens.size() < 6) begin
+          bad(number, go_on);
+          return;
+        end
+        addr = tokens[2].atohex();
+        mask = tokens[3].atohex();
+        master.read(addr, value, error);
+        for (int i = 4; i < tokens.size() && choice < 0; i++)
+        if ((value & mask) == (tokens[i].atohex() & mask)) choice = i - 4;
+        picked[tokens[1]] = choice;
+        if (error || choice < 0)
+          tb_error($sformatf(
+                   "%s: %s read %05h = %08h %s, none of the outcomes under mask %08h",
+                   where(
+                       number
+                   ),
+                   tokens[1],
+                   addr,
+                   value,
+                   response(
+                       error
+                   ),
+                   mask
+                   ));
+        else tb_note($sformatf("%s: %s took outcome %0d", where(number), tokens[1], choice));
+      end
+      "KEEP": begin
+        if (tokens.size() != 5 || !(tokens[2] inside {"T", "D"}) ||
+            !(tokens[4] inside {"0", "1"})) begin
+          bad(number, go_on);
+          return;
+        end
+        if (!scoreboard.settle(
+                tokens[1].atoi(), tokens[2] == "D", tokens[3].atohex(), tokens[4] == "1"
+            ))
+          tb_error($sformatf("%s: no optional record to settle", where(number)));
       end
       "DRAIN": drain(tokens.size() > 1 ? tokens[1].atoi() : 1_000_000, number);
       "CHECK": begin

@@ -81,6 +81,9 @@ The commands are listed in the table below.
 | `WITHIN` | n | fail unless at most n core cycles have passed since the last `MARK` |
 | `WAIT_HEAD` | block timeout | read `HEAD_L1` back to back until it reads `block` (decimal), fail unless the read before read `block` - 1 |
 | `ENABLE_RETRY` | channel attempts | write ENABLE to the channel until it gets OKAY, fail if a refusal changes `STATUS` or if all attempts are refused |
+| `PICK` | name addr mask data ... | read, expect OKAY and `(rdata & mask)` equal to one of the listed values, and note the index of the first that matches as the outcome `name` |
+| `ON` | name index command ... | run the command only if the outcome `name` is `index`; a `PICK` under an `ON` that is not run gives its outcome none |
+| `KEEP` | channel stream blk written | tell the scoreboard whether the `OPTIONAL` record of that channel, stream (`T` or `D`) and block (hex) was written (1) or not (0) |
 | `END` | | end of the script, compare the collected records with `expect.txt` |
 
 A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
@@ -98,6 +101,8 @@ Each line of `expect.txt` is one record, sorted by channel, stream and sequence 
 | offset | 1 hex digit, sample offset of the epoch in that block |
 | arms | decimal, 5 (VE, E, P, L, VL) or 3 (E, P, L) for `T`, 1 (DP) for `D` |
 | values | I then Q per arm, 8 hex digits each, as the record registers return them (24 bits sign extended) |
+
+A line that starts with `OPTIONAL` holds a record that the specification allows to be missing. The script settles it with `KEEP`, and a record still unsettled at the end fails the run.
 
 ## 4. Codes
 
