@@ -36,6 +36,9 @@ probe: $(addprefix tb_,$(PROBE_BUILDS))
 	@cat $(PROBE_DIR)/results_*.txt | grep -E '^(PASS|FAIL) ' | sort -k2 > $(PROBE_DIR)/results.txt
 	@cat $(PROBE_DIR)/results_*.txt | grep -v -E '^(PASS|FAIL) |passed,' || true
 	@grep -v '^PASS' $(PROBE_DIR)/results.txt || true
+	@without=$$(cat $(PROBE_DIR)/run/*/log | grep -c -E ': inside[0-9]+ took outcome 0$$'); \
+	  with=$$(cat $(PROBE_DIR)/run/*/log | grep -c -E ': inside[0-9]+ took outcome 1$$'); \
+	  echo "probe: DISABLEs in the visit of a dump, $$without without the dump, $$with with it"
 	@failed=$$(grep -c '^FAIL' $(PROBE_DIR)/results.txt); \
 	  passed=$$(grep -c '^PASS' $(PROBE_DIR)/results.txt); \
 	  echo "probe: $(SEEDS) seeds from $(FIRST_SEED) on $(PROBE_BUILDS), $$passed passed," \

@@ -40,9 +40,6 @@ GAP_MAX = 260
 
 CI_STEPS = 16
 
-# core cycles from the end of the core reset to the RUN write, past the ADC
-# domain's own power-on reset and its synchronizer
-START_WAIT = 400
 CYCLE_TIMEOUT = cases.POLL_MARGIN
 
 CAUSE_SHIFT = 8
@@ -64,6 +61,19 @@ NEAR_AFTER = (1, 6)
 # blocks that the wait for the write-back can take: THRESHOLD and the visits
 # of the other channels
 WRITE_BACK_BLOCKS = 160
+
+# DISABLE in the visit that holds a dump, drawn from a stream of its own after
+# every other step, so that the steps before it are those of the seed alone.
+# The script reads the head from a few blocks before the dump and disables
+# the channel a random delay after a visit holds its state, once the head has
+# passed the dump block. A visit takes about a core cycle per block, so the
+# delay reaches past the end of the longest visit that THRESHOLD allows. The
+# position can pass the dump block by a visit of up to 64 blocks.
+INSIDE_LEAD = 4
+INSIDE_DELAY = 16
+INSIDE_REACH = 2 * HEAD_SLACK + 8
+STATE_INFLIGHT = 2
+POLL_GAP = 32
 
 # loop-assist lives and their mode bits besides HW
 LOOP_SHARE = 0.35
@@ -110,6 +120,9 @@ class Life:
     applied: list = field(default_factory=list)
     cancelled: list = field(default_factory=list)
     cut: int = None
+    # records that the stop may or may not let through, and the PICK that tells
+    optional: list = field(default_factory=list)
+    pick: str = None
 
     @property
     def start(self):
@@ -338,6 +351,11 @@ class Planner:
         elif self.search_open is not None:
             self.steps.append(Step("abort", at, detail={"search": self.search_open}))
             at += GAP_MIN
+        free = max([at] + [step.detail.get("busy_until", 0) + GAP_MIN for step in self.steps])
+        step = self.plan_inside(free)
+        if step is not None:
+            self.steps.append(step)
+            at = step.detail["busy_until"] + GAP_MIN
         self.blocks = max([at] + [life.start for life in self.lives]) + 200
         self.scenario.samples = 8 * self.blocks
         levels = levels[:, : 8 * self.blocks]
@@ -445,6 +463,52 @@ class Planner:
             rows.append(self.state_at(life, dump + 1))
         return Step("near", stop, life, {"offset": offset, "record": record, "low": low,
                                          "high": high, "rows": rows, "busy_until": high})
+
+    def plan_inside(self, at):
+        """A DISABLE in the visit that holds one of the life's dumps.
+
+        The stop lets the dump's records through when the dump block was issued
+        before it, and not otherwise. The script tells the two apart by the
+        sequence number of the dynamic row and checks the model's state for
+        the one it finds.
+        """
+        rng = random.Random(f"inside {self.seed}")
+        candidates = []
+        for life in self.running(at):
+            if life.enable_at >= at:
+                continue
+            for record in life.records:
+                if record.stream != "T" or record.blk < at + HEAD_SLACK + INSIDE_LEAD + 8:
+                    continue
+                dump = record.blk
+                low = dump + 1 - HEAD_BEHIND - (HALT_LAG - 1)
+                high = dump + 1 + INSIDE_REACH
+                others = [other for other in life.records if other.blk != dump]
+                if any(low <= other.blk <= high + 2 for other in others):
+                    continue
+                if not self.commit_settled(life, dump + 1):
+                    continue
+                candidates.append((life, record, low, high))
+                break
+        if not candidates:
+            return None
+        life, record, low, high = rng.choice(candidates)
+        dump = record.blk
+        life.stop_at = dump + 1
+        life.cut = dump
+        life.optional = [other for other in life.records if other.blk == dump]
+        life.pick = f"inside{life.channel}"
+        del self.current[life.channel]
+        # Without the dump the rows are those before it. With it, a loop
+        # request posted before the stop may still write them.
+        before = self.state_at(life, dump)
+        after = [before]
+        if self.loop_life(life):
+            after.append(self.state_at(life, dump + 1))
+        delay = rng.randint(0, 2 * self.threshold + INSIDE_DELAY)
+        return Step("inside", dump + 1, life, {"record": record, "low": low, "high": high,
+                                               "before": before, "after": after,
+                                               "delay": delay, "busy_until": high})
 
     def plan_commit(self, at, levels, ram, horizon):
         candidates = [life for life in self.running(at)
@@ -700,8 +764,8 @@ class Writer:
         plan, script = self.plan, self.script
         build = self.build
         script.comment(f"probe seed {plan.seed}, build {build.name}, {len(plan.steps)} steps")
+        self.early_run()
         script.read(regs.ID, regs.ID_VALUE)
-        script.write(regs.CTRL, cases.ctrl_word(plan, False))
         script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
         script.write(regs.THRESHOLD, 0, error=True)
         script.write(regs.THRESHOLD, 65, error=True)
@@ -718,8 +782,8 @@ class Writer:
             if life.enable_at == 0:
                 self.enable(life, 0, None)
         script.comment("play the samples")
-        # the ADC domain must have left its power-on reset before RUN
-        script.command("WAIT_CLK", START_WAIT)
+        # The runner polls CAPTURE_READY with the bus master's task before a W
+        # of RUN, and a poll that times out fails the run.
         script.command("PLAY")
         script.write(regs.CTRL, cases.ctrl_word(plan, True))
         for step in plan.steps:
@@ -727,6 +791,26 @@ class Writer:
         self.drain()
         script.command("END")
         return script.text()
+
+    def early_run(self):
+        """RUN refused while CAPTURE_READY is clear, after the power-on reset.
+
+        The testbench holds the ADC domain in its power-on reset until well
+        after these accesses (8 adc_clk rises at the probe's clock ratio), so
+        CAPTURE_READY is still clear. The read of ADC_STATUS after the write
+        shows that it was clear in the write's last wait state, because only
+        a reset clears it again.
+        """
+        plan, script = self.plan, self.script
+        word = cases.ctrl_word(plan, False)
+        other = 1 | ((plan.formats[0] + 1) % 3) << 1 | ((plan.formats[1] + 1) % 3) << 3
+        script.comment("RUN before CAPTURE_READY, refused with its format fields")
+        script.write(regs.CTRL, word)
+        script.write(regs.CTRL, other, error=True)
+        script.read(regs.ADC_STATUS, 0, regs.CAPTURE_READY)
+        script.read(regs.CTRL, word if self.build.bands > 1 else word & 0x7, 0x1F)
+        script.read(regs.HEAD_L1, 0)
+        self.checks += 3
 
     def enable(self, life, at, refusal):
         script = self.script
@@ -867,6 +951,128 @@ class Writer:
         script.read(active, 0, 1 << (channel % 32))
         self.stopped_rows(channel, detail["rows"])
         self.checks += 8
+
+    def on(self, name, choice, emit):
+        """The lines of emit(), run only where the PICK of that name took choice."""
+        script = self.script
+        self.script = program.Script()
+        emit()
+        lines, self.script = self.script.lines, script
+        # a nested PICK is marked not taken with its ON, so its own ON lines
+        # need no second condition
+        for line in lines:
+            if line.startswith("#") or line.startswith("ON "):
+                script.lines.append(line)
+            else:
+                script.command("ON", name, choice, line)
+
+    def step_inside(self, step):
+        script, life = self.script, step.life
+        detail = step.detail
+        record = detail["record"]
+        dump = record.blk
+        channel = life.channel
+        name = life.pick
+        status = self.page(channel, "STATUS")
+        position = self.page(channel, "DYN")
+        script.comment(f"channel {channel} life {life.number} disabled in the visit of its "
+                       f"dump at {dump}")
+        # The collector stops while the head is read back to back, so that
+        # no read of the head is held up past a block.
+        self.wait(dump - INSIDE_LEAD)
+        script.command("COLLECT", 0)
+        script.command("WAIT_HEAD", dump + 1, CYCLE_TIMEOUT)
+        script.command("COLLECT", 1)
+        script.command("POLL_GAP", 0)
+        script.poll(status, STATE_INFLIGHT, STATE_INFLIGHT, CYCLE_TIMEOUT)
+        if detail["delay"]:
+            script.command("WAIT_CLK", detail["delay"])
+        script.write(self.page(channel, "CMD"), regs.CMD_DISABLE)
+        script.command("POLL_GAP", POLL_GAP)
+        script.command("RANGE", f"{regs.HEAD_L1:05x}", f"{dump + 1:08x}", f"{detail['high']:08x}")
+        script.command("RANY", f"{status:05x}", "00000007", "00000000", "00000005", "00000006",
+                       "00000007")
+        script.poll(status, cases.STATE_INACTIVE, cases.STATUS_STATE | cases.STATUS_STOPPING,
+                    CYCLE_TIMEOUT)
+        script.read(status, 0, STATUS_FLAGS)
+        active = regs.ACTIVE_LO if channel < 32 else ACTIVE_HI
+        script.read(active, 0, 1 << (channel % 32))
+
+        # outcome 0 stopped short of the dump block, outcome 1 took it
+        word, _, mask = field_words("DYN", "track_seq", record.seq)[0]
+        _, before, _ = field_words("DYN", "track_seq", record.seq)[0]
+        _, after, _ = field_words("DYN", "track_seq", record.seq + 1)[0]
+        script.command("PICK", name, f"{position + 4 * word:05x}", f"{mask:08x}",
+                       f"{before:08x}", f"{after:08x}")
+        low = max(detail["low"], life.start)
+        for choice, seq, first, last in ((0, record.seq, low, dump),
+                                         (1, record.seq + 1, dump + 1, detail["high"])):
+            def dynamic(seq=seq, first=first, last=last):
+                self.script.command("RANGE", f"{position:05x}", f"{first:08x}", f"{last:08x}")
+                for word, value, mask in field_words("DYN", "track_seq", seq):
+                    self.script.read(position + 4 * word, value, mask)
+            self.on(name, choice, dynamic)
+        self.on(name, 0, lambda: self.stopped_rows(channel, [detail["before"]]))
+        self.on(name, 1, lambda: self.stopped_rows_pick(channel, detail["after"], name + "rows"))
+        self.checks += 8
+
+        # the visible records, the dump's or the ones before it
+        script.command("COLLECT", 0)
+        for stream in ("T", "D"):
+            dumped = [other for other in life.optional if other.stream == stream]
+            if not dumped:
+                continue
+            earlier = [other for other in expected_records(self.plan)
+                       if other.channel == channel and other.stream == stream]
+            self.on(name, 1, lambda: self.record_lines(dumped[0]))
+            if earlier:
+                self.on(name, 0, lambda: self.record_lines(earlier[-1]))
+            else:
+                script.comment(f"no {stream} record of channel {channel} before, so the "
+                               f"half that it reads is not written")
+            script.command("ON", name, 0, "KEEP", channel, stream, f"{dump:08x}", 0)
+            script.command("ON", name, 1, "KEEP", channel, stream, f"{dump:08x}", 1)
+            self.checks += 1
+        script.command("COLLECT", 1)
+
+    def record_lines(self, record):
+        base = self.page(record.channel, "TRACK" if record.stream == "T" else "DATA")
+        self.script.read(base, record.seq | (record.offset << 16), 0x7FFFF)
+        self.script.read(base + 4, record.blk)
+        for index, value in enumerate(record.values):
+            self.script.read(base + 8 + 4 * index, tlm.signed24(value))
+
+    def stopped_rows_pick(self, channel, states, name):
+        """Rate and loop rows after a stop, checked whole against one model state."""
+        rows = (("RATE", ["carr_freq", "code_rate", "band"]), ("LOOP", list(LOOP_NAMES)))
+        images = []
+        for state in states:
+            image = []
+            for row, names in rows:
+                width = regs.row_width(row, 0)
+                mask = regs.words(regs.field_mask(row, names), width)
+                packed = regs.words(regs.pack(row, {n: state[row.lower()][n] for n in names}),
+                                    width)
+                base = regs.page(channel, row)
+                image += [(base + 4 * index, word & word_mask, word_mask)
+                          for index, (word, word_mask) in enumerate(zip(packed, mask))
+                          if word_mask]
+            if image not in images:
+                images.append(image)
+        if len(images) == 1:
+            self.stopped_rows(channel, states[:1])
+            return
+        split = next(index for index in range(len(images[0]))
+                     if len({image[index][1] for image in images}) == len(images))
+        address, _, mask = images[0][split]
+        self.script.command("PICK", name, f"{address:05x}", f"{mask:08x}",
+                            *[f"{image[split][1]:08x}" for image in images])
+        for choice, image in enumerate(images):
+            def reads(image=image):
+                for address, value, mask in image:
+                    self.script.read(address, value, mask)
+            self.on(name, choice, reads)
+        self.checks += 2
 
     def step_commit(self, step):
         script, life, at = self.script, step.life, step.at
@@ -1097,18 +1303,22 @@ class Writer:
             script.read_row(channel, "LOOP", state["loop"], LOOP_NAMES)
             self.checks += 4
         for channel in plan.channels:
-            for stream, page_name in (("T", "TRACK"), ("D", "DATA")):
+            for stream in "TD":
                 delivered = [record for record in expected_records(plan)
                              if record.channel == channel and record.stream == stream]
-                if not delivered:
-                    continue
-                record = delivered[-1]
-                base = page(channel, page_name)
-                script.read(base, record.seq | (record.offset << 16), 0x7FFFF)
-                script.read(base + 4, record.blk)
-                for index, value in enumerate(record.values):
-                    script.read(base + 8 + 4 * index, tlm.signed24(value))
-                self.checks += 1
+                optional = [(life.pick, record) for life in plan.lives
+                            if life.channel == channel for record in life.optional
+                            if record.stream == stream]
+                if optional:
+                    # the last record is the dump's where the stop let it through
+                    name, record = optional[-1]
+                    self.on(name, 1, lambda: self.record_lines(record))
+                    if delivered:
+                        self.on(name, 0, lambda: self.record_lines(delivered[-1]))
+                    self.checks += 1
+                elif delivered:
+                    self.record_lines(delivered[-1])
+                    self.checks += 1
         script.read(regs.IRQ_STATUS, 0, regs.IRQ_ERROR)
         script.read(regs.BAND_STATUS, 0, 0xF)
         self.checks += 2
@@ -1128,13 +1338,23 @@ def field_words(row, name, value):
     return parts
 
 
-def expected_records(plan):
-    """Records in the order the host reads them: by channel, stream, life and block."""
+def expected_records(plan, optional=False):
+    """Records in the order the host reads them: by channel, stream, life and block.
+
+    With optional set, the records that a stop may or may not let through are
+    included, each paired with a flag that marks it.
+    """
     records = []
     for life in sorted(plan.lives, key=lambda life: (life.channel, life.number)):
         for record in life.delivered():
-            records.append((life.channel, record.stream, life.number, record.blk, record))
+            records.append((life.channel, record.stream, life.number, record.blk, record, False))
+        if optional:
+            for record in life.optional:
+                records.append((life.channel, record.stream, life.number, record.blk, record,
+                                True))
     records.sort(key=lambda item: item[:4])
+    if optional:
+        return [item[4:] for item in records]
     return [item[4] for item in records]
 
 
@@ -1169,8 +1389,10 @@ def write_case(case, directory):
     samples.write_hex(directory / "samples.hex", plan.encoded[0], plan.encoded[1])
     (directory / "host.txt").write_text(host)
     lines = [f"# {case.name}: {case.description}",
-             "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
-    lines += [record.line() for record in records]
+             "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q",
+             "# OPTIONAL before a record: the script tells whether it was written"]
+    lines += [("OPTIONAL " if optional else "") + record.line()
+              for record, optional in expected_records(plan, optional=True)]
     (directory / "expect.txt").write_text("\n".join(lines) + "\n")
     info = {"name": case.name, "seed": case.seed, "build": case.build.name,
             "blocks": plan.blocks, "formats": list(plan.formats), "threshold": plan.threshold,
@@ -1182,6 +1404,7 @@ def write_case(case, directory):
                        "band": life.rows.rate["band"], "track_len": life.setup.track_len,
                        "loop_mode": life.setup.loop.get("coef_mode", 0),
                        "loop_updates": len(life.final["loop_log"]), "cut": life.cut,
+                       "optional": [record.blk for record in life.optional],
                        "commits": [{"target": c.target, "mask": c.mask} for c in life.commits],
                        "applied": life.applied} for life in plan.lives],
             "steps": [[step.kind, step.at] + step_figures(step) for step in plan.steps]}
@@ -1193,6 +1416,8 @@ def step_figures(step):
     """Offset of a near-dump DISABLE, result records read, searches run to DONE."""
     if step.kind == "near":
         return [step.detail["offset"]]
+    if step.kind == "inside":
+        return [step.detail["record"].blk, step.detail["delay"]]
     if step.kind == "records":
         return [len(step.detail["records"])]
     if step.kind == "acq_done":
