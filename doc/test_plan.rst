@@ -226,6 +226,9 @@ bit. Each also reads every field of the final loop row.
                                           inside the start-up handshake, refused;
                                           RUN again once ``CAPTURE_READY`` is set,
                                           every record against the model
+   probe_1114_small                 small the probe, seed 1114, whose DISABLE in    fail
+                                          the visit of a dump trips
+                                          ``a_env_one_waiting`` (section 2.1)
    secondary_short                  large secondary codes of two and three chips    pass
    acq_l5_only                      large a search with L5 captured alone at the    pass
                                           shortest coherent length, refused
@@ -527,6 +530,21 @@ runs to DONE waits until its outcome is settled.
             data record of up to two probe channels, then word 2 and word 0
             again, followed by ``MEAS_STATUS`` and every measurement record
             of the last ARM once it is settled
+   inside   DISABLE of a life in the visit that holds one of its tracking
+            dumps, drawn after every other step (see below). ``HEAD_L1`` is
+            read back to back until it passes the dump block, ``STATUS`` is
+            polled until a visit holds the channel or its write-back is
+            pending, and DISABLE follows after 0 to 2 ``THRESHOLD`` + 16 core
+            cycles. Then the checks of disable, and ``track_seq`` tells which
+            of the two specified outcomes was taken. Without the dump the stop
+            position lies at or before the dump block, and the rate and loop
+            rows and the visible records are the model's from before it. With
+            the dump the position lies after the dump block, the visible
+            records are the dump's, and the rate and loop rows are those from
+            before the dump's loop update or, for a hardware-loop life whose
+            loop request was posted before the stop, from after it, told apart
+            by one word and then read whole. The scoreboard expects the dump's
+            records in the second outcome only
    ======== ====================================================================
 
 The run ends as a model case does. Every life still running is drained to the
@@ -550,10 +568,34 @@ near-dump DISABLE is drawn only where the life has no other dump from 499
 blocks before it to 226 blocks after it, and only after every commit of the
 life has settled. A record is read during the run only where its channel
 and stream have no dump from 499 blocks before the step to 104 blocks after
-it, so the visible record is the model's last one before that range. The
-script waits 400 core cycles after the core reset before it sets ``RUN``, so
-that the ADC domain has left its own power-on reset (see ``probe_early_run``
-below).
+it, so the visible record is the model's last one before that range.
+
+The DISABLE in the visit of a dump has two outcomes, because section 5.4 of
+the interface specification ends the visit before its next block and
+delivers the records of the blocks already issued. The dump's records are
+delivered exactly when the dump block was issued before the stop. The host
+cannot time its write to a visit, so the step is drawn where either outcome
+can be checked. The life must have no other dump from 499 blocks before the
+dump block to 139 blocks after it, which covers a further visit of up to 64
+blocks after the dump, and every commit of the life must have settled. The
+step is drawn from a random stream of its own (seeded with the text
+``inside`` and the seed) after every other step, so the steps before it are
+those that the seed drew without it. A plan holds at most one such step.
+The script picks the outcome from a read of ``track_seq`` (``PICK``), runs
+only the checks of that outcome (``ON``), and tells the scoreboard whether
+the dump's records were delivered (``KEEP``), so a run fails on any mixture
+of the two outcomes.
+
+The script's first accesses write ``CTRL`` without ``RUN``, then write it
+with ``RUN`` and other format fields, which must get ERROR, read
+``ADC_STATUS.CAPTURE_READY`` clear and read ``CTRL`` unchanged. The
+testbench holds the ADC domain in its power-on reset for the first eight
+rising edges of ``adc_clk``, so at ``halfclk=9`` these accesses fall inside
+the window of section 3.4 of the interface specification. The read of
+``CAPTURE_READY`` after the write shows it, because only a reset clears the
+bit again. Before the ``RUN`` that starts playback the script runner polls
+``CAPTURE_READY`` with the bus master's task, and a poll that has not seen
+it set after 10,000 core cycles fails the run.
 
 The generator refuses a plan without an expected record, and the scoreboard
 fails a run on a missing, extra or different record. The case folder's
@@ -572,7 +614,12 @@ each holds a near-dump DISABLE on each side of a dump, hardware-loop lives
 with loop updates, an ARM, a search to DONE followed by a search of the held
 snapshot, and a records step that reads result records. With
 ``probe_early_run`` the five rows took 46 s of processor time in the last
-run of ``make test_top TB_ONLY='^probe_'``, model cases included.
+run of ``make test_top TB_ONLY='^probe_'``, model cases included, before the
+DISABLE in the visit of a dump was added. That step now ends all four
+plans. In their last runs the dump was delivered in ``probe_7``,
+``probe_1188`` (rows from before the loop update) and ``probe_1048_small``
+(rows from after it), and not in ``probe_11_small``. The row
+``probe_1114_small`` holds the seed that fails (see below).
 
 ``make probe`` (outside CI) runs ``SEEDS`` seeds (200 unless given) from
 ``FIRST_SEED`` (1000 unless given) on both builds (``PROBE_BUILDS`` to
@@ -586,13 +633,13 @@ all 100 runs in 12.8 minutes of processor time, ``make probe SEEDS=100
 FIRST_SEED=2000`` passed all 200 runs in 25.1 minutes, and ``make probe
 SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in 12.4 minutes.
 
-The last run of ``make probe``, with every draw of this section, gave the
-results below. It took 2,264 s of wall time on two cores of a machine shared
-with other jobs, and the simulations took 2,400 s of processor time. An
-earlier run of the same seeds failed one run (seed 1154, small build), in
-which a done step read ``HEAD_L1`` after a search of the held snapshot and
-found it past the step's range. The step now reads it before its searches,
-and the next step keeps clear of them.
+The last run, ``make probe SEEDS=200 PROBE_JOBS=3`` on commit ba930a9 with
+every draw of this section, gave the results below. It took 3,997 s of wall
+time on a machine shared with other jobs at a load average of 26 to 43 on
+eight cores, and the simulations took 2,222 s of processor time. Only two of
+the three runners got rows, because the rule that dealt them gave the third
+none at an odd runner count. The rows are now dealt by seed and build, which
+leaves the deal of two runners as it was.
 
 .. table:: Last run of make probe
 
@@ -604,12 +651,27 @@ and the next step keeps clear of them.
    1050 to 1099 large 50   50     0
    1050 to 1099 small 50   50     0
    1100 to 1149 large 50   50     0
-   1100 to 1149 small 50   50     0
+   1100 to 1149 small 50   49     1
    1150 to 1199 large 50   50     0
    1150 to 1199 small 50   50     0
    ============ ===== ==== ====== ======
 
-The plans of that run drew the steps and lives counted below.
+Seed 1114 of the small build fails on ``a_env_one_waiting`` of the scheduler
+environment checker, 24 cycles after its DISABLE in the visit of a dump, and
+every check of the script and the scoreboard passes. ``THRESHOLD`` is 58.
+Channel 10 was disabled 104 core cycles after ``STATUS`` read INFLIGHT, while
+its next visit (from block 6982, one block after the dump) had been taken
+ahead of the 58-block visit of channel 4 and had issued no block. The stop
+mask of channel 10 was set, and when channel 4 issued its last block the
+engine took the visit of channel 11 as well, so two open visits had issued
+no block. The start of channel 5 then met both, where the scheduler proofs
+assume at most one (section 2.2). Channel 10's visit ended without a block
+after channel 11 had issued its first. The row ``probe_1114_small`` runs the
+seed in ``make test`` and is listed in ``dv/known_issues.txt``.
+
+The plans of that run drew the steps and lives counted below. The steps
+before the DISABLE in the visit of a dump are those of the run before it was
+added, and the loop updates grew because the files run on past that step.
 
 .. table:: Draws of the last make probe run
 
@@ -619,14 +681,23 @@ The plans of that run drew the steps and lives counted below.
    near-dump DISABLE at offset 0 or less    107      91
    near-dump DISABLE at a positive offset   103      86
    DISABLE away from any dump               238      207
+   DISABLE in the visit of a dump           123      94
+   of which the dump was not delivered      22       19
+   of which the dump was delivered          101      75
+   of those, rows after the loop update     33       21
+   of those, rows before the loop update    7        4
    hardware-loop lives, of all lives        530/1398 395/1102
-   loop updates in the model                13,454   10,343
+   loop updates in the model                14,738   11,120
    searches run to DONE                     77       87
    searches of a held snapshot              35       40
    records steps                            336      305
    result records read during the run       304      175
    records steps that re-read the last ARM  258      256
    ======================================== ======== ========
+
+In every run the ``CTRL`` write with ``RUN`` was refused, and the read of
+``ADC_STATUS`` after it came 34 to 45 core cycles after power-on and found
+``CAPTURE_READY`` clear.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found. In the probe seed that it was reduced from (1010, whose script had no
@@ -651,9 +722,13 @@ reset instead, where it must be refused.
 
 The probe leaves these parts alone:
 
-* a DISABLE that meets the visit holding the dump, whose outcome depends on
-  the schedule. A near-dump DISABLE lands either before the dump block is in
-  the ring or after the dump's write-back,
+* a DISABLE in the visit of a dump other than at the end of the plan, and a
+  chosen point in that visit. The step lands where the poll and the delay
+  meet the visit, and the outcome counts of the last run show how often each
+  outcome was taken,
+* a near-dump DISABLE of a hardware-loop life after its dump is checked word
+  by word, so each word of the rate and loop rows may come from before or
+  after the dump's loop update,
 * a DISABLE of an armed channel before its record,
 * an ENABLE of a channel that is still stopping,
 * an ABORT after the capture,

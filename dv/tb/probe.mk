@@ -12,7 +12,8 @@ PROBE_DIR    ?= $(BUILD_DIR)/probe
 # One row per seed and build, run by the top-level runner. The master's idle
 # cycles between transfers follow the seed. The rows are dealt to PROBE_JOBS
 # runners of one job each, so that the model cases of one runner are made
-# while another simulates.
+# while another simulates. Row n of seed s goes to runner (s + n) mod
+# PROBE_JOBS, which gives every runner both builds at any runner count.
 probe: $(addprefix tb_,$(PROBE_BUILDS))
 	@rm -rf $(PROBE_DIR)
 	@mkdir -p $(PROBE_DIR)
@@ -24,8 +25,8 @@ probe: $(addprefix tb_,$(PROBE_BUILDS))
 	done > $(PROBE_DIR)/list.txt
 	@start=$$(date +%s); \
 	for runner in $$(seq 0 $$(($(PROBE_JOBS) - 1))); do \
-	  awk -v runners=$(PROBE_JOBS) -v runner=$$runner \
-	    '(NR - 1 + int((NR - 1) / 2)) % runners == runner' $(PROBE_DIR)/list.txt \
+	  awk -v runners=$(PROBE_JOBS) -v runner=$$runner -v builds=$(words $(PROBE_BUILDS)) \
+	    '(int((NR - 1) / builds) + (NR - 1) % builds) % runners == runner' $(PROBE_DIR)/list.txt \
 	    > $(PROBE_DIR)/list_$$runner.txt; \
 	  TB_LIST=$(PROBE_DIR)/list_$$runner.txt TB_OUT=$(PROBE_DIR)/run \
 	    TB_BUILD_DIR=$(BUILD_DIR) TB_JOBS=1 bash dv/tb/run_top.sh \
