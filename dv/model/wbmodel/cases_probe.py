@@ -883,30 +883,15 @@ class Writer:
         script.write(self.page(channel, "COMMIT"), tlm.GRP_CARR_FREQ, error=True)
         active = regs.ACTIVE_LO if channel < 32 else ACTIVE_HI
         script.read(active, 0, 1 << (channel % 32))
-        self.stopped_rows(channel, detail["rows"])
+        self.stopped_rows(channel, detail["rows"][0])
         self.checks += 7
 
-    def stopped_rows(self, channel, states):
-        """Rate and loop rows after a stop, any of the given model states."""
+    def stopped_rows(self, channel, state):
+        """Rate and loop rows after a stop, against one model state."""
         rows = (("RATE", ["carr_freq", "code_rate", "band"]), ("LOOP", list(LOOP_NAMES)))
         for row, names in rows:
-            if len(states) == 1:
-                self.script.read_row(channel, row, states[0][row.lower()], names)
-            else:
-                self.read_row_any(channel, row, [state[row.lower()] for state in states], names)
+            self.script.read_row(channel, row, state[row.lower()], names)
             self.checks += 1
-
-    def read_row_any(self, channel, row, values, names):
-        width = regs.row_width(row, 0)
-        mask = regs.words(regs.field_mask(row, names), width)
-        images = [regs.words(regs.pack(row, {name: value[name] for name in names}), width)
-                  for value in values]
-        base = regs.page(channel, row)
-        for index, word_mask in enumerate(mask):
-            if word_mask:
-                allowed = sorted({image[index] & word_mask for image in images})
-                self.script.command("RANY", f"{base + 4 * index:05x}", f"{word_mask:08x}",
-                                    *[f"{word:08x}" for word in allowed])
 
     def step_near(self, step):
         script, life, at = self.script, step.life, step.at
@@ -949,7 +934,7 @@ class Writer:
             script.read(position + 4 * word, value, mask)
         active = regs.ACTIVE_LO if channel < 32 else ACTIVE_HI
         script.read(active, 0, 1 << (channel % 32))
-        self.stopped_rows(channel, detail["rows"])
+        self.stopped_rows_pick(channel, detail["rows"], f"near{channel}_{at}")
         self.checks += 8
 
     def on(self, name, choice, emit):
@@ -1012,7 +997,7 @@ class Writer:
                 for word, value, mask in field_words("DYN", "track_seq", seq):
                     self.script.read(position + 4 * word, value, mask)
             self.on(name, choice, dynamic)
-        self.on(name, 0, lambda: self.stopped_rows(channel, [detail["before"]]))
+        self.on(name, 0, lambda: self.stopped_rows(channel, detail["before"]))
         self.on(name, 1, lambda: self.stopped_rows_pick(channel, detail["after"], name + "rows"))
         self.checks += 8
 
@@ -1060,7 +1045,7 @@ class Writer:
             if image not in images:
                 images.append(image)
         if len(images) == 1:
-            self.stopped_rows(channel, states[:1])
+            self.stopped_rows(channel, states[0])
             return
         split = next(index for index in range(len(images[0]))
                      if len({image[index][1] for image in images}) == len(images))
