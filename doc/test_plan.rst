@@ -501,7 +501,9 @@ runs to DONE waits until its outcome is settled.
             the stop position lies after it. Then the checks of disable,
             ``track_seq`` after the stop, and the rate and loop rows, which
             for a hardware-loop life stopped after its dump may be those from
-            before or after the dump's loop update
+            before or after the dump's loop update. One word that tells the
+            two apart is read first (``PICK``), and the rows are then checked
+            whole against that state
    commit   shadow row and ``COMMIT`` with a random group mask and a target 72
             to 764 blocks ahead (a band change carries the other band's
             carrier word), ``STATUS.COMMIT``, the stored shadow row, a refused
@@ -699,6 +701,13 @@ In every run the ``CTRL`` write with ``RUN`` was refused, and the read of
 ``ADC_STATUS`` after it came 34 to 45 core cycles after power-on and found
 ``CAPTURE_READY`` clear.
 
+The whole-row check of the near step was added after that run, on commit
+874808f. ``make probe`` was not repeated. The 57 runs of that run whose plans
+hold a near-dump DISABLE of a hardware-loop life at a positive offset were
+run again by ``dv/tb/run_top.sh`` from a list of their rows, and all passed.
+Their 60 such steps found the rows from after the loop update 56 times and
+from before it 4 times.
+
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found. In the probe seed that it was reduced from (1010, whose script had no
 rows to write before ``RUN``), ``RUN`` written inside the start-up handshake
@@ -726,9 +735,6 @@ The probe leaves these parts alone:
   chosen point in that visit. The step lands where the poll and the delay
   meet the visit, and the outcome counts of the last run show how often each
   outcome was taken,
-* a near-dump DISABLE of a hardware-loop life after its dump is checked word
-  by word, so each word of the rate and loop rows may come from before or
-  after the dump's loop update,
 * a DISABLE of an armed channel before its record,
 * an ENABLE of a channel that is still stopping,
 * an ABORT after the capture,
