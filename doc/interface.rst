@@ -111,7 +111,9 @@ every channel becomes inactive, the block counter returns to zero and
 synchronizer, so both sides of both FIFOs are held in reset until both domains
 are out of reset and the FIFO read side shows empty meanwhile. No word written
 before the reset is ever popped after it. The SRAM contents are not cleared,
-so the host must write every row of a channel before enabling it. The first
+so the host must write every row of a channel before enabling it. A row or
+code RAM write whose wait states are cut by ``rst_n`` may leave the old or the
+new word. The first
 transfer in the first cycle after ``rst_n`` rises is accepted normally, except
 that a ``CTRL`` write with ``RUN`` set is refused until the FIFO handshake has
 ended (section 3.4).
@@ -887,7 +889,10 @@ other fields of the row behave as in the large build.
    code fill and engine or host   the fill goes last, except that a fill read that
    on the code RAM                has waited 16 cycles takes the next cycle in
                                   which no host access is pending, and the
-                                  engine's request waits (section 14.1)
+                                  engine's request waits (section 14.1). A host
+                                  write to a slot that a fill is reading is not
+                                  refused, and the fill may take the old or the
+                                  new word
    commit and dump                decided by the target block alone (section 5.5)
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
