@@ -26,7 +26,10 @@ if {[info exists ::env(WB_SPEF)]} {
 set clock_insertion none
 if {[info exists ::env(WB_BLOCK_PORTS)]} {
   source $::env(WB_ROOT)/syn/blocks/block_ports.tcl
-  set clock_insertion [lindex [wb_clock_insertion] 0]
+  lassign [wb_clock_insertion] clock_insertion reference
+  # the port delays of the budget file, so a block is signed off against the
+  # budgets as they stand and not only as its run applied them
+  wb_block_ports $reference
 }
 
 # paths with less slack than this before placement are listed one by one

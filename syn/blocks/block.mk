@@ -25,3 +25,4 @@ export PRE_CTS_TCL         = $(WB_ROOT)/syn/blocks/cts_ports.tcl
 # slack from the clock tree step to the end.
 export SETUP_SLACK_MARGIN  = 20
 export HOLD_SLACK_MARGIN   = 60
+export WB_MAX_BUFFER_PERCENT = 40

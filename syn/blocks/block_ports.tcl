@@ -60,14 +60,23 @@ proc wb_block_ports {{reference ""}} {
   #   visit_start_rate : the scheduler's visit context register (ctx_rate_q)
   #   meas_sample      : the measurement unit's arm_sample_q
   #   mix_*            : the acquisition mixer's output stage
-  #   taps             : the replica stream's tap registers
   foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample \
-    mix_valid mix_flags mix_ctx mix_i mix_q taps}] {
+    mix_valid mix_flags mix_ctx mix_i mix_q}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 300 $port $reference
     } else {
       # this block is the far side: the port leaves within 100 ps of the clock
       wb_port_delay set_output_delay -max [expr {$period - 100}] $port $reference
+    }
+  }
+
+  # The replica stream's tap registers drive 128 ports each, so their side
+  # gets 200 ps from the clock to the port.
+  foreach port [wb_ports_named {taps}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
     }
   }
 

@@ -14,5 +14,8 @@ proc repair_timing_helper {args} {
   lassign [wb_clock_insertion] mean reference
   puts "wb: mean clock insertion $mean ps, ports timed from [get_full_name $reference]"
   wb_block_ports $reference
-  uplevel 1 [list wb_flow_repair_timing_helper {*}$args]
+  # Hold repair of a block with many flop-to-flop and flop-to-macro paths
+  # needs more buffers than the repair's default cap of 20% of the cells.
+  uplevel 1 [list wb_flow_repair_timing_helper {*}$args \
+    -max_buffer_percent $::env(WB_MAX_BUFFER_PERCENT)]
 }
