@@ -1185,6 +1185,49 @@ FLL gain.
                                       25.5
    ===================== ============ ============================================== ======
 
+The 300 ms case of ``make pull_in`` also checks the transient that the PLL
+gains set. From the pull-in time of 100 ms to 200 ms the phase error that the
+FLL leaves decays with the slow pole of the carrier loop, so the prompt angle
+of every dump in that window is compared with the angle that the replay above
+gives for it. The measured angle is that of the I and Q of the prompt arm in
+the run's tracking records. The check takes the mean over the window of the
+measured angle less the expected angle, folded into the discriminator's
+period, and fails when its magnitude exceeds six deviations, each raised by
+1.25, plus a wrap allowance. The deviation and the allowance are found as for
+the final phase, with the window mean in place of the final phase, and the
+noise of a dump in the window counts both directly and through the loop. The
+case writes the expected angles and the bound into ``transient.txt``, and
+``make pull_in`` runs ``python3 -m wbmodel.transient`` on the records of the
+run once the lock check has passed. The 400 nudged replays take the model
+about 9 minutes of processor time.
+
+The figures are listed in the table below. The bound is that of the case as
+written (scenario seed 61): a deviation of 0.76 degrees over 100 dumps, a
+wrap allowance of 0.40 degrees and a bound of 6.12 degrees. The RTL row
+applies the check to the records of the ``make pull_in`` run on commit
+d76dd7f, which was made before the check was added. The other rows are the
+model's own runs of the case on scenario seeds 61 and 100 to 110, with the
+gains as designed and with the PLL gains scaled, each against the expected
+angles of its own dumps and the bound of seed 61. No RTL run of a detuned
+300 ms copy was made, but the RTL must reproduce the model's records bit for
+bit, and the check reads nothing else. With the PLL gains doubled, the
+model's run of seed 61 ends at 1.51 Hz, 2.46 degrees and 0.022 chips, inside
+the lock bounds of the 300 ms case, so this check alone catches it. The 20 ms
+case of ``make test`` ends before the window and keeps the weakness shown
+above.
+
+.. table:: Mean prompt angle over 100 to 200 ms of the 300 ms pull-in
+
+   ============================ ============ ====================== ========= ======
+   Run                          Gains        Mean less expected     Bound     Result
+                                             (degrees)              (degrees)
+   ============================ ============ ====================== ========= ======
+   RTL records, seed 61         as designed  -3.14                  6.12      pass
+   Model, seeds 100 to 110      as designed  -1.07 to 2.56          6.12      pass
+   Model, seeds 61, 100 to 110  PLL doubled  12.38 to 17.46         6.12      fail
+   Model, seeds 61, 100 to 110  PLL halved   -27.21, 16.72 to 36.97 6.12      fail
+   ============================ ============ ====================== ========= ======
+
 5.4 Acquisition detection
 -------------------------
 

@@ -43,5 +43,8 @@ accept: tb_large
 	$(call long_run,$(ACCEPT_DIR),$(ACCEPT_CASE),$(ACCEPT_ARGS))
 
 # Outside CI: one C/A channel pulling in 50 Hz, lock checked after 300 ms.
+# The prompt angles of the PLL's transient are checked from the run's records.
 pull_in: tb_large
 	$(call long_run,$(PULL_IN_DIR),$(PULL_IN_CASE),$(PULL_IN_ARGS))
+	@PYTHONPATH=dv/model $(PYTHON) -m wbmodel.transient $(PULL_IN_DIR)/$(PULL_IN_CASE) \
+	  $(PULL_IN_DIR)/run/records.txt --build large

@@ -10,7 +10,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import cases, codes, loop, program, regs, samples, signal, tlm
+from . import cases, codes, loop, program, regs, samples, signal, tlm, transient
 from .cases import SAMPLE_MS, Case
 from .loop import MODE_AID, MODE_CARR3, MODE_DLL2, MODE_DLLPOW, MODE_FLL2Q, MODE_HW, MODE_PLL4Q
 from .program import ChannelSetup
@@ -50,6 +50,7 @@ class LoopCase(Case):
     lock_check: bool = False
     pull_in_s: float = 0.0
     phase_replay: bool = False
+    transient_s: tuple = ()
 
     def write(self, directory):
         return write_loop_case(self, directory)
@@ -124,6 +125,9 @@ def loop_pull_in():
 
 # the FLL's time constant is 31 ms, so 100 ms leave 4 % of the 50 Hz
 PULL_IN_S = 0.1
+# From the pull-in time on, the phase error left by the FLL decays with the
+# slow pole of the carrier loop, which the PLL gains set.
+TRANSIENT_S = (PULL_IN_S, 0.2)
 
 
 def loop_pull_in_lock(milliseconds):
@@ -136,6 +140,8 @@ def loop_pull_in_lock(milliseconds):
     case.lock_check = True
     case.pull_in_s = PULL_IN_S
     case.phase_replay = milliseconds * 1e-3 < PULL_IN_S
+    if milliseconds * 1e-3 >= TRANSIENT_S[1]:
+        case.transient_s = TRANSIENT_S
     return case
 
 
@@ -1102,6 +1108,16 @@ def write_loop_case(case, directory):
     locks = lock_bounds(case, model_channels, final, records) if case.lock_check else []
     if locks:
         (directory / "lock.txt").write_text(lock_text(case, locks))
+    windows = []
+    if case.transient_s:
+        for setup in case.setups:
+            if not setup.loop.get("coef_mode", 0) & MODE_HW:
+                continue
+            channel = next(item for item in model_channels if item.index == setup.index)
+            windows.append(transient.window_bound(case, setup, channel, records,
+                                                  case.transient_s))
+        (directory / "transient.txt").write_text(
+            "".join(transient.window_text(case, window) for window in windows))
 
     lines = [f"# {case.name}: {case.description}",
              "# T ch seq blk ofs arms I Q ...  /  D ch seq blk ofs 1 I Q"]
@@ -1118,6 +1134,7 @@ def write_loop_case(case, directory):
                          for setup in case.setups],
             "loop_updates": updates,
             "lock": describe_locks(locks),
+            "transient": [dict(channel=window.channel, **window.parts) for window in windows],
             "stops": [{"channel": stop.channel, "block": stop.block,
                        "enabled_again_at": stop.second.dyn["blk_pos"] if stop.second else None}
                       for stop in stops],

@@ -69,6 +69,8 @@ def main(argv=None):
     if not lock.is_file():
         parser.error(f"{args.name} writes no lock.txt")
     design = lock.read_text()
+    window = directory / "transient.txt"
+    design_window = window.read_text() if window.is_file() else None
 
     case = gen.lookup(args.name)()
     for setup in case.setups:
@@ -78,6 +80,8 @@ def main(argv=None):
                     scale_gain(setup.loop, name, factor)
     cases.write_case(case, directory)
     lock.write_text(design)
+    if design_window is not None:
+        window.write_text(design_window)
     print(f"{args.name}: gains scaled, lock bounds of the design kept, in {directory}")
     return 0
 

@@ -26,7 +26,8 @@ The modules are listed in the table below.
 | `acq.py` | acquisition search, peak rule and START checks |
 | `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
-| `detune.py` | a copy of a lock case with scaled loop gains and the design's `lock.txt` |
+| `detune.py` | a copy of a lock case with scaled loop gains and the design's `lock.txt` and `transient.txt` |
+| `transient.py` | expected prompt angles over a window of a pull-in and the check of a run's records against them |
 
 ## 2. Operation
 
@@ -188,7 +189,9 @@ A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads
 
 The acceptance cases and the cases with `lock_check` set also write `lock.txt`, with one line per hardware-loop channel (every copy for the acceptance cases): `L`, channel, final block, true carrier frequency word, lock point of the carrier phase in cycles, its period (0.5 for the Costas PLL, 1 for the four-quadrant PLL), true code phase of the leading NCO in chips, code length, the bounds on the frequency (Hz), phase (cycles) and code (chips) errors, and the expected carrier phase error (cycles). The phase bound applies to the phase error less the expected error. The truth comes from the signal generator and the bounds from the loop gains, C/N0 and dump length, as the test plan states. The expected error is zero, except in the cases with `phase_replay` set (`accept_short` and `loop_pull_in_20ms`), where it is the final error of the channel's loop assist fed with the noise-free prompt of every dump, and the phase bound covers the thermal noise that reaches the final phase through that loop and a wrap of the discriminator near its edge. `case.json` holds the bounds, their parts and the model's own errors.
 
-To show that the lock check fails on a loop that does not follow its design, `detune.py` writes a copy of such a case whose channels run with scaled gains. Its records and rows follow the scaled gains, so only the lock check can fail, and `lock.txt` is that of the case as designed.
+`loop_pull_in_300ms` also writes `transient.txt`: a line `B` with the channel, the discriminator's period and the bound in cycles, and a line `W` per dump from 100 to 200 ms with the channel, the dump's sequence number and its expected prompt angle in cycles, taken from the same replay with noise-free prompts (test plan, section 5.3). `python3 -m wbmodel.transient CASE_DIR RECORDS` fails when the mean of the measured prompt angles less the expected ones exceeds the bound, and on a missing record or an unparsed line.
+
+To show that the lock check fails on a loop that does not follow its design, `detune.py` writes a copy of such a case whose channels run with scaled gains. Its records and rows follow the scaled gains, so only the lock check can fail, and `lock.txt` and `transient.txt` are those of the case as designed.
 
 ```
 PYTHONPATH=dv/model python3 -m wbmodel.detune CASE --scale GAIN=FACTOR --out DIR
