@@ -170,9 +170,9 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``mix_flags``,          mixer's                                   correlators
    ``mix_ctx``,            output
    ``mix_i``, ``mix_q``    stage
-   ``taps``                replica     as above                      input 300 ps on the
-                           stream's                                  correlators, output on a
-                           tap                                       replica stream 1,567 ps
+   ``taps``                replica     200 ps clock to output and    input 400 ps on the
+                           stream's    200 ps of wire                correlators, output on a
+                           tap                                       replica stream 1,467 ps
                            registers
    ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 ps
    ``ring_rd_band``,                   select and 50 ps of setup
@@ -305,15 +305,43 @@ from ``visit_start_rate`` into the visit setup's carrier register
 paths such as ``dump_data_vals``, timed against the fixed 300 ps insertion
 that the earlier port model assumed (section 3).
 
-The scheduler was started at the small build's size
+The scheduler is laid out at the small build's size
 (``make pnr BLOCK=sched_small``, 37,638 cells and 12 macros after
 synthesis), because at the large build's size it has 67,236 cells and 13
-macros, and the engine's detailed routing took the machine's memory. Its
-first start stopped at the clock tree step on an error in the port script
-(since fixed), and its later starts were stopped before detailed routing
-could begin, to leave the machine to the engine's routing. Its clock tree,
-built in the first start, had a mean insertion of 472.7 ps. The acquisition
-unit has not been laid out.
+macros. It has been started twice and has not passed the clock tree step.
+The first start stopped there on an error in the port script (since fixed).
+In the second start the clock tree had a mean insertion of 488.7 ps at the
+flops, and the hold repair stopped at the cap on inserted buffers
+(``RSZ-0060``) after 9,964 buffers, with 5,562 endpoints short of the
+margin and a hold WNS of -7.0 ps left. Nearly all of them are write data
+inputs of the bank macros, driven straight from a flop. The macros ask for
+50 ps of hold, so with the 60 ps margin each such input needs about 90 ps of
+added delay. The clock tree step's repair now runs with a cap of 40% of the
+cells (``WB_MAX_BUFFER_PERCENT``), which the scheduler has not been run
+with.
+
+The setup paths that missed after placement in the second start are listed
+below, timed with ideal clocks and the port model of section 3. The two
+grant ports are combinational feedthroughs from a request input, which the
+general share of 933 ps on each side cannot carry. The host write data and
+the two register-driven outputs need budgets of their own.
+
+.. table:: Scheduler at the small build's size, setup misses after placement
+
+   ======================================= ========== ==========
+   Path                                    WNS (ps)   Endpoints
+   ======================================= ========== ==========
+   ``loop_rate_req`` to ``loop_rate_gnt``  -341.4     1
+   ``loop_row_req`` to ``loop_row_gnt``    -293.8     1
+   ``regs_wdata`` into the bank request    -206.6     42
+   registers of ``u_regs``
+   ``regs_wdata`` into ``disable_ch`` and  -22.8      5
+   ``state_q``
+   visit context register to               -111.6     65
+   ``visit_start_rate``
+   stopping register to                    -38.4      16
+   ``visit_stop_mask``
+   ======================================= ========== ==========
 
 5. Acquisition area by sub-unit
 ===============================

@@ -48,8 +48,10 @@ These work in this release and are covered by the tests:
   offset binary or two's complement, through asynchronous FIFOs with a
   cross-domain reset handshake, into 4,096-sample rings with a 32-bit block
   counter. `RUN` is refused until `ADC_STATUS.CAPTURE_READY` shows that the
-  handshake has ended, so block 0 starts at the stated latency. Sample gaps
-  and FIFO overflow raise a sticky band error.
+  handshake has ended, and a `RUN` accepted just as an ADC reset begins waits
+  for the handshake, so block 0 always starts at the stated latency. Sample
+  gaps and FIFO overflow raise a sticky band error, and an overflow report
+  still pending at an ADC reset is delivered after it.
 - A deadline scheduler over per-channel status flip-flops with a pipelined
   selection tree, visits of up to 64 blocks, forwarding of a revisited
   channel's state, overrun halts, disable requests and a worst-lag register.
@@ -152,7 +154,7 @@ rather than the RTL says so.
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
 | Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit 3aecd06 (outside CI, about 53 minutes of processor time) |
-| Pull-in from a 50 Hz carrier offset on L1 C/A | frequency error below 2 Hz after 60 ms; after 300 ms 0.87 Hz, 3.9 degrees, 0.021 chips; the 20 ms short form passes its bounds. The 300 ms run was not repeated on release 1.0 | lock bounds of the test plan | `make pull_in` (outside CI), `make test` (`loop_pull_in_lock`) |
+| Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms; the PLL transient from 100 to 200 ms is within its bound (-3.14 degrees against 6.12) on the records of that run, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit d76dd7f (outside CI, 62 minutes); the transient check was applied to that run's records by hand and has not yet run inside `make pull_in`; `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 3aecd06 (outside CI) |
 | L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 3aecd06 (outside CI) |
@@ -169,10 +171,10 @@ rather than the RTL says so.
 | Flip-flops per added channel | 31.3 (28,264 at 64 channels, 27,262 at 32) | at most 32 | `make synth`, commit 3aecd06 |
 | Cells and macros | 204,531 cells and 49 macros large, 190,603 and 49 large-32, 155,308 and 37 small | | `make synth`, commit 3aecd06 |
 | Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours; the scheduler and the acquisition unit are not laid out and the top is not assembled | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
-| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) on the netlist of an earlier commit, not repeated on the final netlist | pass | `make gls_reset`, commit 3aecd06 (outside CI); `make gls` on the earlier netlist (build 38 minutes and 4.4 GB) |
+| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, commit d76dd7f, before the capture enable and overflow report changes (outside CI, 59 minutes, testbench build 40 minutes and 4.5 GB) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
-| Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines and 97.0 % or more of branches in every unit; covergroups 303 of 325 bins, every bin not hit listed with its reason; measured before the last RTL changes and not repeated on the final RTL | 90 % lines and branches | `make coverage` (outside CI) |
-| Channel programming probe, random against the model, with DISABLEs next to dumps, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), before the start-up `RUN` refusal and the overflow handshake were merged; `probe_early_run`, `probe_7`, `probe_11_small`, `probe_1188` and `probe_1048_small` pass in `make test` on the final RTL | all pass | `make probe` (outside CI, 38 minutes on 2 cores), `make test` |
+| Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit d76dd7f with the channel register runs of be326b7 and ten CTRL runs of ec43587 (outside CI, 71 minutes); not repeated after the capture enable and overflow report changes |
+| Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 399 of 400 runs passed (seeds 1000 to 1199 on each build); seed 1114 of the small build fails the scheduler environment assertion `a_env_one_waiting` (known issue 7) with every model check passed | all pass | `make probe`, commit ba930a9, before the capture enable and overflow report changes (outside CI, 67 minutes at a load average of 26 to 43) |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
 | CI on 2 cores | passed in 67.5 minutes on a clean clone of ae852cd with an empty HOME: lint 1.8, elab 1.5, test 46.3 and mutants 17.9, pinned to two cores of a machine at a load average of 12 to 17 on eight cores (a layout and three other jobs); not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
