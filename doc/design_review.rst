@@ -18,12 +18,14 @@ block sum, the RAM sizes against the macro shapes and every one-cycle
 recurrence. The faults they could show are listed below with the fix now in
 the design and the test or run that covers each.
 
-In the tables a name that starts with ``unit_`` is a unit testbench target,
-a name that starts with ``formal_`` is a proof task of a formal target, and
-any other name in code type is a top-level test of ``make test_top``, listed
-in ``dv/tests/top_tests.txt``. All of them run in ``make test``. A case named
-in parentheses is one result line of its unit target. ``make synth``,
-``make pnr`` and ``make model`` (the Murphi models) run outside CI.
+In the last column a test whose name starts with ``unit_`` is a unit
+testbench target, one whose name starts with ``formal_`` is a proof task of a
+formal target, and any other test named in code type is a top-level test of
+``make test_top``, listed in ``dv/tests/top_tests.txt``. All of them run in
+``make test``. A case named in parentheses is one result line of its unit
+target. Register, signal and assertion names in that column are not tests.
+``make synth``, ``make pnr`` and ``make model`` (the Murphi models) run
+outside CI.
 
 .. table:: Review findings
 
@@ -107,9 +109,10 @@ Each held for the plan as written, so each has a fix in the specification.
          the past aliases in a narrow position              checked against the head, and a future   ``future_start`` and ``unit_sched``.
          counter, and the channel tracks with the           start waits (section 5.2).
          wrong phase.
-   R2-4  The second acquisition peak is normally  moderate  The second peak is the largest cell      ``unit_acq`` (case ``midway``, a
+   R2-4  The second acquisition peak is normally  moderate  The second peak is the largest cell      ``unit_acq`` (cases ``midway``, a
          a neighbour of the first.                          outside a host-set window around the     satellite between two hypotheses, and
-                                                            peak (section 14.3).                     two satellites in one snapshot).
+                                                            peak (section 14.3).                     ``two_satellites``, two satellites in
+                                                                                                     one snapshot).
    ===== ======================================== ========= ======================================== ========================================
 
 3. Findings of the code review
@@ -207,9 +210,9 @@ README.
          address phase was the data phase of a              the other read-write registers (section  (every writable global register and a
          write to the same register returned the            8.1).                                    row word, write and read back to back)
          old word.                                                                                   and ``unit_host`` (case ``globals``).
-   CR-19 A read of ``WORST_LAG`` in the data      minor     The read returns the lag that the clear  ``write_read``, ``write_read_small`` and
-         phase of the write that clears it                  loads, the largest lag of the waiting    ``unit_host`` (case ``globals``).
-         returned the value before the clear.               channels at that edge (section 8.1).
+   CR-19 A read of ``WORST_LAG`` in the data      minor     The read returns the lag sample that the ``write_read``, ``write_read_small``
+         phase of the write that clears it                  clear loads, taken from the selection    (no channel active, zero read back) and
+         returned the value before the clear.               tree's root (section 8.1).               ``unit_host`` (case ``globals``).
    CR-20 A FIFO overflow crossed into the core as moderate  The ADC side holds every drop and sends  ``overflow`` (four holds, bits read at
          a toggle, so an even number of drops               it as a four-phase request, which it     the report time), which fails on the RTL
          between two ``clk`` edges cancelled.               clears only on the core's acknowledge.   before the fix, and ``unit_ingest``

@@ -114,9 +114,10 @@ and is ignored, so a chip that resets the block alone must keep software off
 the block meanwhile. Neither reset clears the SRAMs. After a core reset the
 host must write every row of a channel before enabling it, and a record read
 before the first dump of its stream returns undefined values. An ADC reset
-after the first block has been captured is a sample gap (section 3.3). It
-sets ``BAND_STATUS`` and ``IRQ_STATUS.ERROR`` and ends a running capture of
-the acquisition unit in ERROR.
+that the core sees while capture is enabled, once a block has been captured
+since the last core reset, is a sample gap (section 3.3). It sets
+``BAND_STATUS`` and ``IRQ_STATUS.ERROR`` and ends a running capture of the
+acquisition unit in ERROR. An ADC reset while ``RUN`` is clear is not a gap.
 
 3. Memory macros
 ================
@@ -493,9 +494,11 @@ Results, section 3).
 
 The large build can also be laid out as hardened blocks (the engine, the
 scheduler with its state banks and the acquisition unit), each timed alone
-with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 3). A
-chip that assembles the block from them must build its top so that every
-path between two blocks keeps the budget below, because each block was
+with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 3). The
+acquisition unit can instead be hardened as its correlators (``acq_corr``)
+and its two replica streams (``acq_lead``), with the rest of the unit in the
+top. A chip that assembles the block from them must build its top so that
+every path between two blocks keeps the budget below, because each block was
 closed against that budget and not against its neighbours.
 
 .. table:: Budget of a path between two blocks
@@ -513,9 +516,10 @@ top must balance its clock tree to one insertion delay at the flops of every
 block, adding the insertion that each block's abstract carries at its clock
 pin. The routed engine block has a mean insertion of 256.0 ps at WC
 (``make pnr BLOCK=engine``), against 367.5 ps estimated from placement after
-its clock tree step. The tree that the scheduler built at the small build's
-size (``make pnr BLOCK=sched_small``) had 472.7 ps, and the acquisition unit
-has no tree yet (Whitebeam-GNSS Layout Results, section 4).
+its clock tree step. The scheduler, laid out at the small build's size
+(``make pnr BLOCK=sched_small``), had a mean insertion of 488.7 ps in its
+second start, which stopped in the hold repair of its clock tree step. The
+acquisition unit has no tree yet (Whitebeam-GNSS Layout Results, section 4).
 Every block port also carries a minimum external delay of 50 ps for hold, so
 the part of a path between two blocks that lies outside a block must take at
 least 50 ps. Some ports have an agreed budget in place of the 733 ps share,
@@ -531,10 +535,18 @@ unit has the same budget as that of the engine.
    ``visit_stop_mask``,                      input     arrives 300 ps after    a direct connection from the scheduler's
    ``visit_start_rate``                                the clock               register (100 ps clock to output) with at most
                                                                                200 ps of wire; the scheduler block drives
-                                                                               both within 100 ps of its clock
+                                                                               both within 100 ps of its clock (output
+                                                                               delay 1,567 ps)
    ``meas_sample``                           input     arrives 300 ps after    a direct connection from the measurement
                                                        the clock               unit's ``arm_sample_q`` with at most 200 ps of
                                                                                wire
+   ``mix_valid``, ``mix_flags``,             input     arrives 300 ps after    a direct connection from the output stage of
+   ``mix_ctx``, ``mix_i``, ``mix_q`` of the            the clock               the acquisition mixer (100 ps clock to output)
+   correlators                                                                 with at most 200 ps of wire
+   ``taps`` of the correlators               input     arrives 400 ps after    a direct connection from a replica stream's
+                                                       the clock               tap registers with at most 200 ps of wire; a
+                                                                               replica stream block drives them within
+                                                                               200 ps of its clock (output delay 1,467 ps)
    ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
    ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
    ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the

@@ -422,9 +422,14 @@ followed by one candidate register, and the oldest eligible channel is
 selected within L + 2 cycles in which the visit pipeline can take a context. A channel is therefore visited once every
 eligible channel with an older position has had its visit, and each visit
 takes at most 64 blocks and four bubble cycles. A channel is visited
-again only after its previous visit has ended. ``WORST_LAG`` holds the
-largest lag, in blocks, of a channel waiting for a visit, or 496 after an
-overrun, since the host last cleared it.
+again only after its previous visit has ended.
+
+``WORST_LAG`` holds the largest lag, in blocks, of a channel eligible for a
+visit since the host last cleared it, or 496 when a channel was halted by
+overrun in that time. A channel whose lag is below ``THRESHOLD``, or that is
+in flight or in APPLY, is not eligible and is not counted. The lags are taken
+at the root of the selection tree, so the register follows the channel state
+L + 2 cycles later. Section 8.1 gives the value that a clear loads.
 
 5.4 Disable and overrun
 -----------------------
@@ -759,13 +764,20 @@ RAM words and are not reset (section 3.2).
         seen since the write
    ==== ====================================================================
 
-A write takes effect at the ``clk`` edge that ends its data phase, and a read
-whose address phase is that data phase takes its data at the same edge. Such
-a read returns the state after the write, for every register and row word: the
+A write without wait states takes effect at the ``clk`` edge that ends its
+data phase, and a write with wait states no later than the edge that ends its
+last wait state (section 4.2 gives that edge for ``RUN``). A read whose
+address phase is the last cycle of the write's data phase takes its data at
+the edge that ends it, or later when the read has wait states. Such a read
+returns the state after the write, for every register and row word: the
 written value of an RW register or row word, the bits that a W1C write left
-set, and for ``WORST_LAG`` the largest lag of the channels that wait at that
-edge, which is zero when no channel waits. A status event in the same cycle is
-included, as in any other read.
+set, and for ``WORST_LAG`` the value that the write's clear loads. That value
+is 496 when a channel was halted by overrun at the edge before. Otherwise it
+is the largest lag among the channels that were eligible for a visit in the
+cycle that ended L + 1 edges before, each lag counted against the head of the
+cycle before that one, and zero when no channel was eligible in that cycle
+(L as in section 5.3). A status event in the same cycle is included, as in
+any other read.
 
 8.2 Global registers
 --------------------

@@ -413,8 +413,8 @@ time-out is a failure. The proofs are listed in the table below.
                                                                     reports, assuming the facts of
                                                                     ``blocks_prove``
    formal_sched_retire_prove     smtbmc yices    6           5 s    an INACTIVE channel holds no stop
-                                                                    request and no commit (fails, see
-                                                                    below)
+                                                                    request and no commit (failed
+                                                                    before the fix, see below)
    formal_sched_reach_cover      smtbmc yices    24, cover   9 s    the proof conditions are reachable
    formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
                                                  unbounded          dump
@@ -1086,22 +1086,24 @@ The following meetings are not tested at the top level.
 * ``record_contend`` cannot show at the ports that one of its reads met a
   loop read of the same half in the same cycle.
 * A host write of a new word to a code slot that an active channel or the
-  code fill reads. The engine may fetch either word (section 10), and the
-  specification gives no outcome for the code fill.
-* The specification gives no outcome for a row write cut by a core reset,
-  and ``reset_mid`` accepts the old or the new word.
-* An ADC reset after ``RUN`` was cleared following a run. Section 3.3 flags
-  the gap when a block was popped with ``RUN`` set since the last core reset,
-  while the band error table of section 4.4 names an ADC reset while the
-  core runs, so the expected flag is not clear.
+  code fill reads. The engine and the fill may take either word (section
+  10), and ``busy_channel_e1`` rewrites the slots only with their own words.
+* An ADC reset while ``RUN`` is clear after a run. Sections 3.3 and 4.4 flag
+  a gap only for an ADC reset seen while capture is enabled, so no gap bit
+  may be set, but no test resets the ADC domain in that state. The ADC
+  resets of ``reset_adc``, ``reset_adc_mid``, ``write_read``, ``acq_gap``,
+  the ``run_window`` and ``run_edge`` cases and ``unit_ingest`` come with
+  ``RUN`` set or before the first block since the last core reset.
 
 3. Known issues
 ===============
 
-In the last run of ``.ci/run``, on the final RTL, all 712 results of
-``make test`` passed and ``dv/known_issues.txt`` lists no test. A top-level
-case is limited to 240 s of processor time, with a wall-clock backstop of six
-times that, so a loaded machine does not fail a long case. The following limits of the suite are known.
+``dv/known_issues.txt`` lists one test, ``probe_1114_small``, the seed of
+``make probe`` that fails ``a_env_one_waiting`` (section 2.1). It is reported
+as known and does not fail ``make test``. A top-level case is limited to 240 s
+of processor time, with a wall-clock backstop of six times that, so a loaded
+machine does not fail a long case. The following limits of the suite are
+known.
 
 1. An ENABLE or COMMIT to a stopping channel is tested only in APPLY, where
    the loop work of other channels keeps the channel stopping
