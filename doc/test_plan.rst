@@ -162,7 +162,8 @@ exceeds its time limit counts as failed. The table below lists the tests.
    write_read          large a read in the data phase of a write to the same      pass
                              register, for every writable global register and
                              a row word, each read against the state after
-                             the write
+                             the write (``WORST_LAG`` with no channel active,
+                             so its clear loads zero)
    write_read_small    small the same in the small build                           pass
    =================== ===== ==================================================== ===========
 
