@@ -138,8 +138,11 @@ configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 ## Measured results
 
 Every figure below was measured on the RTL of the release 1.0 candidate. The rows that
-name commit 3aecd06 were measured on the final RTL of the release. The other
-rows were measured before its last RTL changes, which moved the start block
+name commit 3aecd06, ae852cd, d76dd7f or ba930a9 were measured before the
+last RTL change, which gates the capture enable with `CAPTURE_READY` and
+carries an overflow report across an ADC reset (commit d5eef9b). The rows
+that name no commit were measured before that change and before the earlier
+ones of commit 3aecd06 as well, which moved the start block
 check of a refused ENABLE to its place in the cause order, put the words of
 each band FIFO behind the register-file wrapper `wb_regfile_2clk`, refuse
 `RUN` during the start-up handshake, return the written state of `IF_L1`,
@@ -149,7 +152,7 @@ rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 712 passed, 0 failed, no known failure, commit ae852cd (the final RTL) | all pass | `make test` |
+| Top-level and unit tests, proofs | 712 passed, 0 failed, no known failure, commit ae852cd, before the capture enable and overflow report changes | all pass | `make test` |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -219,20 +222,22 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    `sched_cx_commit_at_head` checks it in simulation, and no top-level test
    stores a commit behind the head. The bound proof with late visit end
    reports (`bound_late_prove`) assumes the facts that `blocks_prove` proves.
-8. A `RUN` written in the few `clk` cycles between the start of an ADC
-   reset and the moment the core sees it (three `clk` edges) is still
-   accepted, and capture then starts when the handshake ends rather than at
-   the latency of section 4.2 (interface specification, section 3.4). No
-   test times the opening of the refusal window after an ADC reset exactly.
-   The probe waits 400 cycles before `RUN` instead of polling
-   `CAPTURE_READY`.
-9. The probe never lands a DISABLE inside the visit that holds the dump,
-   because its outcome depends on the schedule, and for a loop-assist
-   channel stopped right after its dump it accepts each row word from
-   before or after that dump's update (test plan, section 2.1). Its 400
-   runs were made before the start-up `RUN` refusal and the overflow
-   handshake were merged. The CI cases `probe_7`, `probe_11_small`,
-   `probe_1188` and `probe_1048_small` pass on the final RTL.
+8. A `RUN` written in the three `clk` edges between the start of an ADC
+   reset and the moment the core sees it is accepted although the ADC
+   domain is already in reset. Capture then waits for the handshake and
+   starts at the latency of section 4.2 from the first edge that finds
+   `CAPTURE_READY` set (interface specification, section 3.4).
+   `run_edge` and `run_edge_slow` time the opening of the refusal window
+   edge by edge, but its closing edge is checked against its bound only,
+   and the sweep does not add the extra synchronizer edge of silicon.
+9. The probe lands a DISABLE inside the visit that holds a dump only as the
+   last step of a plan and at no chosen point of the visit, because the
+   host cannot time its write to a visit. It checks whichever of the two
+   specified outcomes a read of `track_seq` shows, and for a hardware-loop
+   life it accepts the rate and loop rows from before or after that dump's
+   update, told apart by one word and then read whole (test plan, section
+   2.1). Its 400 runs were made on commit ba930a9, before the capture
+   enable and overflow report changes.
 10. The 20 ms pull-in case is set mostly by the FLL: a doubled PLL gain
     passes it, and a loop at a random phase passes its 25.5 degree bound
     about 28 % of the time. `accept_short` fails a doubled PLL gain on all
@@ -260,10 +265,12 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     slang, so a mutant that slang accepts and the unit's Verilator build
     refuses is reported as not built rather than killed.
 16. The 14 `adc_clk` cycles from a FIFO drop to its status bits
-    (interface specification, section 4.4) are worked out by hand. No make
-    target measures the wait, and a drop that falls while an earlier report
-    is in its handshake can be lost at an ADC reset. The capture side's
-    report flops are cleared with the FIFO pointers, not by `adc_rst_n`.
+    (interface specification, section 4.4) count one extra edge per
+    synchronizer, which simulation does not add. `make unit_ingest`
+    measures at most 9.04 cycles over eight clock ratios (test plan,
+    section 2), and the top-level `overflow` test reads the bits at the
+    bound only. The capture side's report flops are cleared only by a core
+    reset, passed to the ADC domain as a level, and not by `adc_rst_n`.
 17. The band FIFO's register-file wrapper reads without a clock, so a
     register-file macro that reads on a clock would need the FIFO to read
     one word ahead.
