@@ -68,10 +68,12 @@ outside CI.
          shared one buffer, so a data dump                  sequence number and ready flag (section  block) and ``unit_dump`` (case
          flipped a tracking record away before it           7).                                      ``coincide``).
          was visible.
-   DR-7  An ADC reset moved the FIFO write        serious   Each reset is synchronized into the      ``reset_adc``, ``reset_core`` and
-         pointer by more than one Gray step, and            other domain, both FIFO sides stay in    ``unit_ingest`` (each reset alone in
-         a short core reset replayed old words,             reset until both domains are out, and an mid-traffic, block contiguity and band
-         so blocks were duplicated.                         ADC reset is a flagged gap (section 3).  alignment assertions).
+   DR-7  An ADC reset moved the FIFO write        serious   An ADC reset reaches the core through a  ``reset_adc``, ``reset_core`` and
+         pointer by more than one Gray step, and            synchronizer and never resets the write  ``unit_ingest`` (each reset alone in
+         a short core reset replayed old words,             pointer. After either reset a handshake  mid-traffic, block contiguity and band
+         so blocks were duplicated.                         clears both pointers before a word is    alignment assertions).
+                                                            popped, and an ADC reset is a flagged
+                                                            gap (section 3).
    DR-8  At 32 channels the small banks became    serious   Every per-channel bank is a 64-deep      ``make synth`` (macros per bank and
          flip-flops, so the figure of flip-flops            macro in every build (section 9).        flip-flops per added channel).
          per added channel was void.

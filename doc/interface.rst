@@ -93,9 +93,10 @@ The core domain contains everything except the ADC side of the ingest, which
 runs on ``adc_clk`` and holds only the input registers, the packer and the
 write side of the two FIFOs. Control registers live in the core domain. The
 signals that cross between the domains each pass a two-flop synchronizer:
-the ``run`` bit, the FIFO clear request, the overflow acknowledge and the
-overflow report clear into the ADC domain, the acknowledge of that clear and
-the overflow request into the core domain, and the Gray-coded write and read
+the capture enable (section 3.4), the FIFO clear request, the overflow
+acknowledge and the overflow report clear into the ADC domain, the
+acknowledge of that clear, the flag that the ADC side is in reset and the
+overflow request into the core domain, and the Gray-coded write and read
 pointers of each FIFO towards the other side. The FIFO data words are read on ``clk`` from
 registers written on ``adc_clk`` and are stable from the write until the
 synchronized write pointer shows them.
@@ -107,23 +108,24 @@ While ``rst_n`` is low the AHB slave accepts no transfer. ``HREADYOUT`` is
 high, ``HRESP`` is OKAY and ``HRDATA`` is zero, and a transfer addressed to the
 slave in this time is ignored. Every register returns to its reset value,
 every channel becomes inactive, the block counter returns to zero and
-``CTRL.RUN`` clears. The reset is carried into the ADC domain through a reset
-synchronizer, so both sides of both FIFOs are held in reset until both domains
-are out of reset and the FIFO read side shows empty meanwhile. No word written
-before the reset is ever popped after it. The SRAM contents are not cleared,
-so the host must write every row of a channel before enabling it. A row or
-code RAM write whose wait states are cut by ``rst_n`` may leave the old or the
-new word. The first
-transfer in the first cycle after ``rst_n`` rises is accepted normally, except
-that a ``CTRL`` write with ``RUN`` set is refused until the FIFO handshake has
-ended (section 3.4).
+``CTRL.RUN`` clears. The read side of both FIFOs shows empty from the first
+``clk`` edge of the reset, and after the reset the handshake of section 3.4
+clears the read and write pointers before any word is popped, so no word
+written before the reset is ever popped after it. The SRAM contents are not
+cleared, so the host must write every row of a channel before enabling it. A
+row or code RAM write whose wait states are cut by ``rst_n`` may leave the old
+or the new word. The first transfer in the first cycle after ``rst_n`` rises
+is accepted normally, except that a ``CTRL`` write with ``RUN`` set is refused
+until the FIFO handshake has ended (section 3.4).
 
 3.3 Reset of the ADC domain alone
 ---------------------------------
 
-While ``adc_rst_n`` is low no sample is captured. Both FIFOs are held in reset
-through the handshake, their read side shows empty, and the core keeps
-running: channels keep their state and may still process blocks that are
+While ``adc_rst_n`` is low no sample is captured and the write side of both
+FIFOs takes no word. Once the core has seen the reset, their read side shows
+empty until the handshake of section 3.4 has cleared both pointers. The ADC
+reset itself never resets the write pointer. The core keeps running:
+channels keep their state and may still process blocks that are
 already in the ring. When ``adc_rst_n`` rises, capture resumes at a block
 boundary if ``CTRL.RUN`` is set. The missing samples form a sample gap. The
 block counter does not advance over a gap, both bands flag it
