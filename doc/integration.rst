@@ -80,10 +80,10 @@ the reset's own clock.
 Both resets must be asserted at power-on. They can be released in either
 order, because the FIFO read side shows empty until both domains are out of
 reset and the handshake has cleared both pointers (sections 3.2 and 3.4).
-Every control flip-flop is reset synchronously
-and nothing in the block counts a reset, so each reset needs only one cycle
-of its own clock (section 3.4). The minimum lengths are listed below with the
-test that uses them.
+Every control flip-flop is reset synchronously, by its own clock's reset or
+by a clear derived from it, and nothing in the block counts a reset, so each
+reset needs only one cycle of its own clock (section 3.4). The minimum
+lengths are listed below with the test that uses them.
 
 .. table:: Minimum reset length
 

@@ -152,12 +152,15 @@ reset.
 -----------------------------
 
 Every control flip-flop of the block, the synchronizers included, is reset
-synchronously by the reset of its own clock, and none counts or stretches a
-reset. A reset therefore takes effect when it is low at one rising edge of its
-clock. ``rst_n`` must be held low for at least one ``clk`` cycle and
-``adc_rst_n`` for at least one ``adc_clk`` cycle, with the clock running, and a
-longer reset has the same effect. Both resets must be asserted at power-on,
-and they may be released in either order.
+synchronously, and none counts or stretches a reset. Each is reset by the
+reset of its own clock, except the FIFO pointers, which the handshake below
+clears, and the ADC side's overflow report, which a core reset clears
+through the report clear (sections 3.1 and 4.4). A reset therefore takes
+effect when it is low at one rising edge of its clock. ``rst_n`` must be held
+low for at least one ``clk`` cycle and ``adc_rst_n`` for at least one
+``adc_clk`` cycle, with the clock running, and a longer reset has the same
+effect. Both resets must be asserted at power-on, and they may be released in
+either order.
 
 After a reset ends, or the later of two resets that overlap, the FIFO
 handshake of section 3.1 runs before any sample is captured. It passes a
