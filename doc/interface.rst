@@ -95,7 +95,7 @@ write side of the two FIFOs. Control registers live in the core domain. The
 signals that cross between the domains each pass a two-flop synchronizer:
 the capture enable (section 3.4), the FIFO clear request, the overflow
 acknowledge and the overflow report clear into the ADC domain, the
-acknowledge of that clear, the flag that the ADC side is in reset and the
+acknowledge of that clear, the flag that the ADC side has been reset and the
 overflow request into the core domain, and the Gray-coded write and read
 pointers of each FIFO towards the other side. The FIFO data words are read on ``clk`` from
 registers written on ``adc_clk`` and are stable from the write until the
