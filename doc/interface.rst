@@ -898,9 +898,11 @@ other fields of the row behave as in the large build.
                                   already issued complete and their records are
                                   delivered
    host record read and dump      the dump is written at once and the first-word
-                                  rule of section 7 applies. A later word whose
-                                  row is written in the same cycle is read one
-                                  cycle later
+                                  rule of section 7 applies. A read of word 0 in
+                                  the cycle of a dump of its channel and stream
+                                  may take the old or the new record. A later
+                                  word whose row is written in the same cycle is
+                                  read one cycle later
    loop record read and host      the host goes first when both read the same
    record read                    half, and the loop read is granted in the next
                                   cycle. Dumps do not delay either read

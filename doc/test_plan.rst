@@ -1067,24 +1067,107 @@ that check it.
    disable and visit                            5.4     ``disable``, probe
    ENABLE or COMMIT of a stopping channel       5.2     ``loop_stopping``
    ENABLE and a pending missed record           5.2     ``meas_enable_pending``
-   host record read and dump                    7       ``first_word``
-   loop record read and host record read        7, 10   ``record_contend``
+   write-one-to-clear and the event of its bit  8.1     ``unit_host`` (``w1c_meet``),
+                                                        ``unit_dump`` (``ready_meet``)
+   ``WORST_LAG`` write and a new lag            8.1     ``unit_host`` (``w1c_meet``),
+                                                        ``unit_sched`` (clear rule only)
+   host record read and dump                    7, 10   ``first_word``, ``unit_dump``
+                                                        (``record_meet``)
+   two dumps of one stream within a record read 10      ``unit_dump`` (``record_meet``)
+   loop record read and host record read        7, 10   ``record_contend``, ``unit_dump``
+                                                        (``loop_meet``)
    ARM and the scan of the previous ARM         13.1    ``meas_scan_arm``
    disable and a measurement latch              10      ``meas_race``, ``meas_visit_disable``
    host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
+   host record read and a measurement record    10      ``unit_meas``
+   write                                                (``meas_read_meets_write``)
    START or a configuration write while busy    14.4    ``acq_gap``
    ============================================ ======= ======================================
 
-The following meetings are not tested at the top level.
+The cycle of a status event, a dump, a measurement record write or a loop
+read cannot be seen at the ports, so the meetings that depend on it are
+tested in the unit testbenches. Each case drives the event and the host
+access at the unit's own ports so that they fall in one cycle, checks from
+the cycles of the two that they met, counts the meetings and fails when it
+reaches none of a kind. The expected outcomes come from sections 8.1 and 10
+of the interface specification. The cases are listed in the table below.
 
-* A write-one-to-clear of ``IRQ_STATUS``, ``BAND_STATUS`` or a ready register
-  in the cycle of the event that sets the bit, and a ``WORST_LAG`` write
-  against a new lag (section 8.1). The cycle of the event cannot be seen at
-  the ports.
-* A host record read in the cycle of a measurement record write, and two
-  dumps of one stream within one host read of a record.
-* ``record_contend`` cannot show at the ports that one of its reads met a
-  loop read of the same half in the same cycle.
+.. table:: Meetings tested in the unit testbenches
+
+   =================================== ========== ==============================================
+   Case                                Target     Meeting and expected outcome
+   =================================== ========== ==============================================
+   ``w1c_meet``                        unit_host  300 writes to ``IRQ_STATUS``, ``BAND_STATUS``
+                                                  and ``WORST_LAG``, each followed by a read in
+                                                  its data phase. Each bit that a
+                                                  write-one-to-clear clears is set by its event
+                                                  in the data phase with probability 3/4 and
+                                                  must read as set in that read and after it. A
+                                                  ``WORST_LAG`` write meets a new lag sample,
+                                                  sends its clear in that cycle, and the read
+                                                  returns the new lag
+   ``sched_worst_lag_clear_meets_lag`` unit_sched ``WORST_LAG`` clears during random traffic in
+                                                  half of the cycles whose lag sample exceeds
+                                                  the register and in one other cycle in 64. In
+                                                  every cycle a clear must load the sample of
+                                                  its edge, and otherwise the register keeps the
+                                                  larger of the two
+   ``ready_meet``                      unit_dump  100 ready clears in the cycle of a record of
+                                                  the same channel and stream, with the bit set
+                                                  or clear before. The bit stays set, and the
+                                                  other bits of the mask are cleared
+   ``record_meet``                     unit_dump  80 rounds on a random channel and stream. Word
+                                                  0 read in the cycle of a record (every other
+                                                  round) may take the old or the new record, and
+                                                  later words come from the half it took. One to
+                                                  three later words each meet the next record. A
+                                                  word read in the cycle of a record into the
+                                                  other half returns the latched record without
+                                                  a wait, and one read in the cycle of a record
+                                                  into the latched half (the second dump after
+                                                  word 0) waits one cycle and returns the new
+                                                  record. A last word read alone comes from the
+                                                  latched half
+   ``loop_meet``                       unit_dump  200 loop reads in the cycle of a host read of
+                                                  word 0 or a later word, two thirds of them on
+                                                  the host's half. On the same half the host
+                                                  read is served at once and the loop read is
+                                                  granted one cycle later, and on the other half
+                                                  both are served at once. A record of a third
+                                                  channel in the same cycle, in about half of
+                                                  the rounds, changes neither
+   ``meas_read_meets_write``           unit_meas  One read of a random word per channel after
+                                                  each of two ARMs, meeting an engine record and
+                                                  then a missed record of its row. A write in
+                                                  the cycle in which the read takes the RAM
+                                                  (half of the reads) must not be seen, a write
+                                                  in the request cycle must be seen, and one a
+                                                  cycle after the RAM read must not. Each
+                                                  meeting must also be seen on the RAM ports
+   =================================== ========== ==============================================
+
+In the last runs of ``make unit_host``, ``make unit_dump`` and
+``make unit_meas`` (both builds, seeds 1 and 2) every case passed. Per run,
+``w1c_meet`` met 146 to 168 ``IRQ_STATUS`` bits, 80 to 163 ``BAND_STATUS``
+bits and 92 to 111 lag samples. ``ready_meet`` met 100 clears, ``record_meet``
+40 word-0 reads, 76 to 85 later words into the other half and 72 to 83 into
+the latched half, and ``loop_meet`` 125 to 151 reads on the same half and 49 to
+75 on the other. ``meas_read_meets_write`` met 66 to 72 writes in the large
+build and 19 in the small build. Every word-0 read that met a record took the
+old record. In the last run of ``make unit_sched``
+``sched_worst_lag_clear_meets_lag`` passed in all twelve runs and met 29 to
+374 new lags per run, fewer with more channels.
+
+The following meetings are not tested at the exact cycle.
+
+* The unit cases drive each event at the unit boundary. That the top level
+  delivers a status event, a dump or a loop request in the cycle the unit
+  tests assume is checked only through the records and registers of the
+  top-level tests.
+* ``sched_worst_lag_clear_meets_lag`` checks the clear rule against the lag
+  sample that the scheduler sends with its clear. That the sample is the
+  largest lag of the channels that wait at that edge (section 8.1) is not
+  checked at the exact cycle.
 * A host write of a new word to a code slot that an active channel or the
   code fill reads. The engine may fetch either word (section 10), and the
   specification gives no outcome for the code fill.
@@ -1108,7 +1191,10 @@ times that, so a loaded machine does not fail a long case. The following limits 
    (``loop_stopping``). A channel disabled while IDLE or INFLIGHT is stopping
    for too short a time to hit reliably from the bus.
 2. A write-one-to-clear that lands in the same cycle as the event that sets
-   the bit is not tested at the top level.
+   the bit, a host record read in the cycle of a dump, of a measurement
+   record write or of a loop read, and a ``WORST_LAG`` write against a new
+   lag are tested only in the unit testbenches (section 2.3), because the
+   cycle of the event cannot be seen at the ports.
 3. In the ADC reset test the first bus access after the reset ends lands one
    or two core cycles after the release, not in exactly the first cycle.
    ``reset_adc_mid`` makes its accesses in the first ``clk`` cycle after the
@@ -1158,6 +1244,14 @@ times that, so a loaded machine does not fail a long case. The following limits 
     itself, and its closing edge is checked against its bound, not edge by
     edge. The sweep runs at ``halfclk=4`` and ``halfclk=9`` and does not add
     the extra synchronizer edge of silicon.
+12. A host record read that meets a measurement record write reads and
+    writes the same row of the record RAM in one cycle, and the outcome of
+    section 10 relies on the register file returning the row as it was
+    before the write. The behavioral RAM and macro models do return the old
+    row, so ``meas_read_meets_write`` passes, while the result unit treats
+    such a read of the same macro kind as undefined and asserts that it never
+    happens (``a_no_row_collision``). No test can show what the macro returns
+    in that cycle.
 
 4. Measurement and acquisition tests
 ====================================

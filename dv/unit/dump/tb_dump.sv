@@ -256,6 +256,10 @@ module tb_dump
   int     loop_check_ch;
   longint loop_first;
   longint loop_grant_cycle;
+  // a request for this channel at the next falling edge, set away from it
+  int     loop_force_ch = -1;
+  bit     loop_forced;
+  int     loop_forced_wait;
 
   task automatic idle_loop();
     loop.req = 1'b0;
@@ -298,7 +302,15 @@ module tb_dump
         idle_loop();
       end else if (!loop_pending) begin
         idle_loop();
-        if (loop_on && $urandom_range(3) != 0) begin
+        loop_forced = 1'b0;
+        if (loop_force_ch >= 0) begin
+          loop.req      = 1'b1;
+          loop.ch       = CH_W'(loop_force_ch);
+          loop_first    = cycle;
+          loop_pending  = 1'b1;
+          loop_forced   = 1'b1;
+          loop_force_ch = -1;
+        end else if (loop_on && $urandom_range(3) != 0) begin
           loop.req     = 1'b1;
           loop.ch      = CH_W'($urandom_range(NUM_CHANNELS - 1));
           loop_first   = cycle;
@@ -322,6 +334,7 @@ module tb_dump
         loop_check_ch    = int'(loop.ch);
         loop_grant_cycle = cycle;
         loop_pending     = 1'b0;
+        if (loop_forced) loop_forced_wait = int'(cycle - loop_first);
       end else if (!loop_pending && loop.gnt === 1'b1) begin
         fail("loop grant without a request");
       end
@@ -382,6 +395,10 @@ module tb_dump
     return count;
   endfunction
 
+  // request and completion cycles of the last record word read
+  longint word_first;
+  longint word_last;
+
   // Read one record word and check it against the model.
   task automatic read_word(int stream, int ch, int word, output logic [31:0] value);
     logic   [31:0] rdata;
@@ -393,7 +410,9 @@ module tb_dump
     int            size;
 
     access (1'b0, record_addr(stream, ch, word), '0, rdata, err, first, last, aborted);
-    value = rdata;
+    value      = rdata;
+    word_first = first;
+    word_last  = last;
     if (aborted) return;
     record_reads++;
     if (err) begin
@@ -753,6 +772,242 @@ module tb_dump
     verdict("contention", start_errors);
   endtask
 
+  function automatic logic [HADDR_W-1:0] ready_addr(int stream, int high);
+    return HADDR_W'((stream == TRACK) ? (high ? REG_TRACK_READY_HI : REG_TRACK_READY_LO)
+                                      : (high ? REG_DATA_READY_HI : REG_DATA_READY_LO));
+  endfunction
+
+  // A ready clear in the cycle of a record of the same channel and stream
+  // leaves the bit set, whether it was set before or not. The other bits of
+  // the mask are cleared.
+  task automatic test_ready_meet();
+    int start_errors;
+    int meetings;
+    start_errors = errors;
+    meetings     = 0;
+    for (int round = 0; round < 100; round++) begin
+      int            ch;
+      int            s;
+      int            other;
+      logic   [31:0] mask;
+      logic   [31:0] rdata;
+      bit            err;
+      bit            aborted;
+      longint        first;
+      longint        last;
+      ch    = $urandom_range(NUM_CHANNELS - 1);
+      s     = HAS_DATA ? $urandom_range(1) : TRACK;
+      other = (HAS_DATA && $urandom_range(1) == 0) ? ch : -1;
+      mask  = $urandom() | (32'(1) << (ch % 32));
+      if ($urandom_range(1) == 0) begin
+        present(s == TRACK ? ch : -1, s == DATA ? ch : -1);
+        idle_after();
+      end
+      fork
+        begin
+          present(ch, (s == DATA) ? ch : other);
+          idle_after();
+        end
+        clear_ready(s, ch / 32, mask);
+      join
+      if (last_clear[s][ch] != history[s][ch][$].shown) fail("ready clear did not meet the record");
+      else meetings++;
+      access (1'b0, ready_addr(s, ch / 32), '0, rdata, err, first, last, aborted);
+      if (err || rdata[ch%32] !== 1'b1) begin
+        fail($sformatf("ready s%0d ch%0d cleared in the cycle of its record", s, ch));
+      end
+      check_ready(s, ch / 32);
+    end
+    $display("   ready clears meeting a record: %0d", meetings);
+    if (meetings == 0) fail("no ready clear met a record");
+    verdict("ready_meet", start_errors);
+  endtask
+
+  // Record reads in the cycle of a record of the same channel and stream.
+  // Word 0 takes the old or the new record, and every later word comes from
+  // the half it latched. A later word read in the cycle of a record into the
+  // other half returns the latched record at once. A record into the latched
+  // half comes with every second dump, and a later word read in its cycle
+  // waits one cycle and returns the new record.
+  task automatic test_record_meet();
+    int          start_errors;
+    int          met_first;
+    int          took_new;
+    int          met_other;
+    int          met_latched;
+    logic [31:0] value;
+    start_errors = errors;
+    met_first    = 0;
+    took_new     = 0;
+    met_other    = 0;
+    met_latched  = 0;
+    for (int round = 0; round < 80; round++) begin
+      int ch;
+      int s;
+      int base;
+      int dumps;
+      ch = $urandom_range(NUM_CHANNELS - 1);
+      s  = HAS_DATA ? $urandom_range(1) : TRACK;
+      present(s == TRACK ? ch : -1, s == DATA ? ch : -1);
+      idle_after();
+
+      // word 0, meeting a record in every other round
+      if (round % 2 == 0) begin
+        fork
+          begin
+            present(s == TRACK ? ch : -1, s == DATA ? ch : -1);
+            idle_after();
+          end
+          read_word(s, ch, 0, value);
+        join
+        if (history[s][ch][$].shown != word_first) fail("word 0 did not meet the record");
+        else met_first++;
+      end else begin
+        read_word(s, ch, 0, value);
+      end
+      base = history[s][ch].size() - 1;
+      if (value == expected_word(history[s][ch][base], 0)) begin
+        if (round % 2 == 0) took_new++;
+      end else if (round % 2 == 0 && value == expected_word(history[s][ch][base-1], 0)) begin
+        base--;
+      end else begin
+        fail("word 0 matches no record it may take");
+        continue;
+      end
+
+      // later words, each meeting the next record
+      dumps = $urandom_range(1, 3);
+      for (int d = 0; d < dumps; d++) begin
+        int word;
+        int newest;
+        int expect_index;
+        int expect_wait;
+        word = $urandom_range(1, num_words(s) - 1);
+        fork
+          begin
+            present(s == TRACK ? ch : -1, s == DATA ? ch : -1);
+            idle_after();
+          end
+          read_word(s, ch, word, value);
+        join
+        newest = history[s][ch].size() - 1;
+        if (history[s][ch][newest].shown != word_first) begin
+          fail("later word did not meet the record");
+          continue;
+        end
+        if ((newest - base) % 2 == 0) begin
+          expect_index = newest;
+          expect_wait  = 1;
+          met_latched++;
+        end else begin
+          expect_index = newest - 1;
+          expect_wait  = 0;
+          met_other++;
+        end
+        if (value != expected_word(history[s][ch][expect_index], word)) begin
+          fail($sformatf(
+               "s%0d c%0d word %0d not from seq %0d", s, ch, word, history[s][ch][expect_index].seq
+               ));
+        end
+        if (word_last - word_first - 1 != expect_wait) begin
+          fail($sformatf("later word waited %0d cycles", word_last - word_first - 1));
+        end
+      end
+
+      // and one more without a record
+      begin
+        int word;
+        int newest;
+        word   = $urandom_range(1, num_words(s) - 1);
+        newest = history[s][ch].size() - 1;
+        read_word(s, ch, word, value);
+        if (value != expected_word(history[s][ch][newest-((newest-base)%2)], word)) begin
+          fail("later word after the records is not from the latched half");
+        end
+      end
+    end
+    $display("   record reads meeting a record: word 0 %0d (%0d took the new record)", met_first,
+             took_new);
+    $display("   later words meeting a record: %0d into the other half, %0d into the latched half",
+             met_other, met_latched);
+    if (met_first == 0 || met_other == 0 || met_latched == 0) fail("a meeting was not reached");
+    verdict("record_meet", start_errors);
+  endtask
+
+  // A host record read and a loop read in the same cycle. On the same half
+  // the host goes first and the loop read is granted in the next cycle, and
+  // on the other half both are granted at once. A record of a third channel
+  // in the same cycle delays neither.
+  task automatic test_loop_meet();
+    int          start_errors;
+    int          same_half;
+    int          other_half;
+    logic [31:0] value;
+    start_errors = errors;
+    same_half    = 0;
+    other_half   = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (history[TRACK][ch].size() == 0) present(ch, -1);
+    end
+    idle_after();
+    for (int round = 0; round < 200; round++) begin
+      int a;
+      int b;
+      int c;
+      int word;
+      int host_half;
+      bit want_same;
+      int candidates[$];
+      a         = $urandom_range(NUM_CHANNELS - 1);
+      word      = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, num_words(TRACK) - 1);
+      host_half = history[TRACK][a].size() % 2;
+      want_same = ($urandom_range(2) != 0);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if ((history[TRACK][ch].size() % 2 == host_half) == want_same) candidates.push_back(ch);
+      end
+      if (candidates.size() == 0) continue;
+      b = candidates[$urandom_range(candidates.size()-1)];
+      c = $urandom_range(NUM_CHANNELS - 1);
+      if (c == a || c == b || $urandom_range(1) == 0) c = -1;
+      if (word != 0) read_word(TRACK, a, 0, value);
+
+      @(posedge clk);
+      loop_forced_wait = -1;
+      loop_force_ch    = b;
+      fork
+        begin
+          if (c >= 0) begin
+            present(c, -1);
+            idle_after();
+          end
+        end
+        read_word(TRACK, a, word, value);
+      join
+      while (loop_pending || loop_check) @(negedge clk);
+      if (loop_first != word_first) begin
+        fail("loop read and host read not in the same cycle");
+        continue;
+      end
+      if (word_last - word_first - 1 != 0) fail("host record read delayed by a loop read");
+      if (want_same) begin
+        same_half++;
+        if (loop_forced_wait != 1) begin
+          fail($sformatf("loop read on the host's half granted after %0d cycles", loop_forced_wait
+               ));
+        end
+      end else begin
+        other_half++;
+        if (loop_forced_wait != 0) begin
+          fail($sformatf("loop read on the other half granted after %0d cycles", loop_forced_wait));
+        end
+      end
+    end
+    $display("   loop reads meeting a host read: %0d on the same half, %0d on the other",
+             same_half, other_half);
+    if (same_half == 0 || other_half == 0) fail("a meeting was not reached");
+    verdict("loop_meet", start_errors);
+  endtask
+
   // Reset with a read waiting and records arriving, then an access in the
   // first cycle after reset.
   task automatic test_reset();
@@ -842,6 +1097,9 @@ module tb_dump
     test_random(5, 600);
     test_random(60, 600);
     test_contention();
+    test_ready_meet();
+    test_record_meet();
+    test_loop_meet();
     test_reset();
 
     $display("channels %0d, arms %0d: %0d record reads, %0d torn, longest extra wait %0d cycles",

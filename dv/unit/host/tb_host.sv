@@ -174,13 +174,13 @@ module tb_host
   // Register model
   // ---------------------------------------------------------------------------
   typedef struct {
-    bit         run;
-    logic [1:0] fmt_l1;
-    logic [1:0] fmt_l5;
-    logic [3:0] band_status;
-    logic [6:0] threshold;
-    logic [3:0] irq_status;
-    logic [3:0] irq_mask;
+    bit          run;
+    logic [1:0]  fmt_l1;
+    logic [1:0]  fmt_l5;
+    logic [3:0]  band_status;
+    logic [6:0]  threshold;
+    logic [3:0]  irq_status;
+    logic [3:0]  irq_mask;
     logic [31:0] if_l1;
     logic [31:0] if_l5;
   } model_t;
@@ -338,26 +338,32 @@ module tb_host
     int          latency;
   } served_t;
 
-  xfer_t    pending       [$];
-  outcome_t outcome       [longint];
-  served_t  served        [SLAVES]  [$];
-  longint   next_id;
-  longint   cycle;
+  xfer_t           pending       [      $];
+  outcome_t        outcome       [longint];
+  served_t         served        [ SLAVES] [$];
+  longint          next_id;
+  longint          cycle;
 
-  xfer_t    address_phase;
-  bit       address_valid;
-  xfer_t    data_phase;
-  bit       data_valid;
-  int       data_waits;
-  bit       hready_prev;
-  bit       hresp_prev;
-  int       gap_left;
+  xfer_t           address_phase;
+  bit              address_valid;
+  xfer_t           data_phase;
+  bit              data_valid;
+  int              data_waits;
+  bit              hready_prev;
+  bit              hresp_prev;
+  int              gap_left;
 
-  int       errors;
-  int       reset_left;
-  bit       reset_junk;
-  bit       events_on;
-  int       max_waits     [TARGETS];
+  int              errors;
+  int              reset_left;
+  bit              reset_junk;
+  bit              events_on;
+  bit              meet_on;
+  int              meet_irq;
+  int              meet_band;
+  int              meet_lag;
+  logic     [ 3:0] meet_bits     [longint];
+  logic     [12:0] meet_lag_value[longint];
+  int              max_waits     [TARGETS];
 
   function automatic void fail(string text);
     errors++;
@@ -469,6 +475,53 @@ module tb_host
   endtask
 
   // ---------------------------------------------------------------------------
+  // Events timed to a write
+  // ---------------------------------------------------------------------------
+  // Called in the data phase of a global write, before the events of the
+  // cycle are driven. Each bit that the write clears is also set by its event
+  // in the same cycle, with probability 3/4, and a WORST_LAG clear meets a
+  // new lag sample.
+  function automatic void meet_events(xfer_t x);
+    logic [3:0] bits;
+    bits = '0;
+    if (x.target != T_GLOBAL) return;
+    case (int'(x.addr[17:0]))
+      A_IRQ_STATUS: begin
+        for (int b = 0; b < 4; b++) bits[b] = x.wdata[b] && ($urandom_range(3) != 0);
+        ev_result = bits[0];
+        ev_meas   = bits[1];
+        ev_acq    = bits[2];
+        if (bits[3]) begin
+          case ($urandom_range(
+              3
+          ))
+            0: ev_overflow[$urandom_range(NUM_BANDS-1)] = 1'b1;
+            1: ev_gap[$urandom_range(NUM_BANDS-1)] = 1'b1;
+            2: ev_overrun = 1'b1;
+            default: ev_acq_error = 1'b1;
+          endcase
+        end
+        meet_irq += $countones(bits);
+      end
+      A_BAND_STATUS: begin
+        for (int b = 0; b < 2 * NUM_BANDS; b++) bits[b] = x.wdata[b] && ($urandom_range(3) != 0);
+        for (int b = 0; b < NUM_BANDS; b++) begin
+          ev_overflow[b] = bits[2*b];
+          ev_gap[b]      = bits[2*b+1];
+        end
+        meet_band += $countones(bits);
+      end
+      A_WORST_LAG: begin
+        csr.worst_lag_sample = csr.worst_lag + 13'd1 + 13'($urandom_range(200));
+        meet_lag_value[x.id] = csr.worst_lag_sample;
+        meet_lag++;
+      end
+      default: ;
+    endcase
+    meet_bits[x.id] = bits;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Cycle process
   // ---------------------------------------------------------------------------
   // Everything is driven and sampled at the falling edge, so the values seen
@@ -532,37 +585,39 @@ module tb_host
       csr.ev_acq       = ev_acq;
       csr.ev_acq_error = ev_acq_error;
     end else begin
-      rst_n       = 1'b1;
+      rst_n        = 1'b1;
 
       // status events
-      ev_overflow = '0;
-      ev_gap      = '0;
-      ev_overrun  = 1'b0;
-      ev_result   = 1'b0;
-      ev_meas     = 1'b0;
-      ev_acq      = 1'b0;
+      ev_overflow  = '0;
+      ev_gap       = '0;
+      ev_overrun   = 1'b0;
+      ev_result    = 1'b0;
+      ev_meas      = 1'b0;
+      ev_acq       = 1'b0;
       ev_acq_error = 1'b0;
       if (events_on) begin
         for (int b = 0; b < NUM_BANDS; b++) begin
           ev_overflow[b] = ($urandom_range(40) == 0);
           ev_gap[b]      = ($urandom_range(40) == 0);
         end
-        ev_overrun = ($urandom_range(60) == 0);
-        ev_result  = ($urandom_range(10) == 0);
-        ev_meas    = ($urandom_range(30) == 0);
-        ev_acq     = ($urandom_range(30) == 0);
+        ev_overrun   = ($urandom_range(60) == 0);
+        ev_result    = ($urandom_range(10) == 0);
+        ev_meas      = ($urandom_range(30) == 0);
+        ev_acq       = ($urandom_range(30) == 0);
         ev_acq_error = ($urandom_range(80) == 0);
         if ($urandom_range(20) == 0) csr.head = {$urandom(), $urandom()};
         if ($urandom_range(20) == 0) csr.active = {$urandom(), $urandom()};
         if ($urandom_range(20) == 0) csr.worst_lag = $urandom();
         if ($urandom_range(3) == 0) csr.worst_lag_sample = $urandom();
       end
-      csr.ev_overflow = ev_overflow;
-      csr.ev_gap      = ev_gap;
-      csr.ev_overrun  = ev_overrun;
-      csr.ev_result   = ev_result;
-      csr.ev_meas     = ev_meas;
-      csr.ev_acq      = ev_acq;
+      if (meet_on && address_valid && hready_prev && address_phase.write)
+        meet_events(address_phase);
+      csr.ev_overflow  = ev_overflow;
+      csr.ev_gap       = ev_gap;
+      csr.ev_overrun   = ev_overrun;
+      csr.ev_result    = ev_result;
+      csr.ev_meas      = ev_meas;
+      csr.ev_acq       = ev_acq;
       csr.ev_acq_error = ev_acq_error;
       // slave log
       if (chan.done)
@@ -778,7 +833,7 @@ module tb_host
     // a read in the data phase of a write to the same register
     repeat (100) begin
       int offset;
-      offset = global_writable[$urandom_range(global_writable.size() - 1)];
+      offset = global_writable[$urandom_range(global_writable.size()-1)];
       void'(push(offset, 1'b1, random_data(0), .gap($urandom_range(2))));
       void'(push(offset, 1'b0, '0));
     end
@@ -1005,6 +1060,55 @@ module tb_host
     verdict("waits", start);
   endtask
 
+  // A write-one-to-clear of IRQ_STATUS or BAND_STATUS whose data phase meets
+  // the event of the bits it clears leaves them set, for a read in that data
+  // phase and for the reads after it. A WORST_LAG clear that meets a new lag
+  // sample sends its clear in that cycle, and a read in its data phase
+  // returns the new lag. The register itself is in the scheduler.
+  task automatic test_w1c_meet();
+    int     start;
+    int     regs_met[3];
+    longint writes  [$];
+    longint reads   [$];
+    start       = errors;
+    max_latency = 0;
+    meet_irq    = 0;
+    meet_band   = 0;
+    meet_lag    = 0;
+    regs_met    = '{A_IRQ_STATUS, A_BAND_STATUS, A_WORST_LAG};
+    meet_on     = 1'b1;
+    repeat (300) begin
+      int offset;
+      offset = regs_met[$urandom_range(2)];
+      writes.push_back(push(offset, 1'b1, 32'($urandom_range(1, 15)), .gap($urandom_range(2))));
+      reads.push_back(push(offset, 1'b0, '0));
+      if ($urandom_range(1) == 0) void'(push(offset, 1'b0, '0, .gap($urandom_range(1))));
+    end
+    drain();
+    meet_on = 1'b0;
+
+    foreach (writes[k]) begin
+      logic [31:0] value;
+      value = outcome[reads[k]].rdata;
+      if (!meet_bits.exists(writes[k])) begin
+        fail("write without events in its data phase");
+      end else if (meet_lag_value.exists(writes[k])) begin
+        if (value !== 32'(meet_lag_value[writes[k]])) fail("WORST_LAG read is not the new lag");
+      end else if ((value[3:0] & meet_bits[writes[k]]) !== meet_bits[writes[k]]) begin
+        fail($sformatf(
+             "bits %b set with their clear read back as %b", meet_bits[writes[k]], value[3:0]));
+      end
+    end
+    $display(
+        "   clears meeting their event: IRQ_STATUS %0d bits, BAND_STATUS %0d bits, WORST_LAG %0d",
+        meet_irq, meet_band, meet_lag);
+    if (meet_irq == 0 || meet_band == 0 || meet_lag == 0) fail("a register saw no meeting");
+    meet_bits.delete();
+    meet_lag_value.delete();
+    read_globals();
+    verdict("w1c_meet", start);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1012,25 +1116,26 @@ module tb_host
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors        = 0;
-    passed        = 0;
-    failed        = 0;
-    next_id       = 0;
-    cycle         = 0;
-    gap_left      = 0;
-    events_on     = 1'b0;
-    reset_junk    = 1'b0;
-    max_latency   = 0;
-    address_valid = 1'b0;
-    data_valid    = 1'b0;
-    hready_prev   = 1'b1;
-    hresp_prev    = 1'b0;
-    max_waits     = '{default: 0};
-    csr.head      = '0;
-    csr.active    = '0;
-    csr.worst_lag = '0;
+    errors               = 0;
+    passed               = 0;
+    failed               = 0;
+    next_id              = 0;
+    cycle                = 0;
+    gap_left             = 0;
+    events_on            = 1'b0;
+    meet_on              = 1'b0;
+    reset_junk           = 1'b0;
+    max_latency          = 0;
+    address_valid        = 1'b0;
+    data_valid           = 1'b0;
+    hready_prev          = 1'b1;
+    hresp_prev           = 1'b0;
+    max_waits            = '{default: 0};
+    csr.head             = '0;
+    csr.active           = '0;
+    csr.worst_lag        = '0;
     csr.worst_lag_sample = '0;
-    csr.capture_ready = 1'b1;
+    csr.capture_ready    = 1'b1;
     drive_idle();
     HWDATA     = '0;
     rst_n      = 1'b0;
@@ -1041,6 +1146,7 @@ module tb_host
     test_errors();
     test_capture_ready();
     test_waits();
+    test_w1c_meet();
     test_random(3000);
     test_reset();
 

@@ -93,14 +93,17 @@ module tb_meas;
   // ===========================================================================
   // Register access, counting the cycles from request to done
   // ===========================================================================
+  int access_first;
+
   task automatic access (input logic write, input logic [13:0] ofs, input logic [31:0] wdata,
                          output logic [31:0] rdata, output logic err, output int cycles);
     @(negedge clk);
-    regs.req   = 1'b1;
-    regs.we    = write;
-    regs.addr  = BASE | HADDR_W'(ofs);
-    regs.wdata = wdata;
-    cycles     = 0;
+    regs.req     = 1'b1;
+    regs.we      = write;
+    regs.addr    = BASE | HADDR_W'(ofs);
+    regs.wdata   = wdata;
+    cycles       = 0;
+    access_first = cycle;
     forever begin
       #0.5;
       cycles++;
@@ -581,6 +584,107 @@ module tb_meas;
     end_case("meas_start_edges");
   endtask
 
+  // cycle of the last engine record, and record reads whose RAM read meets a
+  // write of the same row
+  int last_rec_cycle;
+  int ram_meetings;
+
+  always @(negedge clk) begin
+    #0.5;
+    if (meas.rec_valid) last_rec_cycle = cycle;
+  end
+
+  always @(posedge clk) begin
+    if (dut.host_read && dut.wr_en[dut.req_half] && (dut.wr_addr[dut.req_half] == dut.req_pair))
+      ram_meetings++;
+  end
+
+  function automatic logic [31:0] rec_word(input rec_t r, input int word);
+    if (word == 0) return {16'd0, r.gen, 4'd0, r.reason, r.missed, r.valid};
+    return r.words[word];
+  endfunction
+
+  // A record read takes the RAM in the cycle after its request, and a record
+  // written to its row in that cycle must not be seen. A write in the request
+  // cycle is seen. Engine records are written in the cycle they arrive, and
+  // missed records one cycle after the channel becomes INACTIVE.
+  task automatic case_read_meets_write();
+    int met;
+    int met_engine;
+    begin_case();
+    met            = 0;
+    met_engine     = 0;
+    ram_meetings   = 0;
+    last_rec_cycle = -1;
+    for (int kind = 0; kind < 2; kind++) begin
+      int order[NUM_CHANNELS];
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        order[ch] = ch;
+        set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+      end
+      order.shuffle();
+      set_head(head + 70);
+      arm(head + 20, 3'($urandom_range(7)), NUM_CHANNELS, 0);
+      wait_cycles(SCAN_MAX + 4);
+
+      foreach (order[k]) begin
+        int          ch;
+        int          word;
+        int          offset;
+        int          write_delay;
+        int          read_delay;
+        bit          overrun;
+        logic [31:0] value;
+        rec_t        old_rec;
+        rec_t        new_rec;
+        ch          = order[k];
+        word        = $urandom_range(7);
+        offset      = (k < 2 || $urandom_range(1) == 0) ? 1 : 2 * $urandom_range(1);
+        write_delay = (offset == 2) ? 1 : 0;
+        read_delay  = (offset == 0) ? 1 : 0;
+        overrun     = $urandom_range(1);
+        old_rec     = expected[ch];
+        fork
+          begin
+            wait_cycles(write_delay);
+            if (kind == 0) begin
+              engine_record(ch, new_rec);
+            end else begin
+              @(negedge clk);
+              set_channel(ch, 1'b0, overrun, '0);
+              new_rec = missed_record(overrun ? MISS_OVERRUN : MISS_DISABLE);
+            end
+          end
+          begin
+            wait_cycles(read_delay);
+            reg_read(rec_ofs(ch, word), value, 1'b0, REC_WAIT_MAX);
+          end
+        join
+        expected[ch] = new_rec;
+        written_cnt++;
+
+        if (kind == 0 && last_rec_cycle - access_first != offset) begin
+          fail($sformatf("ch %0d record not at request + %0d", ch, offset));
+        end
+        if (offset == 1) begin
+          met++;
+          if (kind == 0) met_engine++;
+        end
+        expect_eq($sformatf("ch %0d word %0d, write at request + %0d", ch, word, offset), value,
+                  rec_word((offset == 0) ? new_rec : old_rec, word));
+      end
+      wait_cycles(4);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end
+    $display(
+        "   record reads meeting a record write: %0d (%0d engine records), %0d seen at the RAM",
+        met, met_engine, ram_meetings);
+    expect_eq("meetings seen at the RAM", ram_meetings, met);
+    expect_eq("engine and missed records both met", (met_engine > 0) && (met > met_engine), 1);
+    end_case("meas_read_meets_write");
+  endtask
+
   // a core reset clears the status and keeps the records
   task automatic case_reset();
     logic [31:0] word;
@@ -630,6 +734,7 @@ module tb_meas;
     case_all_start();
     case_far();
     case_start_edges();
+    case_read_meets_write();
     case_reset();
 
     $display("%0d errors", errors);

@@ -136,9 +136,11 @@ module tb_sched;
   logic [ THRESH_W-1:0] threshold;
   logic                 worst_clr;
 
+  logic                 lag_clr;
+
   assign csr.head          = {NUM_BANDS{head}};
   assign csr.threshold     = threshold;
-  assign csr.worst_lag_clr = worst_clr;
+  assign csr.worst_lag_clr = worst_clr || lag_clr;
 
   // ---------------------------------------------------------------------------
   // Reference model of every channel
@@ -539,6 +541,49 @@ module tb_sched;
     eng_last_due = e.due;
     return e;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Worst lag
+  // ---------------------------------------------------------------------------
+  // While lag_meet_on is set, a clear is sent in about half of the cycles
+  // whose lag sample exceeds WORST_LAG, and in one other cycle in 64. A clear
+  // must load the sample of its edge, and otherwise the register keeps the
+  // larger of the two. The draws come from their own generator, so the
+  // stimulus of the main sequence does not change.
+  bit               lag_meet_on = 1'b0;
+  int               lag_meetings = 0;
+  int               lag_errors = 0;
+  bit               lag_expect_valid = 1'b0;
+  logic [POS_W-1:0] lag_expect;
+  logic [     31:0] lag_draw = 32'h2545_f491;
+
+  initial lag_clr = 1'b0;
+
+  always @(negedge clk) begin
+    lag_draw = lag_draw ^ (lag_draw << 13);
+    lag_draw = lag_draw ^ (lag_draw >> 17);
+    lag_draw = lag_draw ^ (lag_draw << 5);
+    lag_clr  = 1'b0;
+    if (lag_meet_on && rst_n) begin
+      if (csr.worst_lag_sample > csr.worst_lag) begin
+        lag_clr = lag_draw[0];
+        if (lag_clr) lag_meetings++;
+      end else begin
+        lag_clr = (lag_draw[6:1] == '0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lag_expect_valid && csr.worst_lag !== lag_expect) begin
+      lag_errors++;
+      fail($sformatf("WORST_LAG %0d, expected %0d", csr.worst_lag, lag_expect));
+    end
+    lag_expect_valid = rst_n;
+    if (csr.worst_lag_clr) lag_expect = csr.worst_lag_sample;
+    else if (csr.worst_lag_sample > csr.worst_lag) lag_expect = csr.worst_lag_sample;
+    else lag_expect = csr.worst_lag;
+  end
 
   // ---------------------------------------------------------------------------
   // Cycle process: monitors, model and engine
@@ -1800,12 +1845,14 @@ module tb_sched;
     head_period = (NUM_CHANNELS <= 8) ? 6 : 110;
     head_run    = 1'b1;
     wait_enable = 1'b1;
+    lag_meet_on = 1'b1;
     for (int t = 0; cycle < RANDOM_CYCLES + 100000 && t < 100000; t++) begin
       random_host_op();
       repeat ($urandom_range(0, 20)) @(posedge clk);
       if (int'(cycle) > RANDOM_CYCLES) break;
     end
 
+    lag_meet_on = 1'b0;
     wait_enable = 1'b0;
     test_commit_targets();
 
@@ -1942,6 +1989,10 @@ module tb_sched;
       expect_true(forwards > 0, "no revisit took the forwarded row");
       case_end();
     end
+    case_begin("sched_worst_lag_clear_meets_lag");
+    expect_true(lag_meetings > 0 && lag_errors == 0, $sformatf(
+                "%0d clears met a new lag, %0d wrong", lag_meetings, lag_errors));
+    case_end();
     case_begin("sched_cx_read_blocks_writeback");
     expect_true(deferred_landings > 0, "no state read met a buffered write-back");
     case_end();
@@ -1983,6 +2034,7 @@ module tb_sched;
     $display("   visits %0d, forwarded %0d, dumps %0d, applies %0d, stops %0d, overruns %0d",
              visits, forwards, dumps, applies, stops_seen, overruns_seen);
     $display("   cycles in APPLY while stopping %0d", apply_stops);
+    $display("   WORST_LAG clears meeting a new lag %0d", lag_meetings);
     $display("   host cycles: read %0d/%0d write %0d/%0d enable %0d/%0d commit %0d/%0d",
              max_read_wait, READ_BOUND, max_write_wait, WRITE_BOUND, max_enable_wait, ENABLE_BOUND,
              max_commit_wait, COMMIT_BOUND);
