@@ -343,7 +343,8 @@ taken from the capture side, because the pins do not show them. The bound is
 the 14 cycles of section 4.4 of the interface specification, which include one
 extra edge per synchronizer that simulation does not add. The table below
 gives the longest wait at each ratio in one run of ``make unit_ingest`` (both
-seeds gave the same figures) on commit d5eef9b.
+seeds gave the same figures), in which ``ingest_overflow_core_reset`` runs
+just before them.
 
 .. table:: Drop to overflow status
 
@@ -352,7 +353,7 @@ seeds gave the same figures) on commit d5eef9b.
    ============ ============ ===== ========================
    2.00         after hold   15    9.00
    2.00         none         16    8.99
-   2.10         after hold   16    9.04
+   2.10         after hold   15    9.04
    2.50         none         16    8.00
    3.00         after hold   15    7.66
    4.00         none         16    7.25
@@ -360,12 +361,24 @@ seeds gave the same figures) on commit d5eef9b.
    13.34        none         15    5.77
    ============ ============ ===== ========================
 
-Of the 124 drops, 19 were made while an earlier report was in its
+Of the 123 drops, 19 were made while an earlier report was in its
 handshake. On the RTL before the report was carried across an ADC reset, the
 two drops owed at each of the four ADC resets were never reported, and
 ``ingest_overflow_report_wait`` and ``ingest_overflow_adc_reset`` failed. The
 ingest checker's ``a_overflow_reported`` keeps a drop owed across an ADC reset
 as well, and releases it only at a core reset.
+
+``ingest_overflow_core_reset`` drives a core reset while a drop is owed, at
+the 45 MHz sample clock. In the first run the pop is stalled and ``rst_n``
+goes low at the first ``clk`` falling edge after the first drop raises its
+request, before the core has seen it. In the second, ``clk`` is held for 11
+blocks and ``rst_n`` is already low at its first edge after the hold, so a
+request is out and later drops are held behind it. The reset lasts two
+cycles, and ``RUN`` is set again only when ``CAPTURE_READY`` is set. Section
+4.4 of the interface specification says that a core reset discards every
+drop not yet reported, so the case fails on any overflow event from the
+reset until 100 blocks after the restart. The owed drop is read from the
+capture side at the reset, and the case fails unless both runs had one.
 
 The far end of the target range is run on its own by
 ``chan_regs_target_far_edge``. With a steady head, and with the head stepping
@@ -1151,8 +1164,9 @@ times that, so a loaded machine does not fail a long case. The following limits 
     first request after it, so ``overflow`` cannot tell whether a drop made
     while an earlier report is still in its handshake is reported too. Such
     drops, and drops owed across an ADC reset, are made and timed only in
-    ``unit_ingest``. The ingest checker's ``a_overflow_reported`` checks every
-    drop in ``unit_ingest`` and in every top-level test.
+    ``unit_ingest``, and a drop discarded by a core reset is made only
+    there. The ingest checker's ``a_overflow_reported`` checks every drop in
+    ``unit_ingest`` and in every top-level test.
 11. The window in which ``RUN`` is refused is timed edge by edge only at its
     opening after an ADC reset. Its opening after a core reset is the reset
     itself, and its closing edge is checked against its bound, not edge by
@@ -2007,12 +2021,20 @@ equivalent with eqy or be waived with its reason in
 ``dv/mutants/waivers.txt``. At most two rows may be waived. The results are
 given in the table below.
 
+Rows M85 to M90 were drawn only from the lines of the capture enable and the
+overflow report clear, with ``--units ingest,host --since`` set to the commit
+before those lines changed. In their first run M85, which resets the report
+clear to zero, passed the first seed of ``unit_ingest`` and failed the second
+only because a report flop of the capture side started at one. The case
+``ingest_overflow_core_reset`` (section 2) was then added and kills it in the
+first pass.
+
 .. table:: Mutant results
 
    ============================ ==== ========================= ==================================
    Result                       Rows Rows                      Command
    ============================ ==== ========================= ==================================
-   killed                       59   every other row           ``make mutants-ci``
+   killed                       65   every other row           ``make mutants-ci``
    equivalent (eqy, sequential) 2    M09, M84                  ``make mutant_eqy_M09``,
                                                                ``make mutant_eqy_M84``
    waived                       1    M69                       ``dv/mutants/waivers.txt``

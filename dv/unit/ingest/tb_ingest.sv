@@ -101,8 +101,11 @@ module tb_ingest;
   int                      err_head;
   int                      err_held;
   int                      err_report;
+  int                      err_discard;
+  int                      discards_owed;
 
   bit                      check_paused;
+  bit                      discard_window;
   bit                      edge_reset;
   bit                      read_now;
   bit                      read_pending;
@@ -262,7 +265,10 @@ module tb_ingest;
       end
       if (csr.ev_overflow != '0) begin
         overflow_seen++;
-        if (!overflow_allowed) begin
+        if (discard_window) begin
+          err_discard++;
+          $display("ERROR overflow event after a core reset that discarded the drops");
+        end else if (!overflow_allowed) begin
           err_overflow++;
           $display("ERROR overflow event without a stalled pop");
         end
@@ -383,6 +389,48 @@ module tb_ingest;
       err_held++;
       $display("ERROR no overflow event after the core clock was held for %0d blocks", blocks);
     end
+  endtask
+
+  // A core reset with a drop owed, either as a request not yet seen by the
+  // core or as drops held behind a hold of the core clock. The reset clears
+  // BAND_STATUS and discards the drop, so no event may follow until the next
+  // drop. RUN is set again only once CAPTURE_READY is set, as the host allows,
+  // so no word is dropped in the window.
+  task automatic overflow_core_reset(bit hold);
+    int give_up;
+    check_paused     = 1'b1;
+    overflow_allowed = 1;
+    if (hold) begin
+      @(negedge clk);
+      clk_held = 1'b1;
+      wait_adc(BLOCK_SAMPLES * 11);
+    end else begin
+      force u_dut.pop = 1'b0;
+      give_up = adc_cycle + BLOCK_SAMPLES * 20;
+      do @(negedge clk); while (!u_dut.u_capture.overflow_req && adc_cycle < give_up);
+    end
+
+    // the owed drop is taken from the capture side
+    if (u_dut.u_capture.overflow_req || u_dut.u_capture.overflow_held) discards_owed++;
+    rst_n   <= 1'b0;
+    csr.run <= 1'b0;
+    discard_window   = 1'b1;
+    overflow_allowed = 0;
+    clk_held         = 1'b0;
+    release u_dut.pop;
+    wait_core(2);
+
+    rst_n <= 1'b1;
+    read_now   = 1'b1;
+    expect_blk = 0;
+    captured   = 1'b0;
+    ring_expect.delete();
+    have_start   = 1'b0;
+    check_paused = 1'b0;
+    wait (csr.capture_ready);
+    start_run();
+    wait_blocks(100);
+    discard_window = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -596,6 +644,10 @@ module tb_ingest;
       wait_blocks(100);
     end
 
+    // drops owed at a core reset
+    overflow_core_reset(1'b0);
+    overflow_core_reset(1'b1);
+
     // drop to status wait over the clock ratios that the specification allows
     overflow_timing(1666, 1'b1);
     overflow_timing(1667, 1'b0);
@@ -634,6 +686,7 @@ module tb_ingest;
     report("ingest_overflow_report_wait",
            err_report == 0 && drops_measured > 100 && drops_held > 8 && wait_max > 0.0);
     report("ingest_overflow_adc_reset", err_report == 0 && err_gap == 0 && resets_owing == 4);
+    report("ingest_overflow_core_reset", err_discard == 0 && discards_owed == 2);
     $display("overflow report: longest wait %0.2f adc_clk cycles, bound %0d, %0d drops, %0d held",
              wait_max, OVERFLOW_REPORT_BOUND, drops_measured, drops_held);
     $display("blocks %0d, restarts %0d, ring reads %0d, gaps %0d, overflow events %0d",

@@ -175,7 +175,7 @@ rather than the RTL says so.
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption asserted in the top-level tests | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit d76dd7f with the channel register runs of be326b7 and ten CTRL runs of ec43587 (outside CI, 71 minutes); not repeated after the capture enable and overflow report changes |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 399 of 400 runs passed (seeds 1000 to 1199 on each build); seed 1114 of the small build fails the scheduler environment assertion `a_env_one_waiting` (known issue 7) with every model check passed | all pass | `make probe`, commit ba930a9, before the capture enable and overflow report changes (outside CI, 67 minutes at a load average of 26 to 43) |
-| Mutants, 62 rows of deliberate test bugs | 59 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
+| Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
 | CI on 2 cores | passed in 67.5 minutes on a clean clone of ae852cd with an empty HOME: lint 1.8, elab 1.5, test 46.3 and mutants 17.9, pinned to two cores of a machine at a load average of 12 to 17 on eight cores (a layout and three other jobs); not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
