@@ -519,8 +519,11 @@ pin. The routed engine block has a mean insertion of 256.0 ps at WC
 (``make pnr BLOCK=engine``), against 367.5 ps estimated from placement after
 its clock tree step. The scheduler, laid out at the small build's size
 (``make pnr BLOCK=sched_small``), had a mean insertion of 488.7 ps in its
-second start, which stopped in the hold repair of its clock tree step. The
-acquisition unit has no tree yet (Whitebeam-GNSS Layout Results, section 4).
+second start, which stopped in the hold repair of its clock tree step. Of
+the acquisition unit, the routed correlators have a mean insertion of 172.2
+ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
+(``make pnr BLOCK=acq_lead``). The rest of the unit has no tree yet
+(Whitebeam-GNSS Layout Results, section 4).
 Every block port also carries a minimum external delay of 50 ps for hold, so
 the part of a path between two blocks that lies outside a block must take at
 least 50 ps. Some ports have an agreed budget in place of the 733 ps share,

@@ -41,14 +41,20 @@ The blocks are listed below.
                                     are instantiated)
    ============ =================== =============================================
 
-The acquisition unit synthesizes to 72,221 cells on its own (section 5). The
-engine's run took under 1 GB up to the clock tree, so the whole unit is
-expected to fit, and ``make pnr`` lays it out as one block. The configurations
-``acq_corr`` and ``acq_lead`` lay it out unit by unit instead, as allowed for
-a block past 40,000 cells, should its routing not fit. They hold 62% of the
-unit's cells, and the sub-units have flat ports and need no wrapper.
+The acquisition unit synthesizes to 72,221 cells on its own (section 5),
+more than the engine, whose detailed routing alone peaked at 17.3 GB. It is
+therefore laid out unit by unit, as allowed for a block past 40,000 cells:
+``acq_corr`` holds the correlators and ``acq_lead`` one replica stream, and
+together with the second stream, which is the same module, they hold 62% of
+the unit's cells. These sub-units have flat ports and need no wrapper. The
+rest of the unit (power sums, registers, sequencer, phase, peak search, code
+fill, mixer and capture with its snapshot macros) has not been laid out. The
+``acq`` configuration, the whole unit through its wrapper, has not been run.
+The scheduler is laid out at the small build's size (``sched_small``) for
+the same reason.
 
-``make pnr`` lays out every block one after the other on four cores and
+``make pnr`` lays out the engine, ``sched_small``, ``acq_corr`` and
+``acq_lead`` one after the other on four cores and
 times each routed block at both corners. For every block it prints to
 ``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
 BC, the clock skew, the cells, macros, utilization and core area, the DRC and
@@ -81,9 +87,11 @@ addition to those of the synthesis flow (synthesis results, section 2).
                                 (``SKIP_INCREMENTAL_REPAIR = 1``)
    Repair margins               20 ps setup, 60 ps hold
                                 (``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``)
+   Hold buffer cap              40% of the cells in the clock tree step's
+                                repair (``WB_MAX_BUFFER_PERCENT``)
    Port delays after the tree   from a flop clock pin (``PRE_CTS_TCL``, section 3)
    Cores                        4 (``NUM_CORES``), 5 in the second and third
-                                engine runs
+                                engine runs, 2 for ``acq_corr`` and ``acq_lead``
    ============================ =================================================
 
 The repair limits keep the run time bounded, because a boundary path that
@@ -343,6 +351,48 @@ the two register-driven outputs need budgets of their own.
    ``visit_stop_mask``
    ======================================= ========== ==========
 
+The acquisition correlators and one replica stream were laid out once each,
+side by side on two cores each (``make pnr BLOCK=acq_corr`` and
+``make pnr BLOCK=acq_lead``), with the agreed budgets of section 3 as they
+stand, among them the 400 ps input and 1,467 ps output delay of ``taps``. Both
+meet every target, as listed below. The first start of ``acq_lead`` stopped
+at its clock tree step, where the hold repair reached the cap on inserted
+buffers after 1,717 buffers with a hold WNS of +50.6 ps against the 60 ps
+margin, and its ``taps`` outputs missed the 100 ps then left on its side by
+44 ps. That run led to the cap and the taps budget of sections 2 and 3. A
+later start of each block was stopped with the machine before it ended and
+gave no routed figure.
+
+.. table:: Acquisition correlators and one replica stream, routed
+
+   =============================== ============== ============== ==========
+   Figure                          ``acq_corr``   ``acq_lead``   Target
+   =============================== ============== ============== ==========
+   Setup WNS at WC                 +146.0 ps      +30.1 ps       0 or more
+   Setup TNS at WC                 0 ps           0 ps
+   Setup WNS from registers        +470.1 ps      +42.5 ps
+   Setup WNS from inputs           +146.0 ps      +30.1 ps
+   Setup WNS to outputs            +585.9 ps      +42.5 ps
+   Hold WNS at BC                  +57.9 ps       +35.7 ps       0 or more
+   Hold TNS at BC                  0 ps           0 ps
+   Clock skew                      22.9 ps        26.8 ps
+   Mean clock insertion at WC      172.2 ps       170.0 ps
+   Cells                           19,690         10,567
+   Macros                          0              2
+   Utilization                     47.3%          44.9%
+   Core area (um2)                 5,134.9        4,415.2
+   DRC violations                  0              0              0
+   Antenna violations              0              0              0
+   Run time                        47 min         36 min
+   Peak memory                     5.4 GB         3.9 GB
+   =============================== ============== ============== ==========
+
+The clock tree step of ``acq_lead`` inserted 2,113 hold buffers on the
+paths from its inputs, and that of ``acq_corr`` 385, within the cap of
+section 2. The replica stream's worst setup paths run from its tap
+registers to the ``taps`` outputs, which keep 200 ps of the cycle on this
+side of the port.
+
 5. Acquisition area by sub-unit
 ===============================
 
@@ -423,8 +473,10 @@ with the flip-flops.
 
 The following has not been run, and this document gives no figure for it:
 
-- the layout of the scheduler to the end, at either size, and of the
-  acquisition unit, whole or unit by unit
+- the scheduler past its clock tree step, at either size (section 4), and
+  the acquisition unit's remaining sub-units (power sums, registers,
+  sequencer, phase, peak search, code fill, mixer and capture), whole or
+  one by one
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
   hardened (loop assist, measurement, host, ingest, dump and code RAM), so
