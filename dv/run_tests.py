@@ -18,6 +18,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -66,6 +67,22 @@ def processors():
     return len(os.sched_getaffinity(0))
 
 
+def wait_usage(proc, timeout):
+    """Wait for the target and return its processor time, None after a time-out.
+
+    The processor time is that of make and every process it waited for.
+    """
+    end = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return usage.ru_utime + usage.ru_stime
+        if time.time() > end:
+            return None
+        time.sleep(0.2)
+
+
 def run(target, timeout, jobs):
     start = time.time()
     # The target runs in its own process group, so a time-out also stops the
@@ -73,18 +90,46 @@ def run(target, timeout, jobs):
     proc = subprocess.Popen(["make", "--no-print-directory", f"-j{jobs}", "-Otarget", target],
                             cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=True)
-    try:
-        out, _ = proc.communicate(timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
+    chunks = []
+    reader = threading.Thread(target=lambda: chunks.append(proc.stdout.read()))
+    reader.start()
+    cpu = wait_usage(proc, timeout)
+    code = proc.returncode
+    if cpu is None:
         os.killpg(proc.pid, signal.SIGKILL)
-        out, _ = proc.communicate()
-        out += f"\ntime-out after {timeout} s\n"
+        _, status, usage = os.wait4(proc.pid, 0)
+        cpu = usage.ru_utime + usage.ru_stime
         code = -1
+    reader.join()
+    out = "".join(chunks)
+    if code == -1:
+        out += f"\ntime-out after {timeout} s\n"
     log = ROOT / "build" / "logs" / f"{target}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text(out)
-    return out, code, time.time() - start
+    return out, code, time.time() - start, cpu
+
+
+def case_times(names):
+    """Wall and processor seconds of the named top-level cases of this run."""
+    rows = []
+    for name in names:
+        path = ROOT / "build" / "tb_run" / name / "time"
+        words = path.read_text().split() if path.exists() else []
+        if len(words) == 3:
+            wall, user, system = (float(w) for w in words)
+            rows.append((f"test_top:{path.parent.name}", wall, user + system))
+    return rows
+
+
+def write_times(rows, jobs):
+    """Table of every target and top-level case, longest processor time first."""
+    path = ROOT / "build" / "logs" / "times.txt"
+    lines = [f"# {jobs} jobs on {processors()} processors; seconds",
+             f"# {'test':<44} {'wall':>8} {'processor':>10}"]
+    for name, wall, cpu in sorted(rows, key=lambda r: -r[2]):
+        lines.append(f"{name:<46} {wall:8.1f} {cpu:10.1f}")
+    path.write_text("\n".join(lines) + "\n")
 
 
 def main():
@@ -100,9 +145,14 @@ def main():
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     futures = {target: pool.submit(run, target, timeout, max(1, args.jobs))
                for target, timeout in order}
+    times = []
+    top_cases = []
     for target, _ in TARGETS:
-        out, code, seconds = futures[target].result()
+        out, code, seconds, cpu = futures[target].result()
+        times.append((target, seconds, cpu))
         cases = [m.groups() for m in map(RESULT.match, out.splitlines()) if m]
+        if target == "test_top":
+            top_cases = [name for _, name in cases]
         summary = [m for m in map(SUMMARY.match, out.splitlines()) if m]
         if cases:
             for verdict, name in cases:
@@ -139,8 +189,9 @@ def main():
         else:
             failed += 1
             print(f"FAIL  {target} (exit {code}, see build/logs/{target}.log)")
-        print(f"      {target}: {seconds:.0f} s")
+        print(f"      {target}: {seconds:.0f} s, {cpu:.0f} s of processor time")
     pool.shutdown()
+    write_times(times + case_times(top_cases), args.jobs)
     if known_failed:
         print(f"{known_failed} known failures, listed in dv/known_issues.txt")
     print(f"{passed} passed, {failed} failed")

@@ -35,6 +35,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -113,16 +114,33 @@ def find_line(row, lines):
     return same[rank] if old_count == len(same) else None
 
 
-def run_make(command, cwd, env, timeout):
+# processor seconds of every make run, by mutant or test, over every thread
+USAGE = {}
+USAGE_LOCK = threading.Lock()
+
+
+def run_make(command, cwd, env, timeout, account=None):
     proc = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        out, _ = proc.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
+    chunks = []
+    reader = threading.Thread(target=lambda: chunks.append(proc.stdout.read()))
+    reader.start()
+    end = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid or time.time() > end:
+            break
+        time.sleep(0.2)
+    if not pid:
         os.killpg(proc.pid, signal.SIGKILL)
-        proc.communicate()
+        _, status, usage = os.wait4(proc.pid, 0)
+    reader.join()
+    if account:
+        with USAGE_LOCK:
+            USAGE[account] = USAGE.get(account, 0.0) + usage.ru_utime + usage.ru_stime
+    if not pid:
         return None, ""
-    return proc.returncode, out
+    return os.waitstatus_to_exitcode(status), "".join(chunks)
 
 
 def unlisted_failures(test, log):
@@ -135,9 +153,10 @@ def unlisted_failures(test, log):
 def first_pass(test, timeout):
     """Run the first pass of a test target on the unchanged repository."""
     env = dict(os.environ, MAKEFLAGS="")
+    start = time.time()
     code, out = run_make(["make", "--no-print-directory", test, "UNIT_QUICK=1"], ROOT, env,
-                         timeout)
-    return code == 0 and not unlisted_failures(test, out), out
+                         timeout, f"first pass of {test}")
+    return code == 0 and not unlisted_failures(test, out), out, time.time() - start
 
 
 def run_one(row, timeout, keep):
@@ -163,10 +182,10 @@ def mutate_and_test(row, dest, timeout):
 
     # slang elaborates the large build in under a second, where a Verilator
     # lint takes several. A compile error in the unit's build is caught below.
-    lint = subprocess.run(["slang", "--quiet", "--top", "wb_gnss_top", "-f", "rtl/large.f"],
-                          cwd=dest, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row["id"], "no build", lint.stdout[-2000:] + lint.stderr[-2000:]
+    code, lint = run_make(["slang", "--quiet", "--top", "wb_gnss_top", "-f", "rtl/large.f"],
+                          dest, dict(os.environ), timeout, row["id"])
+    if code != 0:
+        return row["id"], "no build", lint[-2000:]
 
     # A first pass runs one build and one seed of the test. Only a mutant that
     # survives it runs the whole test, so a survivor has met every case.
@@ -174,7 +193,7 @@ def mutate_and_test(row, dest, timeout):
     for quick in (True, False):
         env = dict(os.environ, MAKEFLAGS="")
         command = ["make", "--no-print-directory", row["test"]] + (["UNIT_QUICK=1"] if quick else [])
-        code, log = run_make(command, dest, env, timeout)
+        code, log = run_make(command, dest, env, timeout, row["id"])
         if code is None:
             return row["id"], "time-out", log[-2000:]
         if "No rule to make target" in log:
@@ -186,6 +205,14 @@ def mutate_and_test(row, dest, timeout):
         if code != 0 or unlisted_failures(row["test"], log):
             return row["id"], "killed", log[-2000:]
     return row["id"], "survived", log[-2000:]
+
+
+def write_times(wall):
+    """Wall and processor seconds of every run, longest processor time first."""
+    lines = [f"# {'run':<30} {'wall':>8} {'processor':>10}"]
+    for name in sorted(wall, key=lambda n: -USAGE.get(n, 0.0)):
+        lines.append(f"{name:<32} {wall[name]:8.1f} {USAGE.get(name, 0.0):10.1f}")
+    (WORK / "times.txt").write_text("\n".join(lines) + "\n")
 
 
 def main():
@@ -236,8 +263,11 @@ def main():
 
     # Every test in use must pass unchanged before a failure can kill a mutant.
     tests = sorted({r["test"] for r in run})
+    took_wall = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         checks = dict(zip(tests, pool.map(lambda t: first_pass(t, args.timeout), tests)))
+    for test in tests:
+        took_wall[f"first pass of {test}"] = checks[test][2]
     broken = [t for t in tests if not checks[t][0]]
     for test in tests:
         (WORK / f"{test}.log").write_text(checks[test][1])
@@ -252,6 +282,7 @@ def main():
                 lambda r: run_one(r, args.timeout, args.keep), run):
             results[ident] = verdict
             took[ident] = f"{seconds:4.0f} s"
+            took_wall[ident] = seconds
             (WORK / f"{ident}.log").write_text(log)
 
     bad = 0
@@ -269,6 +300,7 @@ def main():
                 bad += 1
         print(f"{row['id']:4} {row['unit']:7} {verdict:9} {took.get(row['id'], '-'):>6} "
               f"{row['test']:12} {row['file']}:{row['line']}{note}")
+    write_times(took_wall)
     killed = sum(1 for v in results.values() if v == "killed")
     proved = sum(1 for v in results.values() if v == "equivalent")
     print(f"{killed} killed, {proved} proved equivalent, {len(todo) - killed - proved} neither, "

@@ -121,11 +121,13 @@ run_one() {
   fi
   # The limit is processor time, so a loaded machine does not fail a case.
   # A wall-clock limit of six times that still catches a hung process.
+  # The wall and processor seconds of the run go to the case's time file.
+  local TIMEFORMAT='%R %U %S'
   # shellcheck disable=SC2086
-  ( ulimit -t "$limit"
+  { time { ( ulimit -t "$limit"
     exec timeout "$((limit * 6))" "$binary" +test="$t" +case="$cases/$b/$c" +run_dir="$dir" \
       +verilator+rand+reset+2 +verilator+seed+"$seed" +verilator+error+limit+1000 \
-      $(bounds_for "$b") $a ) > "$dir/log" 2>&1
+      $(bounds_for "$b") $a ) > "$dir/log" 2>&1; }; } 2> "$dir/time"
   local code=$?
   local took=$((SECONDS - start))
   if [[ $code -eq 124 ]]; then
