@@ -13,6 +13,10 @@ cases=${TB_CASES:-$build_dir/model/cases}
 jobs=${TB_JOBS:-$(nproc)}
 limit=${TB_TIMEOUT:-240}
 filter=${TB_ONLY:-}
+# TB_STEP=cases makes the model cases only, TB_STEP=runs runs the cases made before
+step=${TB_STEP:-all}
+# processor seconds of each test in an earlier run, to start the longest first
+times=${TB_TIMES:-dv/tb/top_times.txt}
 mkdir -p "$out" "$cases"
 
 # -----------------------------------------------------------------------------
@@ -85,19 +89,29 @@ done < "$list"
 # -----------------------------------------------------------------------------
 # Model cases, once per case and build
 # -----------------------------------------------------------------------------
-declare -A made
-for name in "${names[@]}"; do
-  c=${case[$name]}
-  b=${build[$name]}
-  [[ "$c" == "-" || -n "${made[$b/$c]:-}" || -n "${TB_CASES:-}" ]] && continue
-  made[$b/$c]=1
+make_case() {
+  local b=$1 c=$2
   rm -rf "${cases:?}/$b/$c"
   mkdir -p "$cases/$b"
   if ! PYTHONPATH=dv/model timeout 300 python3 -m wbmodel.gen "$c" --build "$b" \
       --out "$cases/$b" > "$cases/$b/$c.log" 2>&1; then
     echo "model case $b/$c failed, see $cases/$b/$c.log" >&2
   fi
-done
+}
+export -f make_case
+export cases
+
+declare -A made
+if [[ "$step" != runs && -z "${TB_CASES:-}" ]]; then
+  for name in "${names[@]}"; do
+    c=${case[$name]}
+    b=${build[$name]}
+    [[ "$c" == "-" || -n "${made[$b/$c]:-}" ]] && continue
+    made[$b/$c]=1
+    printf '%s\0%s\0' "$b" "$c"
+  done | xargs -0 -n 2 -P "$jobs" bash -c 'make_case "$@"' _
+fi
+[[ "$step" == cases ]] && exit 0
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -145,7 +159,20 @@ run_one() {
 export -f run_one bounds_for
 export build_dir out cases limit bound_table TB_BINARY
 
-for name in "${names[@]}"; do
+# Longest first, so that no long case runs alone at the end. A case without
+# an earlier time is taken as long.
+declare -A weight
+if [[ -f "$times" ]]; then
+  while read -r name seconds _; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    weight[$name]=$seconds
+  done < "$times"
+fi
+order=$(for name in "${names[@]}"; do
+  printf '%s %s\n' "${weight[$name]:-1000000}" "$name"
+done | sort -k1,1gr -s | cut -d' ' -f2)
+
+for name in $order; do
   printf '%s\0%s\0%s\0%s\0%s\0' "$name" "${build[$name]}" "${case[$name]}" \
     "${test[$name]}" "${args[$name]}"
 done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _

@@ -10,7 +10,7 @@ TB_FLAGS   := --binary --timing -j 0 --assert --x-assign unique --x-initial uniq
               --timescale 1ps/1ps -Wno-fatal -Wno-lint -Wno-style \
               --top-module tb_top +incdir+dv/tb +incdir+dv/tests
 
-.PHONY: tb_build test_top $(addprefix tb_,$(TB_BUILDS))
+.PHONY: tb_build tb_cases test_top $(addprefix tb_,$(TB_BUILDS))
 
 tb_build: $(addprefix tb_,$(TB_BUILDS))
 
@@ -24,7 +24,14 @@ $(BUILD_DIR)/tb_%/obj/Vtb_top: $(TB_DEPENDS)
 	  > $(BUILD_DIR)/tb_$*/build.log 2>&1 \
 	  || (tail -20 $(BUILD_DIR)/tb_$*/build.log; rm -f $@; exit 1)
 
-# A build that fails leaves its tests without a binary, and they count as failed.
+tb_cases:
+	@TB_STEP=cases bash dv/tb/run_top.sh
+
+# The model cases are made while the testbenches build, outside the job slots
+# that the builds hold. A build that fails leaves its tests without a binary,
+# and they count as failed.
 test_top:
-	-@$(MAKE) --no-print-directory -k tb_build
-	@bash dv/tb/run_top.sh
+	@TB_STEP=cases bash dv/tb/run_top.sh & cases=$$!; \
+	  $(MAKE) --no-print-directory -k tb_build || true; \
+	  wait $$cases; \
+	  TB_STEP=runs bash dv/tb/run_top.sh

@@ -6,15 +6,16 @@ SCHED_SEEDS := 1 2 3
 # channel counts of the large build, then the small build at 16 channels; 12
 # channels pads the selection tree
 SCHED_RUNS  := 4 12 64 16small
-SCHED_OPT   := -O1
+
+# The optimizer pays for its compile time only in the runs of 64 channels,
+# which are six times slower without it. The other runs take a few seconds.
+SCHED_OPT    = $(if $(filter 64,$*),-O1,-O0)
 
 # one size and one seed for a first pass over a mutant; 12 channels also
-# exercises the padded selection tree. That run is short, so its build skips
-# the optimizer.
+# exercises the padded selection tree
 ifdef UNIT_QUICK
 SCHED_SEEDS := 1
 SCHED_RUNS  := 12
-SCHED_OPT   := -O0
 endif
 SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_meas_if.sv rtl/if/wb_reg_if.sv \
@@ -28,8 +29,7 @@ SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv 
                dv/unit/sched/tb_sched.sv
 
 # The banks are built from the macro models, whose read data is unknown in
-# every cycle without a read, so a stale read shows up as X. The runs of
-# make test are long enough for -O1 to pay for its compile time.
+# every cycle without a read, so a stale read shows up as X.
 SCHED_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                 --x-assign unique --x-initial unique +define+WB_RAM_MACROS --top-module tb_sched
 
