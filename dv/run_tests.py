@@ -27,8 +27,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
-# make target, time-out in seconds; the time-outs hold with every target
-# sharing two processors
+# make target, wall-clock time-out in seconds; the time-outs hold with every
+# target sharing two processors. Each top-level case has its own limit of
+# processor time, so the time-out of test_top only backs it up, and it leaves
+# room for a machine that other jobs load.
 TARGETS = [
     ("unit_ingest", 900),
     ("unit_sched", 900),
@@ -39,7 +41,7 @@ TARGETS = [
     ("unit_meas", 900),
     ("unit_acq", 900),
     ("unit_model", 900),
-    ("test_top", 2400),
+    ("test_top", 3600),
     ("formal_chan_regs", 900),
     ("formal_epoch_split", 900),
     ("formal_shadow", 900),
