@@ -59,8 +59,20 @@ $(SCHED_BUILD)/%/Vtb_sched: $(SCHED_SRCS) dv/unit/sched/sched.mk
 	  >$(SCHED_BUILD)/$*/build.log 2>&1 \
 	  || { cat $(SCHED_BUILD)/$*/build.log; echo "FAIL unit_sched_build_$*"; exit 1; }
 
-unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched) \
-            $(foreach n,$(CHAN_REGS_RUNS),$(SCHED_BUILD)/chan_regs_$(n)/Vtb_chan_regs)
+SCHED_BINS     := $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched)
+CHAN_REGS_BINS := $(foreach n,$(CHAN_REGS_RUNS),$(SCHED_BUILD)/chan_regs_$(n)/Vtb_chan_regs)
+
+# A first pass builds the scheduler only after the channel registers have
+# passed, so a mutant that they catch does not wait for the larger build.
+ifdef UNIT_QUICK
+SCHED_PREREQS  := $(CHAN_REGS_BINS)
+SCHED_LATE     = [ $$status -eq 0 ] || exit 1; $(MAKE) --no-print-directory $(SCHED_BINS) || exit 1;
+else
+SCHED_PREREQS  := $(SCHED_BINS) $(CHAN_REGS_BINS)
+SCHED_LATE     =
+endif
+
+unit_sched: $(SCHED_PREREQS)
 	@status=0; for n in $(CHAN_REGS_RUNS); do \
 	  log=$(SCHED_BUILD)/chan_regs_$$n/seed1.log; echo "== tb_chan_regs $$n"; \
 	  $(SCHED_BUILD)/chan_regs_$$n/Vtb_chan_regs +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
@@ -75,6 +87,7 @@ unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched) \
 	    echo "PASS chan_regs_target_far_edge/$$n"; \
 	  else status=1; echo "FAIL chan_regs_target_far_edge/$$n"; fi; \
 	done; \
+	$(SCHED_LATE) \
 	for n in $(SCHED_RUNS); do for seed in $(SCHED_SEEDS); do \
 	  echo "== tb_sched $$n channels seed $$seed"; \
 	  $(SCHED_BUILD)/$$n/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
