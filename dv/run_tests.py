@@ -7,11 +7,9 @@
 A target that is listed in dv/known_issues.txt may fail without failing the
 run, and its failure is printed as known. Any other failure, a missing target
 or a time-out fails the run. Targets run side by side, as many as there are
-processors (--jobs or WB_TEST_JOBS to change) and one more, and their results
-are printed in the order of the list. The extra target keeps the processors
-busy while the top-level tests, which use them all, run beside the others.
-The wall and processor time of every target and top-level case are written
-to build/logs/times.txt, longest first.
+processors (--jobs or WB_TEST_JOBS to change), and their results are printed
+in the order of the list. The wall and processor time of every target and
+top-level case are written to build/logs/times.txt, longest first.
 """
 
 import argparse
@@ -183,7 +181,7 @@ def main():
     known = known_issues()
     passed = failed = known_failed = 0
     order = sorted(TARGETS, key=lambda t: FIRST.index(t[0]) if t[0] in FIRST else len(FIRST))
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs) + 1)
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     futures = {target: pool.submit(run, target, timeout, max(1, args.jobs))
                for target, timeout in order}
     times = []
