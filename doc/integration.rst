@@ -466,13 +466,14 @@ merge them. Instance names are given before flattening, with b the band.
    ================================================================= ============== ==== =========================================
    Synchronizer or path                                              Direction      Bits Signal
    ================================================================= ============== ==== =========================================
-   ``u_ingest.u_capture.u_sync_run``                                 clk to adc_clk 1    ``CTRL.RUN``, a level
+   ``u_ingest.u_capture.u_sync_run``                                 clk to adc_clk 1    capture enable, a level
    ``u_ingest.u_rst_sync.u_sync_wr``                                 clk to adc_clk 1    FIFO clear request of the reset handshake
    ``u_ingest.u_rst_sync.u_sync_rd``                                 adc_clk to clk 2    clear acknowledge and ADC-side reset
    ``u_ingest.g_fifo[b].u_fifo.u_sync_rd_ptr``                       clk to adc_clk 4    FIFO read pointer, Gray coded
    ``u_ingest.g_fifo[b].u_fifo.u_sync_wr_ptr``                       adc_clk to clk 4    FIFO write pointer, Gray coded
    ``u_ingest.u_sync_overflow``                                      adc_clk to clk 1    overflow request, a four-phase level
    ``u_ingest.u_capture.u_sync_overflow_ack``                        clk to adc_clk 1    overflow acknowledge, a four-phase level
+   ``u_ingest.u_capture.u_sync_report_clear``                        clk to adc_clk 1    overflow report clear, a level
    ``u_ingest.g_fifo[b].u_fifo.u_regfile.mem`` to ``u_ingest.raw_q`` adc_clk to clk 16   FIFO word, read without a synchronizer
    ================================================================= ============== ==== =========================================
 
@@ -510,11 +511,19 @@ closed against that budget and not against its neighbours.
 Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
 block, adding the insertion that each block's abstract carries at its clock
-pin. The engine's own tree has a mean insertion of 367.5 ps at WC, measured
-after its clock tree step. Some ports have an agreed budget in place of the
-733 ps share, listed below, and the top must keep its part of each.
+pin. The routed engine block has a mean insertion of 256.0 ps at WC
+(``make pnr BLOCK=engine``), against 367.5 ps estimated from placement after
+its clock tree step. The tree that the scheduler built at the small build's
+size (``make pnr BLOCK=sched_small``) had 472.7 ps, and the acquisition unit
+has no tree yet (Whitebeam-GNSS Layout Results, section 4).
+Every block port also carries a minimum external delay of 50 ps for hold, so
+the part of a path between two blocks that lies outside a block must take at
+least 50 ps. Some ports have an agreed budget in place of the 733 ps share,
+listed below, and the top must keep its part of each. The budgets apply to
+every block that has such a port, so the code RAM port of the acquisition
+unit has the same budget as that of the engine.
 
-.. table:: Agreed port budgets of the engine and scheduler blocks
+.. table:: Agreed port budgets of the blocks
 
    ========================================= ========= ======================= ===============================================
    Ports                                     Direction Budget                  Top must keep
@@ -529,7 +538,8 @@ after its clock tree step. Some ports have an agreed budget in place of the
    ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
    ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
    ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
-   ``code_wdata``                                      edge                    50 ps setup of the code RAM's macro
+   ``code_wdata`` of the engine and the                edge                    50 ps setup of the code RAM's macro
+   acquisition unit
    ========================================= ========= ======================= ===============================================
 
 The path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is

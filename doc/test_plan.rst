@@ -63,7 +63,9 @@ which only the test ``overflow`` does.
 
 The ADC model holds ``adc_clk`` low from the address phase of a ``CTRL``
 write until four ``clk`` cycles after its data phase, so that no ``adc_clk``
-edge meets the update of ``RUN``. Sample 0 of block 0 is then driven for the
+edge meets the update of ``RUN``. A test can keep the clock running instead,
+which only ``run_edge`` and ``run_edge_slow`` do, around the write that they
+time against an ADC reset. Sample 0 of block 0 is then driven for the
 third rising ``adc_clk`` edge (``+adc_lat=3``). After the last line of a file
 the model gives seven more edges and stops ``adc_clk``, so the head ends at
 the line count divided by 8.
@@ -150,6 +152,13 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              by its own ``RUN`` with every record against the
                              model
    run_window_slow     large the same at ``halfclk=9``                             pass
+   run_edge            large ``RUN`` with its last wait state ending at ``clk``    pass
+                             edges 1 to 6 after the first ``adc_clk`` edge of an
+                             ADC reset, at ``halfclk=4``: OKAY up to edge 3 and
+                             the case's records from the start of section 3.4,
+                             ERROR from edge 4 with ``CTRL`` and the head
+                             unchanged, then the case by its own ``RUN``
+   run_edge_slow       large the same for edges 2 to 5 at ``halfclk=9``           pass
    write_read          large a read in the data phase of a write to the same      pass
                              register, for every writable global register and
                              a row word, each read against the state after
@@ -226,6 +235,9 @@ bit. Each also reads every field of the final loop row.
                                           inside the start-up handshake, refused;
                                           RUN again once ``CAPTURE_READY`` is set,
                                           every record against the model
+   probe_1114_small                 small the probe, seed 1114, whose DISABLE in    fail
+                                          the visit of a dump trips
+                                          ``a_env_one_waiting`` (section 2.1)
    secondary_short                  large secondary codes of two and three chips    pass
    acq_l5_only                      large a search with L5 captured alone at the    pass
                                           shortest coherent length, refused
@@ -315,6 +327,45 @@ and later ones between the two bands, as in ``reset_adc``. In the last run
 and each one set the bits. On the RTL before the overflow report was fixed
 the same run dropped the same blocks and three of the four holds set neither
 bit.
+
+``unit_ingest`` measures the wait from a drop to the clock edge at which the
+event sets the status bits, at eight ratios of the ``clk`` frequency to the
+``adc_clk`` frequency, from exactly 2 up to 13.34 (the 45 MHz sample clock).
+At each ratio it stalls the pop for 20 blocks, then holds ``clk`` for 11
+blocks, and at four of the ratios drives ``adc_rst_n`` low for two cycles at
+the first ``adc_clk`` falling edge after the hold, while a drop made during
+the hold is still owed. The testbench tags every drop with the request that
+carries it and pairs requests with events in order, so a drop that shares an
+event with an earlier one is not counted as reported by it. The wait runs from
+the drop, or for a drop during a hold from the first ``clk`` edge after the
+hold, and a drop left unreported fails the test. The drop and the request are
+taken from the capture side, because the pins do not show them. The bound is
+the 14 cycles of section 4.4 of the interface specification, which include one
+extra edge per synchronizer that simulation does not add. The table below
+gives the longest wait at each ratio in one run of ``make unit_ingest`` (both
+seeds gave the same figures) on commit d5eef9b.
+
+.. table:: Drop to overflow status
+
+   ============ ============ ===== ========================
+   Clock ratio  ADC reset    Drops Longest wait (adc_clk)
+   ============ ============ ===== ========================
+   2.00         after hold   15    9.00
+   2.00         none         16    8.99
+   2.10         after hold   16    9.04
+   2.50         none         16    8.00
+   3.00         after hold   15    7.66
+   4.00         none         16    7.25
+   7.00         after hold   15    6.00
+   13.34        none         15    5.77
+   ============ ============ ===== ========================
+
+Of the 124 drops, 19 were made while an earlier report was in its
+handshake. On the RTL before the report was carried across an ADC reset, the
+two drops owed at each of the four ADC resets were never reported, and
+``ingest_overflow_report_wait`` and ``ingest_overflow_adc_reset`` failed. The
+ingest checker's ``a_overflow_reported`` keeps a drop owed across an ADC reset
+as well, and releases it only at a core reset.
 
 The far end of the target range is run on its own by
 ``chan_regs_target_far_edge``. With a steady head, and with the head stepping
@@ -498,7 +549,9 @@ runs to DONE waits until its outcome is settled.
             the stop position lies after it. Then the checks of disable,
             ``track_seq`` after the stop, and the rate and loop rows, which
             for a hardware-loop life stopped after its dump may be those from
-            before or after the dump's loop update
+            before or after the dump's loop update. One word that tells the
+            two apart is read first (``PICK``), and the rows are then checked
+            whole against that state
    commit   shadow row and ``COMMIT`` with a random group mask and a target 72
             to 764 blocks ahead (a band change carries the other band's
             carrier word), ``STATUS.COMMIT``, the stored shadow row, a refused
@@ -527,6 +580,21 @@ runs to DONE waits until its outcome is settled.
             data record of up to two probe channels, then word 2 and word 0
             again, followed by ``MEAS_STATUS`` and every measurement record
             of the last ARM once it is settled
+   inside   DISABLE of a life in the visit that holds one of its tracking
+            dumps, drawn after every other step (see below). ``HEAD_L1`` is
+            read back to back until it passes the dump block, ``STATUS`` is
+            polled until a visit holds the channel or its write-back is
+            pending, and DISABLE follows after 0 to 2 ``THRESHOLD`` + 16 core
+            cycles. Then the checks of disable, and ``track_seq`` tells which
+            of the two specified outcomes was taken. Without the dump the stop
+            position lies at or before the dump block, and the rate and loop
+            rows and the visible records are the model's from before it. With
+            the dump the position lies after the dump block, the visible
+            records are the dump's, and the rate and loop rows are those from
+            before the dump's loop update or, for a hardware-loop life whose
+            loop request was posted before the stop, from after it, told apart
+            by one word and then read whole. The scoreboard expects the dump's
+            records in the second outcome only
    ======== ====================================================================
 
 The run ends as a model case does. Every life still running is drained to the
@@ -550,10 +618,34 @@ near-dump DISABLE is drawn only where the life has no other dump from 499
 blocks before it to 226 blocks after it, and only after every commit of the
 life has settled. A record is read during the run only where its channel
 and stream have no dump from 499 blocks before the step to 104 blocks after
-it, so the visible record is the model's last one before that range. The
-script waits 400 core cycles after the core reset before it sets ``RUN``, so
-that the ADC domain has left its own power-on reset (see ``probe_early_run``
-below).
+it, so the visible record is the model's last one before that range.
+
+The DISABLE in the visit of a dump has two outcomes, because section 5.4 of
+the interface specification ends the visit before its next block and
+delivers the records of the blocks already issued. The dump's records are
+delivered exactly when the dump block was issued before the stop. The host
+cannot time its write to a visit, so the step is drawn where either outcome
+can be checked. The life must have no other dump from 499 blocks before the
+dump block to 139 blocks after it, which covers a further visit of up to 64
+blocks after the dump, and every commit of the life must have settled. The
+step is drawn from a random stream of its own (seeded with the text
+``inside`` and the seed) after every other step, so the steps before it are
+those that the seed drew without it. A plan holds at most one such step.
+The script picks the outcome from a read of ``track_seq`` (``PICK``), runs
+only the checks of that outcome (``ON``), and tells the scoreboard whether
+the dump's records were delivered (``KEEP``), so a run fails on any mixture
+of the two outcomes.
+
+The script's first accesses write ``CTRL`` without ``RUN``, then write it
+with ``RUN`` and other format fields, which must get ERROR, read
+``ADC_STATUS.CAPTURE_READY`` clear and read ``CTRL`` unchanged. The
+testbench holds the ADC domain in its power-on reset for the first eight
+rising edges of ``adc_clk``, so at ``halfclk=9`` these accesses fall inside
+the window of section 3.4 of the interface specification. The read of
+``CAPTURE_READY`` after the write shows it, because only a reset clears the
+bit again. Before the ``RUN`` that starts playback the script runner polls
+``CAPTURE_READY`` with the bus master's task, and a poll that has not seen
+it set after 10,000 core cycles fails the run.
 
 The generator refuses a plan without an expected record, and the scoreboard
 fails a run on a missing, extra or different record. The case folder's
@@ -572,7 +664,12 @@ each holds a near-dump DISABLE on each side of a dump, hardware-loop lives
 with loop updates, an ARM, a search to DONE followed by a search of the held
 snapshot, and a records step that reads result records. With
 ``probe_early_run`` the five rows took 46 s of processor time in the last
-run of ``make test_top TB_ONLY='^probe_'``, model cases included.
+run of ``make test_top TB_ONLY='^probe_'``, model cases included, before the
+DISABLE in the visit of a dump was added. That step now ends all four
+plans. In their last runs the dump was delivered in ``probe_7``,
+``probe_1188`` (rows from before the loop update) and ``probe_1048_small``
+(rows from after it), and not in ``probe_11_small``. The row
+``probe_1114_small`` holds the seed that fails (see below).
 
 ``make probe`` (outside CI) runs ``SEEDS`` seeds (200 unless given) from
 ``FIRST_SEED`` (1000 unless given) on both builds (``PROBE_BUILDS`` to
@@ -586,13 +683,13 @@ all 100 runs in 12.8 minutes of processor time, ``make probe SEEDS=100
 FIRST_SEED=2000`` passed all 200 runs in 25.1 minutes, and ``make probe
 SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in 12.4 minutes.
 
-The last run of ``make probe``, with every draw of this section, gave the
-results below. It took 2,264 s of wall time on two cores of a machine shared
-with other jobs, and the simulations took 2,400 s of processor time. An
-earlier run of the same seeds failed one run (seed 1154, small build), in
-which a done step read ``HEAD_L1`` after a search of the held snapshot and
-found it past the step's range. The step now reads it before its searches,
-and the next step keeps clear of them.
+The last run, ``make probe SEEDS=200 PROBE_JOBS=3`` on commit ba930a9 with
+every draw of this section, gave the results below. It took 3,997 s of wall
+time on a machine shared with other jobs at a load average of 26 to 43 on
+eight cores, and the simulations took 2,222 s of processor time. Only two of
+the three runners got rows, because the rule that dealt them gave the third
+none at an odd runner count. The rows are now dealt by seed and build, which
+leaves the deal of two runners as it was.
 
 .. table:: Last run of make probe
 
@@ -604,12 +701,27 @@ and the next step keeps clear of them.
    1050 to 1099 large 50   50     0
    1050 to 1099 small 50   50     0
    1100 to 1149 large 50   50     0
-   1100 to 1149 small 50   50     0
+   1100 to 1149 small 50   49     1
    1150 to 1199 large 50   50     0
    1150 to 1199 small 50   50     0
    ============ ===== ==== ====== ======
 
-The plans of that run drew the steps and lives counted below.
+Seed 1114 of the small build fails on ``a_env_one_waiting`` of the scheduler
+environment checker, 24 cycles after its DISABLE in the visit of a dump, and
+every check of the script and the scoreboard passes. ``THRESHOLD`` is 58.
+Channel 10 was disabled 104 core cycles after ``STATUS`` read INFLIGHT, while
+its next visit (from block 6982, one block after the dump) had been taken
+ahead of the 58-block visit of channel 4 and had issued no block. The stop
+mask of channel 10 was set, and when channel 4 issued its last block the
+engine took the visit of channel 11 as well, so two open visits had issued
+no block. The start of channel 5 then met both, where the scheduler proofs
+assume at most one (section 2.2). Channel 10's visit ended without a block
+after channel 11 had issued its first. The row ``probe_1114_small`` runs the
+seed in ``make test`` and is listed in ``dv/known_issues.txt``.
+
+The plans of that run drew the steps and lives counted below. The steps
+before the DISABLE in the visit of a dump are those of the run before it was
+added, and the loop updates grew because the files run on past that step.
 
 .. table:: Draws of the last make probe run
 
@@ -619,14 +731,30 @@ The plans of that run drew the steps and lives counted below.
    near-dump DISABLE at offset 0 or less    107      91
    near-dump DISABLE at a positive offset   103      86
    DISABLE away from any dump               238      207
+   DISABLE in the visit of a dump           123      94
+   of which the dump was not delivered      22       19
+   of which the dump was delivered          101      75
+   of those, rows after the loop update     33       21
+   of those, rows before the loop update    7        4
    hardware-loop lives, of all lives        530/1398 395/1102
-   loop updates in the model                13,454   10,343
+   loop updates in the model                14,738   11,120
    searches run to DONE                     77       87
    searches of a held snapshot              35       40
    records steps                            336      305
    result records read during the run       304      175
    records steps that re-read the last ARM  258      256
    ======================================== ======== ========
+
+In every run the ``CTRL`` write with ``RUN`` was refused, and the read of
+``ADC_STATUS`` after it came 34 to 45 core cycles after power-on and found
+``CAPTURE_READY`` clear.
+
+The whole-row check of the near step was added after that run, on commit
+874808f. ``make probe`` was not repeated. The 57 runs of that run whose plans
+hold a near-dump DISABLE of a hardware-loop life at a positive offset were
+run again by ``dv/tb/run_top.sh`` from a list of their rows, and all passed.
+Their 60 such steps found the rows from after the loop update 56 times and
+from before it 4 times.
 
 ``probe_early_run`` is the reduced case of the one fault that the probe has
 found. In the probe seed that it was reduced from (1010, whose script had no
@@ -644,16 +772,39 @@ the first eight rising edges of ``adc_clk``.
 each reset and then poll ``CAPTURE_READY`` back to back. In their last runs
 the bit was read set 9 to 10 ``adc_clk`` cycles after the reset ended at
 ``halfclk=4`` and 7 to 8 cycles at ``halfclk=9``, the polling delay included,
-against the bound of 12. The opening edge of the window after an ADC reset
-is not timed by a test, because the ADC model stops ``adc_clk`` around every
-``CTRL`` write. The tests write ``RUN`` twelve ``adc_clk`` cycles into the ADC
-reset instead, where it must be refused.
+against the bound of 12. They also write ``RUN`` twelve ``adc_clk`` cycles
+into an ADC reset, where it must be refused.
+
+``run_edge`` and ``run_edge_slow`` time the opening edge of the window after
+an ADC reset. Each point of the sweep starts from a core reset, runs the
+script of ``smoke_lfsr`` up to ``PLAY`` without its ``CTRL`` writes, and keeps
+``adc_clk`` running. The test drives ``adc_rst_n`` low for six ``adc_clk``
+rises and pushes the ``RUN`` write so that its last wait state ends at the
+chosen ``clk`` edge after the first ``adc_clk`` edge of the reset. Both edges
+are measured on the pins, and a point that misses its edge fails. The
+expected response comes from the window table of section 3.4 of the
+interface specification: OKAY up to edge 3 and ERROR from edge 4. The test
+then reads ``ADC_STATUS`` in back-to-back transfers. The first read that
+returns 1 marks the first ``clk`` edge that finds ``CAPTURE_READY`` set, and
+after an accepted ``RUN`` the ADC model drives sample 0 for the third
+``adc_clk`` rise after that edge. After a refused one, ``CTRL`` and
+``HEAD_L1`` must still read zero, and the case is started by a ``RUN`` of its
+own with the ``adc_clk`` hold back on. The rest of the script then runs, and
+every record is compared with the model. In the run on commit d5eef9b
+(``make test_top TB_ONLY='^(run_edge|run_edge_slow)$'``) every point landed
+on its edge, the writes ending at edges 1 to 3 were accepted and those ending
+at edges 4 to 6 refused, and every record matched. On the RTL before the
+capture enable was gated by ``CAPTURE_READY``, ``run_edge`` failed at its first
+point. The accepted ``RUN`` started capture as soon as the ADC side went
+live, the head ended one block past the 2,400 blocks of the case, and the
+records did not match.
 
 The probe leaves these parts alone:
 
-* a DISABLE that meets the visit holding the dump, whose outcome depends on
-  the schedule. A near-dump DISABLE lands either before the dump block is in
-  the ring or after the dump's write-back,
+* a DISABLE in the visit of a dump other than at the end of the plan, and a
+  chosen point in that visit. The step lands where the poll and the delay
+  meet the visit, and the outcome counts of the last run show how often each
+  outcome was taken,
 * a DISABLE of an armed channel before its record,
 * an ENABLE of a channel that is still stopping,
 * an ABORT after the capture,
@@ -793,6 +944,157 @@ covers the design's head of at most one step in 16 cycles. Its core reset
 is asserted only in the first cycle, while the top-level tests also reset
 the core under traffic, where the checker restarts with the design.
 
+2.3 Resets and meeting requests
+-------------------------------
+
+The tests of this section reset one clock domain while channels run and make
+an access in the first cycle after the reset ends, and they make host
+requests that meet a running channel, the loop assist or the acquisition
+unit. The expected outcomes come from the interface specification, and every
+record and final row from the reference model. The register map has no soft
+reset and no channel reset bit, so the resets are ``rst_n`` and
+``adc_rst_n``, with DISABLE and ABORT as the stops of a channel and of the
+acquisition unit. The tests are listed in the table below.
+
+.. table:: Reset and meeting-request tests
+
+   ==================== ===== ============================================================ ======
+   Test                 Build Checks                                                       Status
+   ==================== ===== ============================================================ ======
+   reset_mid            large ``smoke_lfsr`` reset eleven times from block 120 on with     pass
+                              ``irq_result`` pending, interrupt outputs low in the reset.
+                              In the first cycle after ``rst_n`` rises: ``STATUS``
+                              INACTIVE, a config row write accepted, the config row and
+                              a code RAM word as written before the reset, a ``CTRL``
+                              format write accepted, ENABLE giving IDLE with
+                              ``WAITING`` for the surviving start block, a record read
+                              with every ready bit clear. Four resets cut the wait states
+                              of ENABLE, a row write, COMMIT and ARM, and ``STATUS`` or
+                              ``MEAS_STATUS`` reads zero in the first cycle. Reset values
+                              after each, then the whole case against the model
+   reset_mid_small      small the same on ``smoke_small``                                  pass
+   reset_adc_mid        large five ADC resets in ``l1_l5_mirror``. In each reset:          pass
+                              ``CAPTURE_READY`` clear, ``RUN`` with other formats
+                              refused and ``CTRL`` unchanged, channels active, a row
+                              write refused, the head frozen. In the first ``clk`` cycle
+                              after it: ``CTRL`` read, ``RUN`` refused, ``STATUS`` read,
+                              a row write refused or ``ADC_STATUS`` read. Capture resumes
+                              with ``RUN`` still set, both gap bits, ``IRQ_STATUS.ERROR``
+                              and ``irq_error`` set again, heads aligned, records as in
+                              ``reset_adc``
+   reset_adc_mid_small  small the same on ``smoke_small``, records after the first gap     pass
+                              checked by sequence number
+   busy_channel         large requests on ``smoke_lfsr`` issued as ``STATUS`` reads        pass
+                              INFLIGHT: writes of the config, rate, dynamic (first and
+                              last word), loop and secondary rows and ENABLE refused, a
+                              shadow write accepted, a code RAM word rewritten with its
+                              own value, config and secondary rows unchanged, a DISABLE
+                              of an inactive channel without effect, every record and
+                              the final rows against the model
+   busy_channel_small   small the same on ``smoke_small``                                  pass
+   busy_channel_e1      large the same on ``e1_boc``, whose memory codes fill the          pass
+                              rewritten slots 0 and 1
+   reset_acq            large core resets in the capture of ``acq_l1ca`` and in a search   pass
+                              of the held snapshot: ``ACQ_STATUS`` IDLE in the first
+                              cycle, every acquisition register zero, a START without
+                              capture refused after each reset
+   reset_acq_small      small the same in the small build                                  pass
+   record_contend       large back-to-back reads of the later tracking record words of     pass
+                              the two hardware-loop channels of ``loop_simultaneous``
+                              during playback, loop rows and records against the model,
+                              record reads within their bound of 3 wait states
+   record_contend_small small the same on ``loop_pull_in``                                 pass
+   reset_loop           large core reset of ``loop_sync64`` (64 channels) at the real      pass
+                              sample rate, after ``STATUS`` shows a channel in APPLY
+                              behind the loop work of the shared dump: that ``STATUS``
+                              INACTIVE in the first cycle, rate and loop rows of every
+                              channel unchanged over 20,000 cycles, then the whole case
+                              against the model
+   reset_loop_small     small the same on ``loop_pull_in``                                 pass
+   ==================== ===== ============================================================ ======
+
+The status is that of one run of ``make test_top`` with ``TB_ONLY`` set to
+these thirteen tests, on commit 2f3c841. In that run the row write cut after
+one wait state left the word unchanged in both builds. ``busy_channel``,
+``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79 and 770
+requests, and ``record_contend`` and ``record_contend_small`` made 48,363 and
+128,672 record reads with at most 2 wait states. The reset of ``reset_loop``
+came 64 cycles after the APPLY read, well inside the loop work of 64 dumps.
+In ``reset_loop_small`` it came 79 cycles after the read, and the one update
+of its channel takes up to 120 cycles, so that reset may have landed after
+the loop work.
+
+A first form of ``reset_loop`` played ``loop_sync64`` at ``halfclk=5``,
+where 64 channels need more engine cycles than the ADC clock leaves. After
+the reset, 45 channels were halted with OVERRUN at block 192, as section 5.4
+of the interface specification requires, so the test runs at the real
+sample rate.
+
+The first access after an ADC reset is queued at the ``adc_clk`` edge that
+first samples ``adc_rst_n`` high, so its address phase is sampled at the
+second ``clk`` edge after that ``adc_clk`` edge. The first access after a
+core reset is sampled at the first ``clk`` edge with ``rst_n`` high.
+
+Each reset and each meeting of requests for which the interface
+specification gives an outcome is listed in the table below with the tests
+that check it.
+
+.. table:: Resets and meeting requests against their tests
+
+   ============================================ ======= ======================================
+   Item                                         Section Tests
+   ============================================ ======= ======================================
+   ``rst_n`` alone, slave and register values   3.2     ``reset_core``, ``reset_mid``
+   access in the first cycle after ``rst_n``    3.2     ``reset_core``, ``reset_mid``,
+                                                        ``run_window``, ``reset_acq``,
+                                                        ``reset_loop``
+   core reset in the wait states of a transfer  3.2     ``reset_mid``
+   interrupt outputs low in a core reset        3.3     ``reset_mid``
+   ``adc_rst_n`` alone, gap, heads aligned      3.3     ``reset_adc``, ``reset_adc_mid``
+   first-cycle access after ``adc_rst_n``       3.4     ``run_window`` (``RUN`` only),
+                                                        ``reset_adc_mid``
+   both resets overlapping                      3.4     ``run_window``
+   core reset while armed                       13.1    ``meas_reset``
+   core reset in an acquisition                 14.4    ``reset_acq``
+   core reset with loop work queued             3.2     ``reset_loop``
+   ADC reset in an acquisition capture          14.4    ``acq_gap``
+   host and engine on one bank                  10, 11  ``wait_states``, ``busy_channel``
+   row write or ENABLE of an active channel     5.1     ``illegal`` (IDLE), ``busy_channel``
+   host write to a code slot in use             10      ``busy_channel_e1`` (same word)
+   code fill against engine and host            10      ``acq_busy_fill``
+   commit and dump                              5.5     ``shadow_commit``, ``commit_edges``,
+                                                        ``head_age``
+   disable and visit                            5.4     ``disable``, probe
+   ENABLE or COMMIT of a stopping channel       5.2     ``loop_stopping``
+   ENABLE and a pending missed record           5.2     ``meas_enable_pending``
+   host record read and dump                    7       ``first_word``
+   loop record read and host record read        7, 10   ``record_contend``
+   ARM and the scan of the previous ARM         13.1    ``meas_scan_arm``
+   disable and a measurement latch              10      ``meas_race``, ``meas_visit_disable``
+   host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
+   START or a configuration write while busy    14.4    ``acq_gap``
+   ============================================ ======= ======================================
+
+The following meetings are not tested at the top level.
+
+* A write-one-to-clear of ``IRQ_STATUS``, ``BAND_STATUS`` or a ready register
+  in the cycle of the event that sets the bit, and a ``WORST_LAG`` write
+  against a new lag (section 8.1). The cycle of the event cannot be seen at
+  the ports.
+* A host record read in the cycle of a measurement record write, and two
+  dumps of one stream within one host read of a record.
+* ``record_contend`` cannot show at the ports that one of its reads met a
+  loop read of the same half in the same cycle.
+* A host write of a new word to a code slot that an active channel or the
+  code fill reads. The engine may fetch either word (section 10), and the
+  specification gives no outcome for the code fill.
+* The specification gives no outcome for a row write cut by a core reset,
+  and ``reset_mid`` accepts the old or the new word.
+* An ADC reset after ``RUN`` was cleared following a run. Section 3.3 flags
+  the gap when a block was popped with ``RUN`` set since the last core reset,
+  while the band error table of section 4.4 names an ADC reset while the
+  core runs, so the expected flag is not clear.
+
 3. Known issues
 ===============
 
@@ -809,6 +1111,8 @@ times that, so a loaded machine does not fail a long case. The following limits 
    the bit is not tested at the top level.
 3. In the ADC reset test the first bus access after the reset ends lands one
    or two core cycles after the release, not in exactly the first cycle.
+   ``reset_adc_mid`` makes its accesses in the first ``clk`` cycle after the
+   ``adc_clk`` edge that ends the reset (section 2.3).
 4. Records after an ADC reset gap cannot be predicted by the model. They are
    checked by comparing the L1 and L5 copies of one channel with each other
    and by their sequence numbers.
@@ -845,11 +1149,15 @@ times that, so a loaded machine does not fail a long case. The following limits 
 10. An ADC FIFO overflow can be reached at the top level only by holding
     ``clk`` while ``adc_clk`` runs. All drops of one hold are reported by the
     first request after it, so ``overflow`` cannot tell whether a drop made
-    while an earlier report is still in its handshake is reported too. The
-    ingest checker's ``a_overflow_reported`` checks every drop, in
-    ``unit_ingest`` and in every top-level test, and only the holds of
-    ``unit_ingest`` make such a drop. A drop discarded by a FIFO clear
-    (section 4.4 of the interface specification) is made by no test.
+    while an earlier report is still in its handshake is reported too. Such
+    drops, and drops owed across an ADC reset, are made and timed only in
+    ``unit_ingest``. The ingest checker's ``a_overflow_reported`` checks every
+    drop in ``unit_ingest`` and in every top-level test.
+11. The window in which ``RUN`` is refused is timed edge by edge only at its
+    opening after an ADC reset. Its opening after a core reset is the reset
+    itself, and its closing edge is checked against its bound, not edge by
+    edge. The sweep runs at ``halfclk=4`` and ``halfclk=9`` and does not add
+    the extra synchronizer edge of silicon.
 
 4. Measurement and acquisition tests
 ====================================
@@ -885,7 +1193,10 @@ reference model.
    acq_l1ca_small             small the same in the small build                                            pass
    acq_e1                     large E1 pilot and data codes from the code RAM with BOC(1,1) at 45 dB-Hz    pass
    acq_l5                     large both bands captured, L5 searched, then C/A on the held L1 snapshot     pass
-   acq_track64                large a search while 64 channels track, records unchanged (DR-3)             pass
+   acq_track64                large a search while 64 channels track, with rate commits on the dump        pass
+                                    blocks of channels 0 and 6, records against the model (DR-3)
+   acq_track_only0            large the same case with channel 0 alone, its records identical to those of  pass
+                                    ``acq_track64`` (DR-3)
    acq_gap                    large an ADC gap during capture ends the search with ERROR, ABORT of a       pass
                                     search and of a capture
    meas_enable_pending        large ENABLE refused while the channel's missed record is pending, STATUS    pass
@@ -1185,6 +1496,49 @@ FLL gain.
                                       25.5
    ===================== ============ ============================================== ======
 
+The 300 ms case of ``make pull_in`` also checks the transient that the PLL
+gains set. From the pull-in time of 100 ms to 200 ms the phase error that the
+FLL leaves decays with the slow pole of the carrier loop, so the prompt angle
+of every dump in that window is compared with the angle that the replay above
+gives for it. The measured angle is that of the I and Q of the prompt arm in
+the run's tracking records. The check takes the mean over the window of the
+measured angle less the expected angle, folded into the discriminator's
+period, and fails when its magnitude exceeds six deviations, each raised by
+1.25, plus a wrap allowance. The deviation and the allowance are found as for
+the final phase, with the window mean in place of the final phase, and the
+noise of a dump in the window counts both directly and through the loop. The
+case writes the expected angles and the bound into ``transient.txt``, and
+``make pull_in`` runs ``python3 -m wbmodel.transient`` on the records of the
+run once the lock check has passed. The 400 nudged replays take the model
+about 9 minutes of processor time.
+
+The figures are listed in the table below. The bound is that of the case as
+written (scenario seed 61): a deviation of 0.76 degrees over 100 dumps, a
+wrap allowance of 0.40 degrees and a bound of 6.12 degrees. The RTL row
+applies the check to the records of the ``make pull_in`` run on commit
+d76dd7f, which was made before the check was added. The other rows are the
+model's own runs of the case on scenario seeds 61 and 100 to 110, with the
+gains as designed and with the PLL gains scaled, each against the expected
+angles of its own dumps and the bound of seed 61. No RTL run of a detuned
+300 ms copy was made, but the RTL must reproduce the model's records bit for
+bit, and the check reads nothing else. With the PLL gains doubled, the
+model's run of seed 61 ends at 1.51 Hz, 2.46 degrees and 0.022 chips, inside
+the lock bounds of the 300 ms case, so this check alone catches it. The 20 ms
+case of ``make test`` ends before the window and keeps the weakness shown
+above.
+
+.. table:: Mean prompt angle over 100 to 200 ms of the 300 ms pull-in
+
+   ============================ ============ ====================== ========= ======
+   Run                          Gains        Mean less expected     Bound     Result
+                                             (degrees)              (degrees)
+   ============================ ============ ====================== ========= ======
+   RTL records, seed 61         as designed  -3.14                  6.12      pass
+   Model, seeds 100 to 110      as designed  -1.07 to 2.56          6.12      pass
+   Model, seeds 61, 100 to 110  PLL doubled  12.38 to 17.46         6.12      fail
+   Model, seeds 61, 100 to 110  PLL halved   -27.21, 16.72 to 36.97 6.12      fail
+   ============================ ============ ====================== ========= ======
+
 5.4 Acquisition detection
 -------------------------
 
@@ -1245,9 +1599,12 @@ compile on three cores. Every run writes its own data file, which is created
 empty when the run starts, so a run that dies leaves an empty file. The
 report fails on a target without data files, an empty or unreadable data
 file, a line of the merged file that it cannot parse, and an RTL unit without
-data. Coverage is not part of CI, and the coverage options are never given to
-the builds of ``make test``. ``COV_JOBS`` (default 3) sets how many targets,
-top-level runs and compile jobs run at once.
+data. ``make coverage`` also fails when a run writes ``coverage.dat`` in the
+working folder, which shows a testbench top without the file hook of
+``dv/cov/wb_cov_file.sv``. Coverage is not part of CI, and the coverage
+options are never given to the builds of ``make test``. ``COV_JOBS``
+(default 3) sets how many targets, top-level runs and compile jobs run at
+once.
 
 6.1 Figures
 -----------
@@ -1314,30 +1671,37 @@ found by reading the source, and no proof was run.
 6.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` (``COV_JOBS=2``) over
-the unit tests of ``make test`` (both builds, every seed) and the 76
-top-level tests of ``dv/tests/top_tests.txt``, all of which passed. The net
-columns leave out the lines of 6.2. Every unit meets the target after the
-exclusions. The toggle figures come from the unit tests only. The figures
-were taken before the words of the band FIFOs moved from ``wb_async_fifo``
-into the register-file wrapper ``wb_regfile_2clk``, which moves their lines
-from ingest to common, and they have not been measured again since.
+The figures below were measured with ``make coverage`` (``COV_JOBS=3``) on
+commit d76dd7f over the unit tests of ``make test`` (both builds, every seed)
+and the 91 top-level tests of ``dv/tests/top_tests.txt``, all of which
+passed. In that run the channel register testbench of ``unit_sched``
+(``tb_chan_regs``) had no file hook bound into it, so its runs wrote
+``coverage.dat`` in the working folder and the report never read them. The
+scheduler runs were therefore repeated with ``make cov_unit_sched`` on commit
+be326b7, which adds the bind and leaves the RTL unchanged, and the figures
+merge that data with the rest of the run. The net columns leave out the lines
+of 6.2. Every unit meets the target after the exclusions. The lowest net
+figures are 96.3 % of the lines (host) and 97.6 % of the branches (host and
+common). The run took 71 minutes on a shared machine at a load average of
+about 30 on eight cores. The words of the band FIFOs are held in
+``wb_regfile_2clk``, so their lines count under common. The toggle figures
+come from the unit tests only.
 
 .. table:: Coverage per unit
 
    ======== ===================== ===================== ===================== ===================== =====================
    Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
    ======== ===================== ===================== ===================== ===================== =====================
-   ingest   96/96 (100.0 %)       38/38 (100.0 %)       96/96 (100.0 %)       38/38 (100.0 %)       1669/1678 (99.5 %)
-   common   47/90 (52.2 %)        36/71 (50.7 %)        47/48 (97.9 %)        36/37 (97.3 %)        4950/4954 (99.9 %)
-   sched    456/511 (89.2 %)      258/266 (97.0 %)      456/466 (97.9 %)      258/266 (97.0 %)      24751/26588 (93.1 %)
+   ingest   100/100 (100.0 %)     41/41 (100.0 %)       100/100 (100.0 %)     41/41 (100.0 %)       1423/1432 (99.4 %)
+   common   52/95 (54.7 %)        40/75 (53.3 %)        52/53 (98.1 %)        40/41 (97.6 %)        5290/5294 (99.9 %)
+   sched    463/514 (90.1 %)      261/267 (97.8 %)      463/469 (98.7 %)      261/267 (97.8 %)      24805/26614 (93.2 %)
    engine   912/913 (99.9 %)      318/319 (99.7 %)      912/912 (100.0 %)     318/318 (100.0 %)     18819/19154 (98.3 %)
-   host     155/161 (96.3 %)      78/80 (97.5 %)        155/161 (96.3 %)      78/80 (97.5 %)        1780/1800 (98.9 %)
+   host     157/163 (96.3 %)      81/83 (97.6 %)        157/163 (96.3 %)      81/83 (97.6 %)        1920/1928 (99.6 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
    loop     485/486 (99.8 %)      288/290 (99.3 %)      485/486 (99.8 %)      288/290 (99.3 %)      11355/11602 (97.9 %)
    meas     227/227 (100.0 %)     110/110 (100.0 %)     227/227 (100.0 %)     110/110 (100.0 %)     4447/5006 (88.8 %)
    acq      871/871 (100.0 %)     392/392 (100.0 %)     871/871 (100.0 %)     392/392 (100.0 %)     22520/24694 (91.2 %)
-   if       -                     -                     -                     -                     10249/10606 (96.6 %)
+   if       -                     -                     -                     -                     10283/10634 (96.7 %)
    ======== ===================== ===================== ===================== ===================== =====================
 
 6.4 Lines and branches not covered
@@ -1354,7 +1718,7 @@ exclusions, is listed below with its reason.
    rtl/common/wb_rst_sync.sv:63,          ``default`` arm of a case on a state
    rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
    rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
-   rtl/sched/wb_chan_regs.sv:579,         reached
+   rtl/sched/wb_chan_regs.sv:583,         reached
    rtl/sched/wb_sched_status.sv:194,
    rtl/sched/wb_sched_visit.sv:408,
    rtl/sched/wb_state_banks.sv:299
@@ -1366,14 +1730,19 @@ exclusions, is listed below with its reason.
                                           by one cycle, so the arm cannot be reached
    rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
                                           of levels, built only at 32 channels (the
-                                          large-32 build), which no test simulates
-   rtl/sched/wb_chan_regs.sv:459-460,     a host read of the write-only ``CMD`` and
-   rtl/sched/wb_chan_regs.sv:470-471      ``COMMIT`` registers of a channel page;
-                                          reachable, but no test reads them,
-                                          although section 8.3 of the interface
-                                          specification states that such a read
-                                          returns zero
+                                          large-32 build), which no test of
+                                          ``make test`` simulates. One run of the
+                                          scheduler testbench at 32 channels,
+                                          three seeds, covered both arms and
+                                          passed (see below)
    ====================================== ============================================
+
+The scheduler testbench was run once at 32 channels on commit ec43587 with
+``make COV_DIR=build/cov3 SCHED_RUNS=32 CHAN_REGS_RUNS= cov_unit_sched``. All
+three seeds passed, and with its data merged into that of 6.3 the root of the
+selection tree is covered and the scheduler reaches 99.2 % of its lines and
+98.5 % of its branches, net. The run is not part of ``make test`` or
+``make coverage``, so the figures of 6.3 leave it out.
 
 6.5 Functional coverage
 -----------------------
@@ -1461,7 +1830,9 @@ The table below lists the groups and where they sample.
    ==================== ==================================== ====================================
 
 The bins of ``cg_error_cause`` follow the causes of an ERROR response in
-sections 5 and 8 to 14 of the interface specification, as listed below.
+sections 3.4, 5 and 8 to 14 of the interface specification, as listed below.
+A refused ``CTRL`` write that sets a format of 3 counts as ``ctrl_format``
+whatever its ``RUN`` bit.
 
 .. table:: ERROR causes
 
@@ -1476,6 +1847,8 @@ sections 5 and 8 to 14 of the interface specification, as listed below.
    ``addr_code``       a code RAM word beyond ``CODE_SLOTS`` times 128
    ``addr_reserved``   a reserved region
    ``ctrl_format``     an ADC format of 3 written to ``CTRL``
+   ``run_not_ready``   ``RUN`` written to ``CTRL`` while ``CAPTURE_READY`` is
+                       clear (section 3.4)
    ``threshold``       a ``THRESHOLD`` outside 1 to 64
    ``record_word``     a record or ready register address that the results
                        unit refuses
@@ -1508,19 +1881,19 @@ sections 5 and 8 to 14 of the interface specification, as listed below.
 6.6 Functional coverage results
 -------------------------------
 
-The runs of 6.3 hit 303 of the 325 bins. One of the bins not hit is the
-``cg_error_unknown`` bin, which must stay empty, so 303 of the 324 bins that
-should be hit were hit. The table below gives the bins hit per group in those
-runs and the reason for every bin not hit. Every bin not hit can be reached
-unless its reason says otherwise.
-
-The tests ``loop_stopping``, ``commit_edges``, ``secondary_offsets``,
-``meas_boundary_near``, ``meas_boundary_far`` and ``overflow`` were written
-after the runs of 6.3 for the bins that a user can reach. Each was run alone
-on the coverage build of the large testbench, with its own data folder, and
-the table names the bins that it hit there. They are not yet in the figures
-of 6.3 or in the column of bins hit, which ``make coverage`` gives on its next
-run.
+The runs of 6.3 hit 321 of the 325 bins that the covergroups had on commit
+d76dd7f. Commit ec43587 adds the bin ``run_not_ready`` to ``cg_error_cause``,
+which until then counted a refused ``RUN`` as ``ctrl_format``. The ten
+top-level tests that write ``CTRL`` in an ERROR case or near a reset
+(``illegal``, ``illegal_small``, ``run_window``, ``run_window_slow``,
+``write_read``, ``write_read_small``, ``enable_checks``,
+``enable_checks_small``, ``reset_core`` and ``reset_adc``) were run again on
+that commit with ``make COV_DIR=build/cov2 cov_test_top`` (``TB_ONLY``
+selecting them), and all passed. Their data merged with that of 6.3 hits 322
+of the 326 bins. The ``cg_error_unknown`` bin must stay empty, so 322 of the
+325 bins that should be hit were hit. Of the other three, two cannot be
+reached and one has not been decided. The table below gives the bins hit per
+group in the merged data and the reason for every bin not hit.
 
 .. table:: Covergroup bins hit
 
@@ -1528,65 +1901,40 @@ run.
    Group                Hit      Bins not hit
    ==================== ======== ==============================================
    ``cg_error``         20 of 20
-   ``cg_error_cause``   29 of 32 ``enable_stopping`` and ``commit_stopping``:
-                                 no test of 6.3 wrote ENABLE or COMMIT while a
-                                 channel was stopping. ``loop_stopping`` hits
-                                 both. ``code_word``: cannot be reached,
-                                 because the host decode refuses every code RAM
-                                 word that the code RAM would refuse, and
-                                 ``addr_code`` counts those
+   ``cg_error_cause``   32 of 33 ``code_word``: cannot be reached, because the
+                                 host decode refuses every code RAM word that
+                                 the code RAM would refuse, and ``addr_code``
+                                 counts those
    ``cg_error_unknown`` 0 of 1   empty, as it must be
    ``cg_irq``           4 of 4
    ``cg_irq_error``     2 of 2
-   ``cg_irq_error_l1``, 2 of 4   the overflow of either band: no test of 6.3
-   ``cg_irq_error_l5``           overflowed the ADC FIFO. At the top level it
-                                 can be reached only by holding ``clk``
-                                 (known issue 10 of section 3). In this
-                                 run, made before the overflow report was
-                                 fixed, ``overflow`` hit both bins once, at
-                                 the one hold of four that raised the flags
+   ``cg_irq_error_l1``  2 of 2
+   ``cg_irq_error_l5``  2 of 2
    ``cg_fmt_l1``        3 of 3
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23
    ``cg_band_change``   2 of 2
    ``cg_forward``       1 of 2   ``write_back``: no top-level visit read its
-                                 state from the write-back buffer in 332,556
+                                 state from the write-back buffer in 378,639
                                  visits. The forwarding arm is covered by the
                                  scheduler's unit tests, and whether the top
                                  level can reach it has not been decided
-   ``cg_commit_target`` 8 of 11  ``block_after`` and its cross with the carrier
-                                 group, and the carrier group with a target
-                                 one block before the dump block: no test of
-                                 6.3 set such a target. ``commit_edges`` hits
-                                 all three
-   ``cg_commit_groups`` 9 of 11  BAND alone and all five groups in one commit:
-                                 no test of 6.3 committed such a mask.
-                                 ``commit_edges`` hits both
+                                 (see below)
+   ``cg_commit_target`` 11 of 11
+   ``cg_commit_groups`` 11 of 11
    ``cg_epoch``         8 of 8
    ``cg_epoch_arm``     62 of 62
    ``cg_track_dump``    8 of 8
    ``cg_data_dump``     8 of 8
-   ``cg_dump_kind``     32 of 35 a secondary-code boundary on samples 0, 5 and
-                                 6: the wraps of ``secondary_short`` come
-                                 every two or three code periods of 558.7
-                                 samples, which repeat a few positions only.
-                                 ``secondary_offsets`` hits the boundary on
-                                 all eight samples
+   ``cg_dump_kind``     35 of 35
    ``cg_dump_period``   3 of 3
    ``cg_meas``          8 of 8
-   ``cg_meas_cross``    28 of 35 a record block on the first block of a visit
-                                 at samples 0, 1, 2 and 7, and a code part
-                                 from an earlier visit at samples 0, 2 and 5:
-                                 no test of 6.3 placed a measurement there.
-                                 ``meas_boundary_near`` hits the first at
-                                 samples 1, 2 and 7, and
-                                 ``meas_boundary_far`` the second at samples
-                                 0, 2 and 5. The first at sample 0 cannot be
-                                 reached, because the prompt delay is at least
-                                 one sample in both builds, so m - d_P of an
-                                 index on sample 0 lies in an earlier visit
-                                 and the bin of a code part from an earlier
-                                 visit counts it
+   ``cg_meas_cross``    34 of 35 a record block on the first block of a visit
+                                 at sample 0: cannot be reached, because the
+                                 prompt delay is at least one sample in both
+                                 builds, so m - d_P of an index on sample 0
+                                 lies in an earlier visit and the bin of a
+                                 code part from an earlier visit counts it
    ``cg_loop``          15 of 15
    ``cg_loop_mode``     2 of 2
    ``cg_sat_read``      3 of 3
@@ -1594,6 +1942,18 @@ run.
    ``cg_acq_event``     2 of 2
    ``cg_acq_peak``      8 of 8
    ==================== ======== ==============================================
+
+A forward needs the next decision for a channel while the write-back of its
+last visit is still in the buffer. By reading the source, the earliest such
+decision is accepted five cycles after the visit ends in the large build and
+four in the small build (the comparison tree, then the candidate register),
+while the write-back of an empty buffer lands two or three cycles after the
+visit ends. A forward therefore needs older write-backs, a commit merge or a
+visit decision in the cycles before it, with the channel still above its
+threshold after its own visit. Three runs made to look for it on the large
+coverage build, ``shadow_commit``, ``commit_edges`` and ``loop_shadow`` on 64
+channels (``+replicate=8``), passed and hit the bin in none of their 23,851
+visits. No proof was run.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
@@ -1609,7 +1969,7 @@ also the subject of a directed top-level test (``corner_epoch_first``,
 ``corner_epoch_last``, ``corner_stretch``, ``shadow_commit``, ``loop_shadow``,
 ``meas_visit``, ``secondary_short``, ``acq_l5_only``, ``loop_stopping``,
 ``commit_edges``, ``secondary_offsets``, ``meas_boundary_near``,
-``meas_boundary_far``, ``overflow``). Some bins record a narrower event than
+``meas_boundary_far``, ``overflow``, ``run_window``). Some bins record a narrower event than
 the words of the plan, as follows.
 
 * The epoch of an arm is worked out from the leading epochs of the code NCO

@@ -26,7 +26,8 @@ The modules are listed in the table below.
 | `acq.py` | acquisition search, peak rule and START checks |
 | `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
-| `detune.py` | a copy of a lock case with scaled loop gains and the design's `lock.txt` |
+| `detune.py` | a copy of a lock case with scaled loop gains and the design's `lock.txt` and `transient.txt` |
+| `transient.py` | expected prompt angles over a window of a pull-in and the check of a run's records against them |
 
 ## 2. Operation
 
@@ -81,6 +82,9 @@ The commands are listed in the table below.
 | `WITHIN` | n | fail unless at most n core cycles have passed since the last `MARK` |
 | `WAIT_HEAD` | block timeout | read `HEAD_L1` back to back until it reads `block` (decimal), fail unless the read before read `block` - 1 |
 | `ENABLE_RETRY` | channel attempts | write ENABLE to the channel until it gets OKAY, fail if a refusal changes `STATUS` or if all attempts are refused |
+| `PICK` | name addr mask data ... | read, expect OKAY and `(rdata & mask)` equal to one of the listed values, and note the index of the first that matches as the outcome `name` |
+| `ON` | name index command ... | run the command only if the outcome `name` is `index`; a `PICK` under an `ON` that is not run gives its outcome none |
+| `KEEP` | channel stream blk written | tell the scoreboard whether the `OPTIONAL` record of that channel, stream (`T` or `D`) and block (hex) was written (1) or not (0) |
 | `END` | | end of the script, compare the collected records with `expect.txt` |
 
 A generated script checks `ID` and the `CTRL` format checks, loads the code RAM, writes all six rows of every channel, enables it and reads `STATUS`, writes any shadow commit with its target block, and then plays the file. The end of the run is written out in full. The script polls `HEAD_L1` for the block count, sets `THRESHOLD` to 1, polls each channel's `blk_pos` until it reaches the head, disables every channel and waits for INACTIVE. Then it reads the final dynamic row (every field except the code buffers, and the LFSR fields only for LFSR codes), the rate row, the loop coefficients and the last visible tracking and data records, and checks that no error was flagged.
@@ -98,6 +102,8 @@ Each line of `expect.txt` is one record, sorted by channel, stream and sequence 
 | offset | 1 hex digit, sample offset of the epoch in that block |
 | arms | decimal, 5 (VE, E, P, L, VL) or 3 (E, P, L) for `T`, 1 (DP) for `D` |
 | values | I then Q per arm, 8 hex digits each, as the record registers return them (24 bits sign extended) |
+
+A line that starts with `OPTIONAL` holds a record that the specification allows to be missing. The script settles it with `KEEP`, and a record still unsettled at the end fails the run.
 
 ## 4. Codes
 
@@ -188,7 +194,9 @@ A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads
 
 The acceptance cases and the cases with `lock_check` set also write `lock.txt`, with one line per hardware-loop channel (every copy for the acceptance cases): `L`, channel, final block, true carrier frequency word, lock point of the carrier phase in cycles, its period (0.5 for the Costas PLL, 1 for the four-quadrant PLL), true code phase of the leading NCO in chips, code length, the bounds on the frequency (Hz), phase (cycles) and code (chips) errors, and the expected carrier phase error (cycles). The phase bound applies to the phase error less the expected error. The truth comes from the signal generator and the bounds from the loop gains, C/N0 and dump length, as the test plan states. The expected error is zero, except in the cases with `phase_replay` set (`accept_short` and `loop_pull_in_20ms`), where it is the final error of the channel's loop assist fed with the noise-free prompt of every dump, and the phase bound covers the thermal noise that reaches the final phase through that loop and a wrap of the discriminator near its edge. `case.json` holds the bounds, their parts and the model's own errors.
 
-To show that the lock check fails on a loop that does not follow its design, `detune.py` writes a copy of such a case whose channels run with scaled gains. Its records and rows follow the scaled gains, so only the lock check can fail, and `lock.txt` is that of the case as designed.
+`loop_pull_in_300ms` also writes `transient.txt`: a line `B` with the channel, the discriminator's period and the bound in cycles, and a line `W` per dump from 100 to 200 ms with the channel, the dump's sequence number and its expected prompt angle in cycles, taken from the same replay with noise-free prompts (test plan, section 5.3). `python3 -m wbmodel.transient CASE_DIR RECORDS` fails when the mean of the measured prompt angles less the expected ones exceeds the bound, and on a missing record or an unparsed line.
+
+To show that the lock check fails on a loop that does not follow its design, `detune.py` writes a copy of such a case whose channels run with scaled gains. Its records and rows follow the scaled gains, so only the lock check can fail, and `lock.txt` and `transient.txt` are those of the case as designed.
 
 ```
 PYTHONPATH=dv/model python3 -m wbmodel.detune CASE --scale GAIN=FACTOR --out DIR
