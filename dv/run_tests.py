@@ -105,6 +105,8 @@ def run(target, timeout, jobs):
     if cpu is None:
         os.killpg(proc.pid, signal.SIGKILL)
         _, status, usage = os.wait4(proc.pid, 0)
+        # reaped here, so Popen must not wait for the number again
+        proc.returncode = os.waitstatus_to_exitcode(status)
         cpu = usage.ru_utime + usage.ru_stime
         code = -1
     reader.join()

@@ -163,6 +163,7 @@ def main():
     # which names files outside a copied tree, so it always runs here.
     verilate = subprocess.run([program, "--no-skip-identical"] + args)
     if verilate.returncode != 0:
+        print(f"vbuild: build of {mdir} failed", flush=True)
         return verilate.returncode
     kept = keep_times(mdir, before)
     print(f"vbuild: {kept} of {len(snapshot(mdir))} generated files unchanged")
@@ -180,6 +181,7 @@ def main():
 
     build = subprocess.run(base)
     if build.returncode != 0:
+        print(f"vbuild: build of {mdir} failed", flush=True)
         return build.returncode
 
     if cached and not cached.is_dir() and all((mdir / n).exists() for n in objects):

@@ -114,6 +114,8 @@ def find_line(row, lines):
     return same[rank] if old_count == len(same) else None
 
 
+BUILD_FAILED = re.compile(r"^vbuild: build of \S+ failed$", re.M)
+
 # processor seconds of every make run, by mutant or test, over every thread
 USAGE = {}
 USAGE_LOCK = threading.Lock()
@@ -134,6 +136,8 @@ def run_make(command, cwd, env, timeout, account=None):
     if not pid:
         os.killpg(proc.pid, signal.SIGKILL)
         _, status, usage = os.wait4(proc.pid, 0)
+    # The process is reaped here, so Popen must not wait for its number again.
+    proc.returncode = os.waitstatus_to_exitcode(status)
     reader.join()
     if account:
         with USAGE_LOCK:
@@ -198,8 +202,9 @@ def mutate_and_test(row, dest, timeout):
             return row["id"], "time-out", log[-2000:]
         if "No rule to make target" in log:
             return row["id"], "no test", log[-2000:]
-        # a compile error names a line and a column, a failing simulation does not
-        if re.search(r"%Error(-\w+)?: \S+:\d+:\d+:", log):
+        # A compile error names a line and a column, which a failing simulation
+        # does not. A C++ compile error is caught by the line of dv/vbuild.py.
+        if re.search(r"%Error(-\w+)?: \S+:\d+:\d+:", log) or BUILD_FAILED.search(log):
             return row["id"], "no build", log[-2000:]
         # some testbenches report a failing case only by its FAIL line
         if code != 0 or unlisted_failures(row["test"], log):

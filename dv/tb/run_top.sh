@@ -95,6 +95,8 @@ make_case() {
   mkdir -p "$cases/$b"
   if ! PYTHONPATH=dv/model timeout 300 python3 -m wbmodel.gen "$c" --build "$b" \
       --out "$cases/$b" > "$cases/$b/$c.log" 2>&1; then
+    # A case that the model left half written must not run.
+    rm -rf "${cases:?}/$b/$c"
     echo "model case $b/$c failed, see $cases/$b/$c.log" >&2
   fi
 }
