@@ -2001,11 +2001,11 @@ fault in a copy of the RTL and names the unit test that must fail on it.
 ``dv/mutants/run_mutants.py`` applies the row to a copy of the repository and
 runs the test there. ``make mutants`` runs every row, and ``make mutants-ci``
 runs the rows of the units in ``dv/mutants/ci_units.txt``. A row is killed
-when its test fails on the copy, and a wall-clock time-out or a copy that does
-not build is not a kill. A row that survives must either be proved
-equivalent with eqy or be waived with its reason in
-``dv/mutants/waivers.txt``. At most two rows may be waived. The results are
-given in the table below.
+when its test fails on the copy. A wall-clock time-out or a copy that does not
+build is not a kill, and it fails the run unless the row is waived. A row that
+survives must either be proved equivalent with eqy or be waived with its
+reason in ``dv/mutants/waivers.txt``. At most two rows may be waived. The
+results are given in the table below.
 
 .. table:: Mutant results
 

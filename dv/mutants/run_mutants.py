@@ -6,10 +6,11 @@
 
 Each mutant is applied to a copy of the repository under build/mutants and
 the row's test target runs there. A failing test kills the mutant. A mutant
-whose copy does not elaborate in slang is reported as not building, and a
-wall-clock time-out is not a kill. With --ci only the units listed in
+whose copy does not elaborate in slang, or whose test does not compile, is
+reported as not building, and a wall-clock time-out is not a kill. With --ci only the units listed in
 dv/mutants/ci_units.txt run, a row that dv/mutants/waivers.txt lists is not
-run again, and the run fails on any other survivor or time-out.
+run again, and the run fails on any other survivor, time-out or row that
+does not build.
 
 A row with an eqy configuration in dv/mutants/eqy is proved equivalent by
 dv/mutants/prove_equivalent.py instead of being run against its test. With
@@ -298,7 +299,7 @@ def main():
             note = f" ({waivers[row['id']]})"
         elif verdict == "equivalent":
             note = f" (eqy, sequential: make mutant_eqy_{row['id']})"
-        elif verdict in ("survived", "time-out", "line gone", "no test", "unproved"):
+        elif verdict in ("survived", "time-out", "line gone", "no test", "no build", "unproved"):
             if row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             else:

@@ -176,7 +176,7 @@ rather than the RTL says so.
 | Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit d76dd7f with the channel register runs of be326b7 and ten CTRL runs of ec43587 (outside CI, 71 minutes); not repeated after the capture enable and overflow report changes |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 399 of 400 runs passed (seeds 1000 to 1199 on each build); seed 1114 of the small build fails the scheduler environment assertion `a_env_one_waiting` (known issue 7) with every model check passed | all pass | `make probe`, commit ba930a9, before the capture enable and overflow report changes (outside CI, 67 minutes at a load average of 26 to 43) |
 | Mutants, 62 rows of deliberate test bugs | 59 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
-| CI on 2 cores | passed in 67.5 minutes on a clean clone of ae852cd with an empty HOME: lint 1.8, elab 1.5, test 46.3 and mutants 17.9, pinned to two cores of a machine at a load average of 12 to 17 on eight cores (a layout and three other jobs); not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI on 2 cores | passed in 51.9 minutes on a clean clone of 8222735 with an empty HOME: lint 0.9, elab 0.5, test 41.7 and mutants 8.8, pinned to two cores that a synthesis run also used, on a machine at a load average of 8 to 25 on eight cores during the tests and 49 to 67 during the mutants; `make test` used 48.5 minutes of processor time, of which `test_top` took 21.9 in 36.2 minutes of wall time; not measured on an idle machine | within 60 minutes | `taskset -c 2,3 bash .ci/run` |
 
 ## Known issues
 
@@ -270,7 +270,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 18. `make synth` fails on negative slack only. Its 250 ps margin before
     placement is read from the list of endpoints under 250 ps that it
     prints.
-19. The last `.ci/run` took 67.5 minutes on two cores of a loaded machine,
-    above the 60-minute aim, and it was not repeated on an idle machine. The
-    proofs, the two eqy proofs and the new top-level cases added about 15
-    minutes of processor time since the run of 43.5 minutes.
+19. The last `.ci/run` took 51.9 minutes on two cores of a loaded machine,
+    within the 60-minute aim with 8 minutes to spare, and it was not
+    repeated on an idle machine. `test_top` alone takes 36 minutes of wall
+    time there, so each further top-level case of about a minute of
+    processor time adds to the total directly.
