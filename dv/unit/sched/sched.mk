@@ -6,15 +6,16 @@ SCHED_SEEDS := 1 2 3
 # channel counts of the large build, then the small build at 16 channels; 12
 # channels pads the selection tree
 SCHED_RUNS  := 4 12 64 16small
-SCHED_OPT   := -O1
+
+# The optimizer pays for its compile time only in the runs of 64 channels,
+# which are six times slower without it. The other runs take a few seconds.
+SCHED_OPT    = $(if $(filter 64,$*),-O1,-O0)
 
 # one size and one seed for a first pass over a mutant; 12 channels also
-# exercises the padded selection tree. That run is short, so its build skips
-# the optimizer.
+# exercises the padded selection tree
 ifdef UNIT_QUICK
 SCHED_SEEDS := 1
 SCHED_RUNS  := 12
-SCHED_OPT   := -O0
 endif
 SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_visit_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_meas_if.sv rtl/if/wb_reg_if.sv \
@@ -28,8 +29,7 @@ SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv 
                dv/unit/sched/tb_sched.sv
 
 # The banks are built from the macro models, whose read data is unknown in
-# every cycle without a read, so a stale read shows up as X. The runs of
-# make test are long enough for -O1 to pay for its compile time.
+# every cycle without a read, so a stale read shows up as X.
 SCHED_VFLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                 --x-assign unique --x-initial unique +define+WB_RAM_MACROS --top-module tb_sched
 
@@ -59,8 +59,20 @@ $(SCHED_BUILD)/%/Vtb_sched: $(SCHED_SRCS) dv/unit/sched/sched.mk
 	  >$(SCHED_BUILD)/$*/build.log 2>&1 \
 	  || { cat $(SCHED_BUILD)/$*/build.log; echo "FAIL unit_sched_build_$*"; exit 1; }
 
-unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched) \
-            $(foreach n,$(CHAN_REGS_RUNS),$(SCHED_BUILD)/chan_regs_$(n)/Vtb_chan_regs)
+SCHED_BINS     := $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched)
+CHAN_REGS_BINS := $(foreach n,$(CHAN_REGS_RUNS),$(SCHED_BUILD)/chan_regs_$(n)/Vtb_chan_regs)
+
+# A first pass builds the scheduler only after the channel registers have
+# passed, so a mutant that they catch does not wait for the larger build.
+ifdef UNIT_QUICK
+SCHED_PREREQS  := $(CHAN_REGS_BINS)
+SCHED_LATE     = [ $$status -eq 0 ] || exit 1; $(MAKE) --no-print-directory $(SCHED_BINS) || exit 1;
+else
+SCHED_PREREQS  := $(SCHED_BINS) $(CHAN_REGS_BINS)
+SCHED_LATE     =
+endif
+
+unit_sched: $(SCHED_PREREQS)
 	@status=0; for n in $(CHAN_REGS_RUNS); do \
 	  log=$(SCHED_BUILD)/chan_regs_$$n/seed1.log; echo "== tb_chan_regs $$n"; \
 	  $(SCHED_BUILD)/chan_regs_$$n/Vtb_chan_regs +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
@@ -75,6 +87,7 @@ unit_sched: $(foreach n,$(SCHED_RUNS),$(SCHED_BUILD)/$(n)/Vtb_sched) \
 	    echo "PASS chan_regs_target_far_edge/$$n"; \
 	  else status=1; echo "FAIL chan_regs_target_far_edge/$$n"; fi; \
 	done; \
+	$(SCHED_LATE) \
 	for n in $(SCHED_RUNS); do for seed in $(SCHED_SEEDS); do \
 	  echo "== tb_sched $$n channels seed $$seed"; \
 	  $(SCHED_BUILD)/$$n/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
