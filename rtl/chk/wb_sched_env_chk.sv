@@ -184,16 +184,14 @@ module wb_sched_env_chk
   logic [     ORDER_W-1:0] issuing_q;
   logic [     ORDER_W-1:0] issue_step;
   logic                    start_take;
-  logic                    first_blk;
-  logic                    empty_end;
 
   // open visits that have issued no block yet
-  logic [      OPEN_W-1:0] waiting_q;
+  logic [NUM_CHANNELS-1:0] waiting_q;
+  logic [NUM_CHANNELS-1:0] may_issue;
 
   assign start_take = start_valid && start_ready;
   assign issue_step = order_q[blk_ch[IDX_W-1:0]] - issuing_q;
-  assign first_blk  = blk_valid && (issued_q[blk_ch[IDX_W-1:0]] == '0);
-  assign empty_end  = end_valid && (issued_q[end_ch[IDX_W-1:0]] == '0);
+  assign may_issue  = waiting_q & ~stop_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,29 +202,34 @@ module wb_sched_env_chk
       waiting_q <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) issued_q[c] <= '0;
     end else begin
-      waiting_q <= waiting_q + OPEN_W'(start_take) - OPEN_W'(first_blk) - OPEN_W'(empty_end);
       if (blk_valid) begin
+        waiting_q[blk_ch[IDX_W-1:0]]  <= 1'b0;
         issued_q[blk_ch[IDX_W-1:0]]   <= issued_q[blk_ch[IDX_W-1:0]] + 1'b1;
         last_blk_q[blk_ch[IDX_W-1:0]] <= blk_idx;
         issuing_q                     <= order_q[blk_ch[IDX_W-1:0]];
       end
       if (end_valid) begin
-        open_q[end_ch[IDX_W-1:0]] <= 1'b0;
-        ends_q                    <= ends_q + 1'b1;
+        waiting_q[end_ch[IDX_W-1:0]] <= 1'b0;
+        open_q[end_ch[IDX_W-1:0]]    <= 1'b0;
+        ends_q                       <= ends_q + 1'b1;
       end
       if (start_take) begin
-        open_q[start_ch[IDX_W-1:0]]   <= 1'b1;
-        grant_q[start_ch[IDX_W-1:0]]  <= start_nblk;
-        issued_q[start_ch[IDX_W-1:0]] <= '0;
-        order_q[start_ch[IDX_W-1:0]]  <= starts_q;
-        starts_q                      <= starts_q + 1'b1;
+        waiting_q[start_ch[IDX_W-1:0]] <= 1'b1;
+        open_q[start_ch[IDX_W-1:0]]    <= 1'b1;
+        grant_q[start_ch[IDX_W-1:0]]   <= start_nblk;
+        issued_q[start_ch[IDX_W-1:0]]  <= '0;
+        order_q[start_ch[IDX_W-1:0]]   <= starts_q;
+        starts_q                       <= starts_q + 1'b1;
       end
     end
   end
 
-  // a start finds at most one earlier visit that has not issued a block
+  // A start finds at most one earlier visit that has issued no block and may
+  // still issue one. A visit of a stopping channel is not counted, because the
+  // engine ends it without a block and its end report can come after the next
+  // visit has been loaded and the setup slot filled again.
   a_env_one_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> waiting_q <= OPEN_W'(1));
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> $countones(may_issue) <= 1);
 
   // a block belongs to the visit of the last block or to a later one
   a_env_issue_order :

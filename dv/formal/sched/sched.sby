@@ -25,11 +25,13 @@ retire_prove: smtbmc bitwuzla
 reach_cover: smtbmc yices
 
 [script]
-blocks_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS --top wb_sched_formal -f files.f
-bound_prove: read_slang -U SYNTHESIS -D PROVE_BOUND -D PROMPT_END --top wb_sched_formal -f files.f
-bound_late_prove: read_slang -U SYNTHESIS -D PROVE_BOUND -D PROVE_BLOCKS -D ASSUME_BLOCKS --top wb_sched_formal -f files.f
-retire_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS -D PROVE_RETIRE --top wb_sched_formal -f files.f
-reach_cover: read_slang -U SYNTHESIS -D COVER_SCHED --top wb_sched_formal -f files.f
+# The write-back buffer of the builds, so that a start can meet three owed
+# visits. The shadow proof keeps the harness default of two entries.
+blocks_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BLOCKS --top wb_sched_formal -f files.f
+bound_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROMPT_END --top wb_sched_formal -f files.f
+bound_late_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROVE_BLOCKS -D ASSUME_BLOCKS --top wb_sched_formal -f files.f
+retire_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BLOCKS -D PROVE_RETIRE --top wb_sched_formal -f files.f
+reach_cover: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D COVER_SCHED --top wb_sched_formal -f files.f
 prep -top wb_sched_formal
 memory_map
 opt_clean

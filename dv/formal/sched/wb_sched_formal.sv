@@ -699,6 +699,8 @@ module wb_sched_formal
       cover (land_valid && land_dump);
       cover (u_status.overrun_event);
       cover (wait_q[0] == 4'(SELECT_BOUND - 1));
+      cover (start_take && busy_q && (cur_pos_q == first_q) && end_q && end_stop_q
+             && (end_nblk_q == '0));
     end
   end
 `endif
