@@ -188,10 +188,12 @@ module wb_sched_env_chk
   // open visits that have issued no block yet
   logic [NUM_CHANNELS-1:0] waiting_q;
   logic [NUM_CHANNELS-1:0] may_issue;
+  logic                    waiting_ok;
 
   assign start_take = start_valid && start_ready;
   assign issue_step = order_q[blk_ch[IDX_W-1:0]] - issuing_q;
   assign may_issue  = waiting_q & ~stop_mask;
+  assign waiting_ok = ($countones(may_issue) <= 1) && ($countones(waiting_q) <= 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -225,11 +227,12 @@ module wb_sched_env_chk
   end
 
   // A start finds at most one earlier visit that has issued no block and may
-  // still issue one. A visit of a stopping channel is not counted, because the
-  // engine ends it without a block and its end report can come after the next
-  // visit has been loaded and the setup slot filled again.
+  // still issue one, and at most two without a block in all. The second one
+  // belongs to a stopping channel, because the engine ends such a visit
+  // without a block and its end report can come after the next visit has
+  // been loaded and the setup slot filled again.
   a_env_one_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> $countones(may_issue) <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |-> waiting_ok);
 
   // a block belongs to the visit of the last block or to a later one
   a_env_issue_order :

@@ -1,3 +1,6 @@
+# =============================================================================
+# sched.sby : scheduler block order, visit bound, retire and reach
+# =============================================================================
 [tasks]
 blocks_prove
 bound_prove
@@ -25,8 +28,9 @@ retire_prove: smtbmc bitwuzla
 reach_cover: smtbmc yices
 
 [script]
-# The write-back buffer of the builds, so that a start can meet three owed
-# visits. The shadow proof keeps the harness default of two entries.
+# The builds' write-back buffer of four entries, so that a start can meet a
+# held end report and a loaded visit. The shadow proof keeps the harness
+# default of two entries.
 blocks_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BLOCKS --top wb_sched_formal -f files.f
 bound_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROMPT_END --top wb_sched_formal -f files.f
 bound_late_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROVE_BLOCKS -D ASSUME_BLOCKS --top wb_sched_formal -f files.f
