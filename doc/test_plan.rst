@@ -235,9 +235,10 @@ bit. Each also reads every field of the final loop row.
                                           inside the start-up handshake, refused;
                                           RUN again once ``CAPTURE_READY`` is set,
                                           every record against the model
-   probe_1114_small                 small the probe, seed 1114, whose DISABLE in    fail
-                                          the visit of a dump trips
-                                          ``a_env_one_waiting`` (section 2.1)
+   probe_1114_small                 small the probe, seed 1114, whose DISABLE in    pass
+                                          the visit of a dump empties a visit
+                                          taken ahead, so that a start meets two
+                                          visits without a block (section 2.1)
    secondary_short                  large secondary codes of two and three chips    pass
    acq_l5_only                      large a search with L5 captured alone at the    pass
                                           shortest coherent length, refused
@@ -392,10 +393,10 @@ which compared the target with the present head, stops on that assertion in
 this case.
 
 The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
-write-back buffer of two rows, a halt lag of 12 blocks and visits of up to 4
-blocks. Each prints its own ``PASS`` or ``FAIL`` line, which
-``dv/run_tests.py`` counts, and an undecided proof, a solver error or a
-time-out is a failure. The proofs are listed in the table below.
+write-back buffer of four rows (two in the shadow proof), a halt lag of 12
+blocks and visits of up to 4 blocks. Each prints its own ``PASS`` or
+``FAIL`` line, which ``dv/run_tests.py`` counts, and an undecided proof, a
+solver error or a time-out is a failure. The proofs are listed in the table below.
 
 .. table:: Proofs
 
@@ -405,17 +406,16 @@ time-out is a failure. The proofs are listed in the table below.
    formal_epoch_split_prove_smt  smtbmc yices    1,          72 s   pre-epoch and post-epoch partial
                                                  unbounded          sums add up to the whole block
    formal_epoch_split_prove_pdr  abc pdr         unbounded   79 s   the same
-   formal_sched_blocks_prove     smtbmc bitwuzla 6,          21 s   every block of a channel once and
+   formal_sched_blocks_prove     smtbmc bitwuzla 6,          18 s   every block of a channel once and
                                                  unbounded          in order, from its start block
-   formal_sched_bound_prove      abc pdr         unbounded   452 s  the oldest eligible channel is
+   formal_sched_bound_prove      abc pdr         unbounded   268 s  the oldest eligible channel is
                                                                     selected within L + 2 ready cycles
-   formal_sched_bound_late_prove abc pdr         unbounded   63 s   the same with late visit end
+   formal_sched_bound_late_prove abc pdr         unbounded   81 s   the same with late visit end
                                                                     reports, assuming the facts of
                                                                     ``blocks_prove``
-   formal_sched_retire_prove     smtbmc yices    6           5 s    an INACTIVE channel holds no stop
-                                                                    request and no commit (fails, see
-                                                                    below)
-   formal_sched_reach_cover      smtbmc yices    24, cover   9 s    the proof conditions are reachable
+   formal_sched_retire_prove     smtbmc bitwuzla 6,          15 s   an INACTIVE channel holds no stop
+                                                 unbounded          request and no commit
+   formal_sched_reach_cover      smtbmc yices    24, cover   7 s    the proof conditions are reachable
    formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
                                                  unbounded          dump
    formal_shadow_shadow_cover    smtbmc yices    40, cover   10 s   the apply cases are reachable
@@ -425,17 +425,14 @@ time-out is a failure. The proofs are listed in the table below.
    formal_chan_regs_margin_cover smtbmc yices    30, cover   42 s   both margins are reachable
    ============================= =============== =========== ====== ==================================
 
-The times are the solver process times that SymbiYosys reported in one run of
-``taskset -c 0,1 make formal`` on a shared machine (load average about 24).
-That run took 730 s of processor time and 754 s of wall time. The proofs
-added with the shadow proof (shadow, retire and channel register tasks) took
-91 s of it. ``formal_sched_bound_prove`` varies most: it took 225 s in an
-earlier run, and the proofs before these additions took 430 s of processor
-time in a run at a load average of about 4. The time of
-``formal_sched_bound_late_prove`` comes from a later run of ``make
-formal_sched`` on the same shared machine, in which
-``formal_sched_bound_prove`` took 764 s and the whole target 15 minutes of
-wall time.
+The times are the solver process times that SymbiYosys reported. The
+``formal_sched`` rows come from one run of ``taskset -c 0 make
+formal_sched`` with the four-entry write-back buffer, which took 883 s of
+wall time on a shared machine (load average about 18). The other rows
+come from an earlier run of ``taskset -c 0,1 make formal`` on a shared
+machine (load average about 24), which took 730 s of processor time and
+754 s of wall time. ``formal_sched_bound_prove`` varies most: with two
+entries it took 225 s, 452 s and 764 s in three earlier runs.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
@@ -669,7 +666,7 @@ DISABLE in the visit of a dump was added. That step now ends all four
 plans. In their last runs the dump was delivered in ``probe_7``,
 ``probe_1188`` (rows from before the loop update) and ``probe_1048_small``
 (rows from after it), and not in ``probe_11_small``. The row
-``probe_1114_small`` holds the seed that fails (see below).
+``probe_1114_small`` holds the seed that failed in that run (see below).
 
 ``make probe`` (outside CI) runs ``SEEDS`` seeds (200 unless given) from
 ``FIRST_SEED`` (1000 unless given) on both builds (``PROBE_BUILDS`` to
@@ -706,22 +703,29 @@ leaves the deal of two runners as it was.
    1150 to 1199 small 50   50     0
    ============ ===== ==== ====== ======
 
-Seed 1114 of the small build fails on ``a_env_one_waiting`` of the scheduler
+Seed 1114 of the small build failed on ``a_env_one_waiting`` of the scheduler
 environment checker, 24 cycles after its DISABLE in the visit of a dump, and
-every check of the script and the scoreboard passes. ``THRESHOLD`` is 58.
+every check of the script and the scoreboard passed. ``THRESHOLD`` is 58.
 Channel 10 was disabled 104 core cycles after ``STATUS`` read INFLIGHT, while
 its next visit (from block 6982, one block after the dump) had been taken
 ahead of the 58-block visit of channel 4 and had issued no block. The stop
 mask of channel 10 was set, and when channel 4 issued its last block the
 engine took the visit of channel 11 as well, so two open visits had issued
-no block. The start of channel 5 then met both, where the scheduler proofs
-assume at most one (section 2.2). Channel 10's visit ended without a block
-after channel 11 had issued its first. The row ``probe_1114_small`` runs the
-seed in ``make test`` and is listed in ``dv/known_issues.txt``.
+no block. The start of channel 5 then met both, where the assertion allowed
+at most one. Channel 10's visit ended without a block after channel 11 had
+issued its first. This is the stop of section 5.4 of the interface
+specification, and the harness engine reaches the same state with the
+write-back buffer of the builds, so the assertion was corrected and the
+scheduler proofs were moved to that buffer (section 2.2). The row
+``probe_1114_small`` runs the seed in ``make test`` and passes. With the
+corrected assertion, ``make probe PROBE_BUILDS=small`` on commit a59ab39
+passed all 200 runs of seeds 1000 to 1199 in 601 s of wall time on two
+cores of a shared machine. The large build was not run again.
 
-The plans of that run drew the steps and lives counted below. The steps
-before the DISABLE in the visit of a dump are those of the run before it was
-added, and the loop updates grew because the files run on past that step.
+The plans of the run on commit ba930a9 drew the steps and lives counted
+below. The steps before the DISABLE in the visit of a dump are those of the
+run before it was added, and the loop updates grew because the files run on
+past that step.
 
 .. table:: Draws of the last make probe run
 
@@ -822,7 +826,9 @@ Every assumption of the scheduler and shadow harnesses
 (``dv/formal/sched/wb_sched_formal.sv``) is asserted on the real environment
 of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
 binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
-test of both builds runs it. Four assumptions were already asserted by
+test of both builds runs it. The one exception is the number of visit end
+reports held at once, which is one in the harness engine and is not
+asserted (see the limits below). Four assumptions were already asserted by
 ``wb_sched_chk`` and keep their assertions there. The table below gives each
 assumption with its assertion.
 
@@ -854,7 +860,9 @@ assumption with its assertion.
    the latest position
    the loop assist reports done only for a         ``a_done_owed`` (``wb_sched_chk``)
    channel whose dump landed
-   one context taken ahead of the issuing visit    ``a_env_one_waiting``
+   one context taken ahead of the issuing visit,   ``a_env_one_waiting``
+   besides one ended visit of a stopping channel
+   without a block
    visits issue one after another in start order   ``a_env_issue_order``
    visits end in start order                       ``a_env_end_order``
    a visit issues only granted blocks              ``a_env_block_granted``
@@ -867,7 +875,10 @@ assumption with its assertion.
 
 Three assumptions failed in the top-level tests when they were first
 asserted, and a fourth was found narrower than the design by a proof and a
-unit case. The harness was changed to the behaviour of the design.
+unit case. The harness was changed to the behaviour of the design. A fifth
+assertion, at a visit start, failed in the probe. It was narrower than the
+harness engine with the write-back buffer of the builds, which the proofs
+did not use until then.
 
 * A visit end was reported in the cycle after the last block. The engine
   reports it through its end pipeline, after the next visit has started
@@ -902,6 +913,22 @@ unit case. The harness was changed to the behaviour of the design.
   the head has passed a stored target by at most one block. The shadow
   cover task reaches an apply of such a commit.
 
+* A start found at most one open visit without a block. A visit taken ahead
+  for a channel that is then disabled is loaded by the engine, ends in its
+  first run cycle without a block and reports its end through the end
+  pipeline. The engine loads the next visit right after that stop and fills
+  the setup slot again before the end report, so in seed 1114 of the probe (section 2.1) a
+  start met two open visits without a block. The harness engine reaches the
+  same state, a held end report of a stopped visit without a block and a
+  loaded visit without a block, only with more than two write-back entries,
+  because every visit in flight owes one and a start there makes three. The
+  scheduler proofs now run with the four entries of the builds, and
+  ``reach_cover`` reaches that state. ``a_env_one_waiting`` asserts what the
+  harness engine allows at a start: at most two open visits without a
+  block, and at most one of them for a channel whose stop flag is clear. A
+  visit of a stopping channel issues no further block, so it counts only
+  against the first limit.
+
 The harness does not hold the channel from the check to the store, as the
 channel registers do. The shadow proof therefore does not show that no dump
 at or after the target lands before the commit is stored, which the hold and
@@ -930,8 +957,10 @@ in simulation.
    LAG_CAP                  24      508          ``a_env_lag_cap``
    start block ahead        8       2,048        ``AHEAD_MAX``, ``a_enable_start_limits``
    position bits            6       13           ``POS_BITS``
-   write-back buffer        2       4            ``WB_DEPTH``; one end report waits in
-                                                 the harness, two were seen in the builds
+   write-back buffer        4, 2    4            ``WB_DEPTH``, 2 in the shadow proof
+                                                 (see below); one end report waits in
+                                                 the harness, two were seen in the
+                                                 builds
    ``THRESHOLD``            1 to 3  1 to 64      ``a_env_threshold``
    TARGET_AHEAD             8       2^31 - 1     ``a_env_commit_target``
    TARGET_PAST              32      2^31         ``a_env_target_past``
@@ -943,6 +972,16 @@ compare 32-bit indices modulo 2^32. Its head may step in any cycle, which
 covers the design's head of at most one step in 16 cycles. Its core reset
 is asserted only in the first cycle, while the top-level tests also reset
 the core under traffic, where the checker restarts with the design.
+
+The shadow proof keeps the write-back buffer of two entries. In a run of
+its two tasks with ``-G WB_DEPTH=4`` outside any make target, the cover task
+reached every cover and the base case of ``shadow_prove`` passed to depth 6,
+but its induction step failed on the strengthening assertion that a
+buffered dump is its channel's youngest entry. Whether the failing
+state is reachable has not been examined, so the exactly-once apply is
+proven only with two entries. In the same way, ``reach_cover`` with two
+entries left the start behind a stopped visit without a block unreached at
+depth 24, which agrees with the reason given in section 2.2.
 
 2.3 Resets and meeting requests
 -------------------------------
