@@ -933,10 +933,10 @@ other fields of the row behave as in the large build.
 
 Reads of global registers complete with zero wait states. Writes whose value
 is checked, and every access routed to a unit, insert wait states. The bounds
-on the wait states are given in the table below. The table gives none for the
-acquisition registers of section 14.5. The top-level tests measure every
-bound of the table except those of ``COMMIT``, the ``STATUS`` read and
-``CMD`` DISABLE. An ERROR response adds its two cycles after the wait states.
+on the wait states are given in the table below. The top-level tests of
+``make test_top`` measure every bound of the table, the measurement accesses
+in the measurement tests and the others in the ``wait_states`` tests. An ERROR
+response adds its two cycles after the wait states.
 
 .. table:: Wait-state bounds
 
@@ -960,6 +960,8 @@ bound of the table except those of ``COMMIT``, the ``STATUS`` read and
    MEAS_CMD ARM               3
    MEAS_STATUS read           4
    MEAS_REC word read         8
+   acquisition register read  4
+   acquisition register write 5
    ========================== =========================================
 
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
@@ -971,6 +973,10 @@ writes the other half, so the wait is not repeated. A loop record read is
 granted within one cycle of its request. A measurement record read during the
 scan after an ARM waits at most six cycles for the record RAM (section 13.1),
 and the ARM itself takes a fixed number of cycles whatever the channel count.
+An acquisition register access, START and ABORT included, is answered in the
+fourth cycle of its request whatever the unit is doing. The START checks are
+made in these cycles and no access waits for a RAM, so a capture or a search
+does not lengthen it.
 
 12. Loop assist
 ===============

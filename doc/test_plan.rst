@@ -135,8 +135,14 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              it, survivors exact
    overrun_400         large the same at 400 MHz sampling, beyond the specified    pass
                              ratio
-   wait_states         large maximum wait states per access class under engine    pass
-                             load, against the bounds of the specification
+   wait_states         large maximum wait states of every access class of the      pass
+                             bounds table under engine load and a capture and
+                             search, against the bounds of the specification
+   wait_states_acq     large the same on ``acq_track``, with the search and the    pass
+                             commits of its script
+   wait_states_loop    large the same on ``loop_mix``, with loop updates of its    pass
+                             hardware-loop channels
+   wait_states_small   small the same on ``loop_pull_in`` in the small build       pass
    illegal             large every ERROR case of the register map, refused row,    pass
                              shadow, commit and enable writes, writes to
                              read-only registers, read back unchanged
@@ -165,6 +171,53 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              the write
    write_read_small    small the same in the small build                           pass
    =================== ===== ==================================================== ===========
+
+The wait-state tests play their case while the test makes every access of
+the bounds table in turn, with a random gap of up to 40 cycles between
+rounds. The channels of the case keep the engine busy. Unless the script
+runs a search, the test starts a capture and a 16-pass search of its own with
+the code of a channel of the case. The refused ENABLE and the DISABLE go to a
+spare inactive channel. The test's COMMIT is accepted. It writes the shadow
+row with a zero epoch adjustment and a target 32 blocks ahead of the head, so
+it reads and writes the shadow bank and leaves the records and final rows of
+the case unchanged. The acquisition write goes to ``ACQ_CYCLES``, which is
+read only, so that a search of the script is left alone. The run script
+reads the bound of each class from the table of section 11 of the interface
+specification, and a class that has no bound there or that no access reached
+fails the test. The table below gives the largest wait states of the last
+run of ``make test_top``.
+
+.. table:: Largest wait states of the wait-state tests
+
+   ========================== ===== =========== ========= ========== ===========
+   Access                     Bound wait_states ``_acq``  ``_loop``  ``_small``
+   ========================== ===== =========== ========= ========== ===========
+   global register read       0     0           0         0          0
+   global register write      2     2           2         2          2
+   ready register read        1     1           1         1          1
+   ready register write       2     2           2         2          2
+   record word read           3     2           2         2          2
+   row word read              8     6           6         6          6
+   row word write             14    9           9         9          9
+   code RAM word              5     5           5         3          3
+   CMD ENABLE                 57    44          44        43         43
+   COMMIT                     33    26          26        26         26
+   STATUS read                2     2           2         2          2
+   CMD DISABLE                3     3           3         3          3
+   acquisition register read  4     4           4         4          4
+   acquisition register write 5     5           5         5          5
+   ========================== ===== =========== ========= ========== ===========
+
+The ``STATUS`` read, DISABLE and every acquisition access take a fixed
+number of cycles, so they meet their bounds exactly. Row words, ENABLE and
+COMMIT stay below theirs, because the engine uses few of the bank cycles
+that it may take. A COMMIT makes four requests to the shadow bank, which the
+engine reads only to apply a commit at a dump, at most once in three
+cycles. Each request therefore waits one cycle at most, and a COMMIT at most
+30 wait states. The tests measured 26, the count with no wait at the bank,
+because no shadow apply met a COMMIT of the test. A pending loop update
+never delays a host access, because the bank arbiter serves the host before
+the loop assist.
 
 The loop tests below run model cases in which every record depends on the
 loop's rate words, so an exact record stream checks the loop assist bit for

@@ -48,11 +48,16 @@ bounds_for() {
       "row word write")        name=row_write ;;
       "code RAM word")         name=code_ram ;;
       "CMD ENABLE")            name=cmd_enable ;;
+      "COMMIT")                name=commit ;;
+      "STATUS read")           name=status_read ;;
+      "CMD DISABLE")           name=cmd_disable ;;
       "measurement register read")  name=meas_read ;;
       "measurement register write") name=meas_write ;;
       "MEAS_CMD ARM")          name=meas_arm ;;
       "MEAS_STATUS read")      name=meas_status ;;
       "MEAS_REC word read")    name=meas_record ;;
+      "acquisition register read")  name=acq_read ;;
+      "acquisition register write") name=acq_write ;;
       *) continue ;;
     esac
     value=${value//NUM_CHANNELS/$channels}

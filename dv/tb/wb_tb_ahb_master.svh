@@ -50,6 +50,9 @@ class wb_tb_ahb_master;
     if (a >= 18'h1_0000 && a < 18'h2_0000) begin
       if (page < PAGE_CMD) return write ? "row_write" : "row_read";
       if (page == PAGE_CMD && write && wdata == CMD_ENABLE) return "cmd_enable";
+      if (page == PAGE_CMD && write && wdata == CMD_DISABLE) return "cmd_disable";
+      if (page == PAGE_COMMIT && write) return "commit";
+      if (page == PAGE_STATUS && !write) return "status_read";
       if (page < PAGE_TRACK) return "chan_ctrl";
       return "record";
     end
@@ -60,6 +63,7 @@ class wb_tb_ahb_master;
       if (!write && a >= 18'(MEAS_BASE) + 18'(MEAS_REC)) return "meas_record";
       return write ? "meas_write" : "meas_read";
     end
+    if (a >= ACQ_BASE && a < 18'h3_8000) return write ? "acq_write" : "acq_read";
     return "other";
   endfunction
 

@@ -41,7 +41,7 @@ package wb_tb_pkg;
   // ---------------------------------------------------------------------------
   // Access classes of the wait-state bounds
   // ---------------------------------------------------------------------------
-  localparam int NUM_WAIT_CLASSES = 9;
+  localparam int NUM_WAIT_CLASSES = 14;
 
   function automatic string wait_class(int index);
     string names[NUM_WAIT_CLASSES] = '{
@@ -53,7 +53,12 @@ package wb_tb_pkg;
         "row_read",
         "row_write",
         "code_ram",
-        "cmd_enable"
+        "cmd_enable",
+        "commit",
+        "status_read",
+        "cmd_disable",
+        "acq_read",
+        "acq_write"
     };
     return names[index];
   endfunction

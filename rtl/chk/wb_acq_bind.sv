@@ -9,6 +9,8 @@ bind wb_acq wb_acq_chk u_acq_chk (
     .abort       (abort),
     .search_run  (search_run),
     .search_done (search_done),
+    .regs_req    (regs.req),
+    .regs_done   (regs.done),
     .code_req    (code.req),
     .code_we     (code.we),
     .code_addr   (code.addr),

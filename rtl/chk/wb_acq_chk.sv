@@ -12,6 +12,8 @@ module wb_acq_chk
     input logic                                                                     abort,
     input logic                                                                     search_run,
     input logic                                                                     search_done,
+    input logic                                                                     regs_req,
+    input logic                                                                     regs_done,
     input logic                                                                     code_req,
     input logic                                                                     code_we,
     input logic       [               12:0]                                         code_addr,
@@ -48,6 +50,24 @@ module wb_acq_chk
 );
 
   localparam int LAST = ACQ_CORRELATORS - 1;
+
+  // request to done, to which the AHB slave adds a write data cycle on writes
+  localparam int ACCESS_CYCLES = 4;
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+  logic [1:0] access_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !regs_req || regs_done) access_age_q <= '0;
+    else if (access_age_q != 2'd3) access_age_q <= access_age_q + 2'd1;
+  end
+
+  a_access_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_req |-> regs_done || (32'(access_age_q) < ACCESS_CYCLES - 1))
+  else $error("register access not done within %0d cycles", ACCESS_CYCLES);
 
   // ===========================================================================
   // Code RAM port
