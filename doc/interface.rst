@@ -943,8 +943,12 @@ other fields of the row behave as in the large build.
    after an ARM                   waits one cycle, at most once in eight cycles.
                                   A record the scan has not written is returned
                                   as the scan will write it (section 13.1)
-   host record read and a         the read returns the record as it was before
-   measurement record write       the write
+   host record read and a         when the scan, an engine record or a missed
+   measurement record write       record writes the row of a read in the cycle in
+                                  which the read would take the record RAM, the
+                                  read is made one cycle later and returns the
+                                  record after the write. A read is moved once at
+                                  most
    ============================== =================================================
 
 11. Timing
@@ -990,6 +994,10 @@ writes the other half, so the wait is not repeated. A loop record read is
 granted within one cycle of its request. A measurement record read during the
 scan after an ARM waits at most six cycles for the record RAM (section 13.1),
 and the ARM itself takes a fixed number of cycles whatever the channel count.
+A measurement record read whose row is written in the cycle in which it would
+read waits one cycle more (section 10), also at the end of that wait for the
+scan. Both waits fit the bound of the table, because the bus slave passes a
+new request to the unit two cycles after the previous read completes.
 
 12. Loop assist
 ===============
@@ -1261,13 +1269,15 @@ and no record can arrive before the head has passed ``MEAS_BLK``. Six blocks
 take more than 80 core cycles because ``adc_clk`` runs at no more than half
 the ``clk`` frequency, more than twice the length of the scan.
 
-A record read of a row that the scan has not yet written, or writes in the
-cycle of the read, returns what the scan leaves there: the START record of a
-channel that has one, and otherwise the stored record with VALID clear. A
-missed record of a channel that stopped after the ARM is not counted until
-it is written, so it is not returned early. A ``MEAS_STATUS`` read waits
-until the counts of the ARM are loaded, three cycles after it. Every access
-after the ARM therefore sees the state that section 13.3 describes.
+A record read of a row that the scan has not yet written returns what the
+scan leaves there: the START record of a channel that has one, and otherwise
+the stored record with VALID clear. A missed record of a channel that stopped
+after the ARM is not counted until it is written, so it is not returned
+early. A read of the row that the scan writes in the same cycle is made one
+cycle later (section 10), and the scan does not wait for it. A
+``MEAS_STATUS`` read waits until the counts of the ARM are loaded, three
+cycles after it. Every access after the ARM therefore sees the state that
+section 13.3 describes.
 
 13.2 Registers
 --------------

@@ -1081,7 +1081,8 @@ that check it.
    disable and a measurement latch              10      ``meas_race``, ``meas_visit_disable``
    host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
    host record read and a measurement record    10      ``unit_meas``
-   write                                                (``meas_read_meets_write``)
+   write                                                (``meas_read_meets_write``,
+                                                        ``meas_read_meets_scan``)
    START or a configuration write while busy    14.4    ``acq_gap``
    ============================================ ======= ======================================
 
@@ -1140,11 +1141,25 @@ of the interface specification. The cases are listed in the table below.
    ``meas_read_meets_write``           unit_meas  One read of a random word per channel after
                                                   each of two ARMs, meeting an engine record and
                                                   then a missed record of its row. A write in
-                                                  the cycle in which the read takes the RAM
-                                                  (half of the reads) must not be seen, a write
-                                                  in the request cycle must be seen, and one a
-                                                  cycle after the RAM read must not. Each
-                                                  meeting must also be seen on the RAM ports
+                                                  the cycle in which the read would take the RAM
+                                                  (half of the reads) moves the read and must be
+                                                  seen, as must a write in the request cycle,
+                                                  and one a cycle after the RAM read must not.
+                                                  Each meeting must be seen on the RAM ports,
+                                                  and no read may be made in the cycle of a
+                                                  write of its row
+   ``meas_read_meets_scan``            unit_meas  24 ARMs, each followed by reads until the scan
+                                                  ends, each read aimed at the row that the scan
+                                                  writes in the first cycle in which the read
+                                                  may take the RAM. Channels are active or start
+                                                  late, so the record is the same before and
+                                                  after the scan writes it. In about half of the
+                                                  rounds a read that meets the last scan write
+                                                  stops its channel in that cycle and must
+                                                  still return the record the scan wrote. Every
+                                                  read must complete within the wait-state bound
+                                                  of ``MEAS_REC``, and scan meetings and such
+                                                  stops must both occur
    =================================== ========== ==============================================
 
 In the last runs of ``make unit_host``, ``make unit_dump`` and
@@ -1155,7 +1170,10 @@ bits and 92 to 111 lag samples. ``ready_meet`` met 100 clears, ``record_meet``
 the latched half, and ``loop_meet`` 125 to 151 reads on the same half and 49 to
 75 on the other. ``meas_read_meets_write`` met 66 to 72 writes in the large
 build and 19 in the small build. Every word-0 read that met a record took the
-old record. In the last run of ``make unit_sched``
+old record. ``meas_read_meets_scan`` met 65 to 66 scan writes and 4 to 6 stops
+at the last one in the large build, where the longest read took 8 wait
+states, and 30 to 31 scan writes and 5 stops in the small build, where it
+took 6. In the last run of ``make unit_sched``
 ``sched_worst_lag_clear_meets_lag`` passed in all twelve runs and met 29 to
 374 new lags per run, fewer with more channels.
 
@@ -1247,14 +1265,12 @@ known.
     itself, and its closing edge is checked against its bound, not edge by
     edge. The sweep runs at ``halfclk=4`` and ``halfclk=9`` and does not add
     the extra synchronizer edge of silicon.
-12. A host record read that meets a measurement record write reads and
-    writes the same row of the record RAM in one cycle, and the outcome of
-    section 10 relies on the register file returning the row as it was
-    before the write. The behavioral RAM and macro models do return the old
-    row, so ``meas_read_meets_write`` passes, while the result unit treats
-    such a read of the same macro kind as undefined and asserts that it never
-    happens (``a_no_row_collision``). No test can show what the macro returns
-    in that cycle.
+12. A measurement record read moved by a row write is moved once at most
+    only because no engine record arrives in the cycle after the last scan
+    write, which follows from the timing argument of section 13.1 of the
+    interface specification. ``unit_meas`` never drives an engine record that
+    close to the scan, and the assertion ``a_read_moved_once`` of the
+    measurement checker checks the rule in every run that binds it.
 
 4. Measurement and acquisition tests
 ====================================

@@ -26,6 +26,12 @@ module wb_meas_chk
     input logic [1:0][CH_W-1:0] row,
     input logic [1:0]           rec_count,
 
+    // row reads and the host's turn at the read ports
+    input logic [1:0]           row_read,
+    input logic [1:0][CH_W-1:0] read_row,
+    input logic                 host_turn,
+    input logic                 host_read,
+
     // engine and scheduler
     input logic                    code_valid,
     input logic [        CH_W-1:0] code_ch,
@@ -96,6 +102,17 @@ module wb_meas_chk
                      && !recorded[row[h]])
     else $error("record of a channel that is not armed or already has one");
   end
+
+  // the macro leaves a read of the row written in the same cycle undefined
+  for (genvar h = 0; h < 2; h++) begin : g_row_collision
+    a_no_row_collision :
+    assert property (disable iff (!rst_n) row_write[h] && row_read[h] |-> read_row[h] != row[h])
+    else $error("record row read in the cycle it is written");
+  end
+
+  a_read_moved_once :
+  assert property (disable iff (!rst_n) host_turn && !host_read |=> host_read)
+  else $error("record read moved by a row write twice running");
 
   a_counted_record :
   assert property (disable iff (!rst_n) 32'(rec_count) <= 32'($countones(row_write & row_valid)))

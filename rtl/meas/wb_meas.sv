@@ -306,10 +306,13 @@ module wb_meas
   logic [NUM_CHANNELS-1:0] sel_taken;
   logic                    sel_valid_q;
   logic [       ROW_W-1:0] sel_row_q;
+  logic                    scan_wrote_q;
   logic                    sel_free;
   logic                    sel_write;
 
-  assign sel_free = sel_valid_q && !scan_busy && !meas.rec_valid;
+  // The port stays shut for one cycle after the last scan write. A record
+  // read moved by that write then cannot meet a missed record of its row.
+  assign sel_free = sel_valid_q && !scan_busy && !scan_wrote_q && !meas.rec_valid;
 
   always_comb begin
     sel_taken = '0;
@@ -320,10 +323,12 @@ module wb_meas
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sel_valid_q <= 1'b0;
-      sel_row_q   <= '0;
+      sel_valid_q  <= 1'b0;
+      sel_row_q    <= '0;
+      scan_wrote_q <= 1'b0;
     end else begin
-      sel_valid_q <= |stopped;
+      sel_valid_q  <= |stopped;
+      scan_wrote_q <= s1_valid_q;
       for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
         if (stopped[c]) sel_row_q <= ROW_W'(c);
       end
@@ -337,6 +342,8 @@ module wb_meas
   // Record RAM
   // ===========================================================================
   logic                              eng_write;
+  logic                              host_turn;
+  logic                              host_meets;
   logic                              host_read;
   logic     [HALVES-1:0]             wr_en;
   logic     [HALVES-1:0][PAIR_W-1:0] wr_addr;
@@ -349,7 +356,18 @@ module wb_meas
                      && pending_q[meas.rec_ch[ROW_W-1:0]] && !scan_busy;
   // A record read always passes through BUS_REC, so the read port select
   // comes from registers and not from the host address decode.
-  assign host_read = (bus_state_q == BUS_REC) && (!scan_run_q || (yield_q == '0));
+  assign host_turn = (bus_state_q == BUS_REC) && (!scan_run_q || (yield_q == '0));
+
+  // A read of the row written in this cycle moves to the next cycle, because
+  // the macro leaves such a read undefined. No row is written in two cycles
+  // running, so the read moves once at most. The engine and missed-record
+  // requests are compared without their flag checks to keep the flag
+  // multiplexers off the read port. A request that writes nothing can then
+  // move a read, which returns the same record one cycle later.
+  assign host_meets = (s1_valid_q && (s1_pair_q == req_pair))
+                      || (meas.rec_valid && (meas.rec_ch[ROW_W-1:0] == req_row))
+                      || (sel_free && (sel_row_q == req_row));
+  assign host_read = host_turn && !host_meets;
   assign scan_step = scan_run_q && !host_read;
   assign scan_yield = scan_run_q && host_read;
 
@@ -362,24 +380,21 @@ module wb_meas
   // ===========================================================================
   // Host view of rows the scan has not written
   // ===========================================================================
-  // A row at or past the scan, or one it writes in the read cycle, is returned
-  // as the scan will leave it. A missed record of a channel that stopped after
-  // the ARM is not counted yet, so that row reads as cleared.
+  // A row at or past the scan is returned as the scan will leave it. A missed
+  // record of a channel that stopped after the ARM is not counted yet, so that
+  // row reads as cleared. The row the scan writes in this cycle is never read.
   logic     host_ahead;
-  logic     host_fresh;
   logic     host_start;
   logic     host_old_q;
   logic     host_start_q;
   rec_row_t host_rec;
 
   assign host_ahead = scan_run_q && (req_pair >= scan_pair_q);
-  assign host_fresh = s1_valid_q && (req_pair == s1_pair_q);
-  assign host_start = (host_fresh && (s1_kind_q[req_half] == SCAN_START))
-                      || (host_ahead && late[req_row]);
+  assign host_start = host_ahead && late[req_row];
 
   always_ff @(posedge clk) begin
     if (host_read) begin
-      host_old_q   <= host_ahead || host_fresh;
+      host_old_q   <= host_ahead;
       host_start_q <= host_start;
     end
   end

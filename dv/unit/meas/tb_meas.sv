@@ -98,6 +98,12 @@ module tb_meas;
   task automatic access (input logic write, input logic [13:0] ofs, input logic [31:0] wdata,
                          output logic [31:0] rdata, output logic err, output int cycles);
     @(negedge clk);
+    access_now(write, ofs, wdata, rdata, err, cycles);
+  endtask
+
+  // the request starts at the current falling edge
+  task automatic access_now(input logic write, input logic [13:0] ofs, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic err, output int cycles);
     regs.req     = 1'b1;
     regs.we      = write;
     regs.addr    = BASE | HADDR_W'(ofs);
@@ -584,9 +590,12 @@ module tb_meas;
     end_case("meas_start_edges");
   endtask
 
-  // cycle of the last engine record, and record reads whose RAM read meets a
-  // write of the same row
+  // Cycle of the last engine record. A record read meets a write when the
+  // cycle in which it may take the read ports writes its row, and the RAM sees
+  // the meeting only if the read is made in that cycle all the same.
   int last_rec_cycle;
+  int turn_meetings;
+  int scan_meetings;
   int ram_meetings;
 
   always @(negedge clk) begin
@@ -595,7 +604,13 @@ module tb_meas;
   end
 
   always @(posedge clk) begin
-    if (dut.host_read && dut.wr_en[dut.req_half] && (dut.wr_addr[dut.req_half] == dut.req_pair))
+    if (rst_n && dut.host_turn && dut.wr_en[dut.req_half]
+        && (dut.wr_addr[dut.req_half] == dut.req_pair)) begin
+      turn_meetings++;
+      if (dut.s1_valid_q) scan_meetings++;
+    end
+    if (rst_n && dut.host_read && dut.wr_en[dut.req_half]
+        && (dut.wr_addr[dut.req_half] == dut.req_pair))
       ram_meetings++;
   end
 
@@ -604,16 +619,20 @@ module tb_meas;
     return r.words[word];
   endfunction
 
-  // A record read takes the RAM in the cycle after its request, and a record
-  // written to its row in that cycle must not be seen. A write in the request
-  // cycle is seen. Engine records are written in the cycle they arrive, and
-  // missed records one cycle after the channel becomes INACTIVE.
+  // A record read takes the RAM in the cycle after its request. A record
+  // written to its row in that cycle moves the read one cycle later, so the
+  // read returns the new record, as it does for a write in the request cycle.
+  // A write in the cycle after that is not seen. Engine records are written
+  // in the cycle they arrive, and missed records one cycle after the channel
+  // becomes INACTIVE.
   task automatic case_read_meets_write();
     int met;
     int met_engine;
     begin_case();
     met            = 0;
     met_engine     = 0;
+    turn_meetings  = 0;
+    scan_meetings  = 0;
     ram_meetings   = 0;
     last_rec_cycle = -1;
     for (int kind = 0; kind < 2; kind++) begin
@@ -671,18 +690,103 @@ module tb_meas;
           if (kind == 0) met_engine++;
         end
         expect_eq($sformatf("ch %0d word %0d, write at request + %0d", ch, word, offset), value,
-                  rec_word((offset == 0) ? new_rec : old_rec, word));
+                  rec_word((offset <= 1) ? new_rec : old_rec, word));
       end
       wait_cycles(4);
       check_status(1'b1, STATUS_WAIT_MAX);
       for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
     end
-    $display(
-        "   record reads meeting a record write: %0d (%0d engine records), %0d seen at the RAM",
-        met, met_engine, ram_meetings);
-    expect_eq("meetings seen at the RAM", ram_meetings, met);
+    $display("   record reads meeting a record write: %0d (%0d engine records), %0d seen", met,
+             met_engine, turn_meetings);
+    expect_eq("meetings seen", turn_meetings, met);
     expect_eq("engine and missed records both met", (met_engine > 0) && (met > met_engine), 1);
+    expect_eq("record reads made in the cycle of a write of their row", ram_meetings, 0);
     end_case("meas_read_meets_write");
+  endtask
+
+  // Record reads during the scan, each aimed at the row that the scan writes
+  // in the first cycle in which the read may take the read ports. Channels
+  // are active or start late, so every row reads the same before and after
+  // the scan writes it. A read that follows a yield waits longest. In some
+  // rounds the channel of a read that meets the last scan write stops in that
+  // cycle, so its missed record is due while the read is moved, and the read
+  // may move only once.
+  localparam int SCAN_ROUNDS = 24;
+
+  task automatic case_read_meets_scan();
+    int longest;
+    int last_stops;
+    begin_case();
+    turn_meetings = 0;
+    scan_meetings = 0;
+    ram_meetings  = 0;
+    longest       = 0;
+    last_stops    = 0;
+    for (int round = 0; round < SCAN_ROUNDS; round++) begin
+      bit late[NUM_CHANNELS];
+      int starts;
+      bit stop_last;
+      starts    = 0;
+      stop_last = $urandom_range(1);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        late[ch] = ($urandom_range(3) == 0);
+        starts += late[ch];
+        set_channel(ch, 1'b1, 1'b0, POS_W'(head + (late[ch] ? 500 : 0)));
+      end
+      set_head(head + 70);
+      arm(head + 20, 3'($urandom_range(7)), NUM_CHANNELS, starts);
+      foreach (late[ch]) if (late[ch]) expected[ch] = missed_record(MISS_START);
+      wait_cycles($urandom_range(NUM_CHANNELS / 2));
+
+      while (dut.scan_run_q) begin
+        int          pair;
+        int          ch;
+        int          word;
+        int          cycles;
+        logic        err;
+        logic [31:0] value;
+        rec_t        want;
+        @(negedge clk);
+        pair = int'(dut.scan_pair_q) + ((dut.yield_q > 1) ? int'(dut.yield_q) - 1 : 0);
+        if (pair > NUM_CHANNELS / 2 - 1) pair = NUM_CHANNELS / 2 - 1;
+        ch   = 2 * pair + $urandom_range(1);
+        word = $urandom_range(7);
+        want = expected[ch];
+        fork
+          access_now(1'b0, rec_ofs(ch, word), '0, value, err, cycles);
+          if (stop_last && !late[ch]) begin
+            do @(negedge clk); while (!dut.host_turn && !regs.done);
+            if (dut.host_turn && dut.s1_valid_q && !dut.scan_run_q
+                && (int'(dut.s1_pair_q) == pair)) begin
+              set_channel(ch, 1'b0, 1'b0, '0);
+              expected[ch] = missed_record(MISS_DISABLE);
+              last_stops++;
+            end
+          end
+        join
+        expect_eq($sformatf("error of read of ch %0d word %0d", ch, word), err, 0);
+        expect_eq($sformatf("ch %0d word %0d in the scan", ch, word), value, rec_word(want, word));
+        if (cycles > REC_WAIT_MAX) begin
+          fail($sformatf("read of ch %0d in the scan took %0d wait states", ch, cycles));
+        end
+        if (cycles > longest) longest = cycles;
+      end
+      wait_cycles(SCAN_MAX + 4);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (!late[ch]) expected[ch] = missed_record(MISS_DISABLE);
+      end
+      written_cnt = NUM_CHANNELS;
+      wait_cycles(NUM_CHANNELS + 4);
+      check_status(1'b1, STATUS_WAIT_MAX);
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    $display("   record reads meeting a scan write: %0d (%0d stops at the last), longest wait %0d",
+             scan_meetings, last_stops, longest);
+    expect_eq("scan writes met", scan_meetings > 0, 1);
+    expect_eq("stops at the last scan write", last_stops > 0, 1);
+    expect_eq("record reads made in the cycle of a write of their row", ram_meetings, 0);
+    end_case("meas_read_meets_scan");
   endtask
 
   // a core reset clears the status and keeps the records
@@ -735,6 +839,7 @@ module tb_meas;
     case_far();
     case_start_edges();
     case_read_meets_write();
+    case_read_meets_scan();
     case_reset();
 
     $display("%0d errors", errors);
