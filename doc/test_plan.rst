@@ -1145,9 +1145,10 @@ of the interface specification. The cases are listed in the table below.
                                                   (half of the reads) moves the read and must be
                                                   seen, as must a write in the request cycle,
                                                   and one a cycle after the RAM read must not.
-                                                  Each meeting must be seen on the RAM ports,
-                                                  and no read may be made in the cycle of a
-                                                  write of its row
+                                                  Each meeting must be seen on the RAM write
+                                                  port in the cycle of the read's turn, and no
+                                                  read may be made in the cycle of a write of
+                                                  its row
    ``meas_read_meets_scan``            unit_meas  24 ARMs, each followed by reads until the scan
                                                   ends, each read aimed at the row that the scan
                                                   writes in the first cycle in which the read
