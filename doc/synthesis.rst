@@ -18,9 +18,9 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run, on commit 3aecd06, was held to three cores of a shared machine with a
-load average of about 17 and took 67 minutes, in which the synthesis of the
-large build used 17.5 minutes of processor time and 1.3 GB. It writes every
+run, on commit 960677c, was held to two cores of a shared machine with a
+load average of 7 to 15 and took 41 minutes, in which the synthesis of the
+large build used 12.5 minutes of processor time and 1.3 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
@@ -75,28 +75,28 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on commit 3aecd06, the
-final RTL of release 1.0, with every unit in place.
+The figures below were measured by ``make synth`` on commit 960677c, the
+final RTL of the release 1.0 candidate, with every unit in place.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            204,531   190,603   155,308
-   Flip-flops                       28,264    27,262    22,726
+   Cells                            206,238   189,639   155,569
+   Flip-flops                       28,269    27,267    22,731
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,309    70,435    49,203
-   Worst setup slack on ``clk``     +431 ps   +458 ps   +398 ps   250 ps or more
+   Chip area from Yosys (um2)       72,442    70,336    49,283
+   Worst setup slack on ``clk``     +468 ps   +435 ps   +511 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
    ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
    ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
-   ``adc_clk`` domain               +1,886 ps +1,886 ps +1,898 ps 0 ps or more
-   Worst hold slack, no clock tree  +47 ps    --        --
+   ``adc_clk`` domain               +1,843 ps +1,842 ps +1,872 ps 0 ps or more
+   Worst hold slack, no clock tree  +47 ps    +47 ps    +47 ps
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (28,264 - 27,262) / 32 = 31.3, against
+The flip-flops per added channel are (28,269 - 27,267) / 32 = 31.3, against
 a limit of 32. The status flip-flops of the scheduler, the selection tree, the
 result flags and the measurement unit's pending flag make up that cost.
 
@@ -107,31 +107,31 @@ over 1.8 ns left in every build.
 
 The table below gives the cells and flip-flops of each unit of the large
 build. A cell is counted in the unit of the register or macro it feeds, so
-the cell figures are estimates. The earlier run of release 1.0, made before
-its last RTL changes, is given for comparison.
+the cell figures are estimates. The run on commit 3aecd06, before the capture
+enable, the overflow report clear and the moved measurement record read, is
+given for comparison.
 
 .. table:: Cells and flip-flops per unit, large build
 
    ============== ======== =========== =============== ===================
-   Unit           Cells    Flip-flops  Cells, earlier  Flip-flops, earlier
+   Unit           Cells    Flip-flops  Cells, 3aecd06  Flip-flops, 3aecd06
    ============== ======== =========== =============== ===================
-   ``u_sched``    67,675   9,214       68,765          9,214
-   ``u_acq``      57,139   8,011       57,334          8,011
-   ``u_engine``   49,698   8,077       49,518          8,077
-   ``u_loop``     14,174   1,543       14,313          1,543
-   ``u_meas``     7,169    291         7,621           291
-   ``u_host``     3,242    184         3,245           184
-   ``u_ingest``   2,927    643         2,910           639
-   ``u_dump``     2,018    284         2,018           284
-   ``u_code_ram`` 489      17          476             17
+   ``u_sched``    68,475   9,214       67,675          9,214
+   ``u_acq``      57,387   8,011       57,139          8,011
+   ``u_engine``   49,833   8,077       49,698          8,077
+   ``u_loop``     14,318   1,543       14,174          1,543
+   ``u_meas``     7,591    292         7,169           291
+   ``u_host``     3,264    185         3,242           184
+   ``u_ingest``   2,942    646         2,927           643
+   ``u_dump``     1,935    284         2,018           284
+   ``u_code_ram`` 493      17          489             17
    ============== ======== =========== =============== ===================
 
-Only the ingest unit changed its flip-flops, by four. Its band FIFO words now
-sit behind the register-file wrapper ``wb_regfile_2clk``, and its overflow
-report crosses as a request and an acknowledge. The units whose own RTL did
-not change (acquisition, engine, loop, measurement, results and code RAM)
-moved by up to 452 cells, which is how far the mapper's area recovery varies
-from run to run.
+The ingest unit gained three flip-flops for the overflow report clear and its
+synchronizer, the host one for the capture enable and the measurement unit
+one for the cycle after the scan's last write. The units whose own RTL did
+not change moved by up to 800 cells, which is how far the mapper's area
+recovery varies from run to run.
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
 accumulator start values (3 rows of 288 bits) are flip-flop arrays, because
@@ -188,24 +188,24 @@ listed below, with the worst of the small build after them.
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +431 ps  24    large: acquisition last hypothesis register to the
-                  span register
-   +444 ps  15    large: ``HADDR`` input to the AHB read data register
-   +454 ps  27    large: measurement row select to the written flags
-   +464 ps  25    large: scheduler head copy to the selection tree
+   +468 ps  24    large: scheduler head copy to the selection tree
                   stage 1
-   +465 ps  25    large: engine setup channel to the data code window
-   +398 ps  25    small: carry through the engine's accumulator
-                  final state, bit 96 to bit 118
-   +420 ps  25    small: acquisition noncoherent count to the K N
-                  register
+   +473 ps  17    large: engine accumulator dump channel to the
+                  tracking record RAM read address
+   +477 ps  23    large: data code window to the code RAM enable
+   +481 ps  24    large: engine setup channel to the dump block of the
+                  final state
+   +482 ps  22    large: acquisition power square to the low sum
+   +511 ps  22    small: data code window to the code RAM address
+   +524 ps  16    small: ``HADDR`` input to the AHB read data register
    ======== ===== ====================================================
 
-The worst paths differ from those of the earlier run (+456 ps from the data
-code window to the code RAM enable in the large build) although those units
-did not change. The mapper recovers area on every path that is not critical,
-so a single long path anywhere in the design lengthens the others, and a
-change to any unit should be judged by a run of the whole design.
+The worst paths differ from those of the run on commit 3aecd06 (+431 ps from
+the acquisition's last hypothesis register, +398 ps through the engine's
+accumulator in the small build) although those units did not change. The
+mapper recovers area on every path that is not critical, so a single long
+path anywhere in the design lengthens the others, and a change to any unit
+should be judged by a run of the whole design.
 
 The table of the five worst endpoint groups in ``build/syn_report.txt``
 lists the crossing paths first, because their ``set_max_delay`` group is

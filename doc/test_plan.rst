@@ -1891,37 +1891,31 @@ found by reading the source, and no proof was run.
 6.3 Results
 -----------
 
-The figures below were measured with ``make coverage`` (``COV_JOBS=3``) on
-commit d76dd7f over the unit tests of ``make test`` (both builds, every seed)
-and the 91 top-level tests of ``dv/tests/top_tests.txt``, all of which
-passed. In that run the channel register testbench of ``unit_sched``
-(``tb_chan_regs``) had no file hook bound into it, so its runs wrote
-``coverage.dat`` in the working folder and the report never read them. The
-scheduler runs were therefore repeated with ``make cov_unit_sched`` on commit
-be326b7, which adds the bind and leaves the RTL unchanged, and the figures
-merge that data with the rest of the run. The net columns leave out the lines
-of 6.2. Every unit meets the target after the exclusions. The lowest net
-figures are 96.3 % of the lines (host) and 97.6 % of the branches (host and
-common). The run took 71 minutes on a shared machine at a load average of
-about 30 on eight cores. The words of the band FIFOs are held in
-``wb_regfile_2clk``, so their lines count under common. The toggle figures
-come from the unit tests only.
+The figures below were measured with ``make coverage`` (``COV_JOBS=2``) on
+commit 960677c over the unit tests of ``make test`` (both builds, every seed)
+and the 111 top-level tests of ``dv/tests/top_tests.txt``, all of which
+passed. The net columns leave out the lines of 6.2. Every unit meets the
+target after the exclusions. The lowest net figures are 96.4 % of the lines
+(host) and 97.6 % of the branches (host and common). The run took 32 minutes
+on two cores of a shared machine at a load average of 7 to 15 on eight
+cores. The words of the band FIFOs are held in ``wb_regfile_2clk``, so their
+lines count under common. The toggle figures come from the unit tests only.
 
 .. table:: Coverage per unit
 
    ======== ===================== ===================== ===================== ===================== =====================
    Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
    ======== ===================== ===================== ===================== ===================== =====================
-   ingest   100/100 (100.0 %)     41/41 (100.0 %)       100/100 (100.0 %)     41/41 (100.0 %)       1423/1432 (99.4 %)
+   ingest   103/103 (100.0 %)     44/44 (100.0 %)       103/103 (100.0 %)     44/44 (100.0 %)       1429/1438 (99.4 %)
    common   52/95 (54.7 %)        40/75 (53.3 %)        52/53 (98.1 %)        40/41 (97.6 %)        5290/5294 (99.9 %)
    sched    463/514 (90.1 %)      261/267 (97.8 %)      463/469 (98.7 %)      261/267 (97.8 %)      24805/26614 (93.2 %)
    engine   912/913 (99.9 %)      318/319 (99.7 %)      912/912 (100.0 %)     318/318 (100.0 %)     18819/19154 (98.3 %)
-   host     157/163 (96.3 %)      81/83 (97.6 %)        157/163 (96.3 %)      81/83 (97.6 %)        1920/1928 (99.6 %)
+   host     160/166 (96.4 %)      83/85 (97.6 %)        160/166 (96.4 %)      83/85 (97.6 %)        1926/1934 (99.6 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
    loop     485/486 (99.8 %)      288/290 (99.3 %)      485/486 (99.8 %)      288/290 (99.3 %)      11355/11602 (97.9 %)
-   meas     227/227 (100.0 %)     110/110 (100.0 %)     227/227 (100.0 %)     110/110 (100.0 %)     4447/5006 (88.8 %)
+   meas     229/229 (100.0 %)     110/110 (100.0 %)     229/229 (100.0 %)     110/110 (100.0 %)     4687/5010 (93.6 %)
    acq      871/871 (100.0 %)     392/392 (100.0 %)     871/871 (100.0 %)     392/392 (100.0 %)     22520/24694 (91.2 %)
-   if       -                     -                     -                     -                     10283/10634 (96.7 %)
+   if       -                     -                     -                     -                     10306/10634 (96.9 %)
    ======== ===================== ===================== ===================== ===================== =====================
 
 6.4 Lines and branches not covered
@@ -2101,19 +2095,11 @@ whatever its ``RUN`` bit.
 6.6 Functional coverage results
 -------------------------------
 
-The runs of 6.3 hit 321 of the 325 bins that the covergroups had on commit
-d76dd7f. Commit ec43587 adds the bin ``run_not_ready`` to ``cg_error_cause``,
-which until then counted a refused ``RUN`` as ``ctrl_format``. The ten
-top-level tests that write ``CTRL`` in an ERROR case or near a reset
-(``illegal``, ``illegal_small``, ``run_window``, ``run_window_slow``,
-``write_read``, ``write_read_small``, ``enable_checks``,
-``enable_checks_small``, ``reset_core`` and ``reset_adc``) were run again on
-that commit with ``make COV_DIR=build/cov2 cov_test_top`` (``TB_ONLY``
-selecting them), and all passed. Their data merged with that of 6.3 hits 322
-of the 326 bins. The ``cg_error_unknown`` bin must stay empty, so 322 of the
-325 bins that should be hit were hit. Of the other three, two cannot be
-reached and one has not been decided. The table below gives the bins hit per
-group in the merged data and the reason for every bin not hit.
+The runs of 6.3 hit 322 of the 326 bins of the covergroups. The
+``cg_error_unknown`` bin must stay empty, so 322 of the 325 bins that should
+be hit were hit. Of the other three, two cannot be reached and one has not
+been decided. The table below gives the bins hit per
+group and the reason for every bin not hit.
 
 .. table:: Covergroup bins hit
 

@@ -3,8 +3,12 @@
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
 baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
-lays out only the engine block, which meets its targets, and not the
-scheduler, the acquisition unit or the top (known issue 1). One time-multiplexed correlator engine at 600 MHz serves every
+is not met. The engine, the acquisition correlators and one acquisition
+replica stream are routed within every target, but the scheduler has not
+passed its clock tree step (hold WNS -7.0 ps after the repair reached its
+buffer cap, and setup misses of up to 341.4 ps after placement), the rest
+of the acquisition unit is not laid out and the top is not assembled (known
+issue 1). One time-multiplexed correlator engine at 600 MHz serves every
 channel, eight samples of one channel per cycle, and every channel's state
 lives in SRAM banks between visits. The large build has 64 channels, six arms
 (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands. The small
@@ -97,7 +101,7 @@ make mutants       # the mutant table of deliberate test bugs
 make mutant_eqy    # eqy proofs of the mutants that survive without a waiver (also run by make test, one target per proof)
 make model         # Murphi models of the channel-state protocol (outside CI, needs rumur and cpp)
 make synth         # ASAP7 synthesis and timing of the builds (outside CI)
-make pnr           # layout of the hardened blocks of the large build (outside CI), BLOCK=engine for one
+make pnr           # layout of the hardened blocks (outside CI), BLOCK=engine for one
 make gls           # synthesized large netlist in the top-level testbench and a reset from X in Icarus (outside CI, after make synth)
 make coverage      # line, branch, toggle and covergroup coverage of every test (outside CI)
 make probe SEEDS=N # random channel programming against the model, N seeds per build (outside CI)
@@ -116,9 +120,10 @@ that every build shares. The bound checkers are in `rtl/chk.f` and the
 layout wrappers in `rtl/blocks.f`. A test that fails and is listed in
 `dv/known_issues.txt` is reported as known and does not fail the run. A
 top-level case is limited by processor time (`TB_TIMEOUT`, 240 s), with a
-wall-clock backstop of six times that. The large build is laid out block by
-block (engine, scheduler and acquisition unit, each from its own
-configuration in `syn/blocks/`), as `doc/layout.rst` describes.
+wall-clock backstop of six times that. The large build is laid out block by block from the configurations in
+`syn/blocks/`: the engine, the scheduler at the small build's size, and the
+acquisition unit's correlators and one replica stream, as `doc/layout.rst`
+describes.
 
 ## Layout
 
@@ -137,27 +142,25 @@ configuration in `syn/blocks/`), as `doc/layout.rst` describes.
 
 ## Measured results
 
-Every figure below was measured on the RTL of the release 1.0 candidate. The rows that
-name commit 3aecd06, ae852cd, d76dd7f or ba930a9 were measured before the
-last RTL change, which gates the capture enable with `CAPTURE_READY` and
-carries an overflow report across an ADC reset (commit d5eef9b). The rows
-that name no commit were measured before that change and before the earlier
-ones of commit 3aecd06 as well, which moved the start block
-check of a refused ENABLE to its place in the cause order, put the words of
-each band FIFO behind the register-file wrapper `wb_regfile_2clk`, refuse
-`RUN` during the start-up handshake, return the written state of `IF_L1`,
-`IF_L5` and `WORST_LAG` to a read in the write's data phase and report a FIFO
-overflow as a request and an acknowledge. A figure taken from the model
-rather than the RTL says so.
+The final RTL of the release 1.0 candidate is commit 960677c. Its design
+differs from that of commit 07e3ed4 only in the measurement unit, where a
+host record read that meets a write of its row is made one cycle later, and
+from that of commit 3aecd06 also in the capture enable and the overflow
+report of the ingest and host units. Each row names the commit it was
+measured on. `make loop_jitter`, `make acq_detect` and `make unit_acq_full`
+were not repeated, because the loop assist, the acquisition unit and the
+model code that they run have not changed since commit 3aecd06. The rows
+measured by `make test` come from the last `.ci/run`, on commit 960677c. A
+figure taken from the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 712 passed, 0 failed, no known failure, commit ae852cd, before the capture enable and overflow report changes | all pass | `make test` |
+| Top-level and unit tests, proofs | 778 passed, 0 failed, no known failure | all pass | `make test`, commit 960677c |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
-| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit 3aecd06 (outside CI, about 53 minutes of processor time) |
-| Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms; the PLL transient from 100 to 200 ms is within its bound (-3.14 degrees against 6.12) on the records of that run, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit d76dd7f (outside CI, 62 minutes); the transient check was applied to that run's records by hand and has not yet run inside `make pull_in`; `make test` (`loop_pull_in_lock`) |
+| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit b9ea94e, before the measurement record read change (outside CI, 31 minutes of processor time, 45 minutes of wall time) |
+| Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms (commit d76dd7f); the PLL transient from 100 to 200 ms is -3.14 degrees off the noise-free replay against a bound of 6.12, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit 960677c (outside CI, 14 minutes of simulation); `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 3aecd06 (outside CI) |
 | L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 3aecd06 (outside CI) |
@@ -165,38 +168,55 @@ rather than the RTL says so.
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
 | Memory-code fill with the host and 8 memory-code channels on the code RAM | 747 cycles | at most 10,240 | `make test` (`acq_busy_fill`) |
-| Record word read wait states | 3 by design, at most 2 seen | a constant | `make test` (`unit_dump`, `wait_states`) |
-| Measurement record word read wait states | 8 by design, at most 5 seen | a constant | `make test` (`unit_meas`, `meas_scan_margin`) |
+| Wait states of every access in the table of the interface specification, section 11 | every class within its bound, among them `COMMIT` 26 of 33, `STATUS` read 2 of 2, `CMD` DISABLE 3 of 3, `CMD` ENABLE 44 of 57, row word read 6 of 8 and write 9 of 14, acquisition register read 4 of 4 and write 5 of 5, record word 2 of 3 | the bounds of the table | `make test` (`wait_states`, `wait_states_acq`, `wait_states_loop`, `wait_states_small`) |
+| Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +431 ps large, +458 ps large-32, +398 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 3aecd06 |
-| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,886 ps inside the ADC domain in the large and large-32 builds, +1,898 ps in the small build | 0 ps or more | `make synth`, commit 3aecd06 |
-| Flip-flops per added channel | 31.3 (28,264 at 64 channels, 27,262 at 32) | at most 32 | `make synth`, commit 3aecd06 |
-| Cells and macros | 204,531 cells and 49 macros large, 190,603 and 49 large-32, 155,308 and 37 small | | `make synth`, commit 3aecd06 |
-| Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours; the scheduler and the acquisition unit are not laid out and the top is not assembled | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI) |
-| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, commit d76dd7f, before the capture enable and overflow report changes (outside CI, 59 minutes, testbench build 40 minutes and 4.5 GB) |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +468 ps large, +435 ps large-32, +511 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 960677c (41 minutes) |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,843 ps inside the ADC domain in the large build, +1,842 ps in the large-32 build and +1,872 ps in the small build | 0 ps or more | `make synth`, commit 960677c |
+| Flip-flops per added channel | 31.3 (28,269 at 64 channels, 27,267 at 32) | at most 32 | `make synth`, commit 960677c |
+| Cells and macros | 206,238 cells and 49 macros large, 189,639 and 49 large-32, 155,569 and 37 small | | `make synth`, commit 960677c |
+| Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
+| Layout of the acquisition correlators and one replica stream, routed | correlators: setup WNS +146.0 ps at WC, hold +57.9 ps at BC, 19,690 cells, 47 minutes; replica stream: +30.1 ps, +35.7 ps, 10,567 cells and 2 macros, 36 minutes; 0 DRC and 0 antenna violations in both | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr`, `make pnr BLOCK=acq_lead`, commit 07e3ed4 (outside CI) |
+| Layout of the scheduler at the small build's size | not passed: the clock tree step's hold repair stopped at its buffer cap with a hold WNS of -7.0 ps, and setup after placement missed by up to 341.4 ps (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), two starts |
+| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 07e3ed4, before the measurement record read change (outside CI, testbench build 19 minutes and 4.6 GB, runs 12 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
-| Line and branch coverage per unit, after four written exclusions | 96.3 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit d76dd7f with the channel register runs of be326b7 and ten CTRL runs of ec43587 (outside CI, 71 minutes); not repeated after the capture enable and overflow report changes |
-| Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 399 of 400 runs passed (seeds 1000 to 1199 on each build); seed 1114 of the small build failed the scheduler environment assertion `a_env_one_waiting`, which was narrower than the proof harness with the builds' write-back buffer, with every model check passed; with the corrected assertion `probe_1114_small` passes in `make test`, and seeds 1000 to 1199 of the small build passed 200 of 200 | all pass | `make probe`, commit ba930a9, before the capture enable and overflow report changes (outside CI, 67 minutes at a load average of 26 to 43); the small build again with `make probe PROBE_BUILDS=small`, commit a59ab39 (outside CI, 10 minutes on 2 cores) |
-| Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`) |
-| CI on 2 cores | passed in 51.9 minutes on a clean clone of 8222735 with an empty HOME: lint 0.9, elab 0.5, test 41.7 and mutants 8.8, pinned to two cores that a synthesis run also used, on a machine at a load average of 8 to 25 on eight cores during the tests and 49 to 67 during the mutants; `make test` used 48.5 minutes of processor time, of which `test_top` took 21.9 in 36.2 minutes of wall time; not measured on an idle machine | within 60 minutes | `taskset -c 2,3 bash .ci/run` |
+| Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit 960677c (outside CI, 32 minutes on 2 cores) |
+| Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 960677c (outside CI, 12 minutes on 4 cores) |
+| Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit 960677c |
+| CI on 2 cores | passed in 29.3 minutes on a clean clone of 960677c with an empty HOME: lint 0.3, elab 0.2, test 22.4 and mutants 6.4, pinned to two cores of a machine at a load average of 8 to 19 on eight cores; `make test` used 44.7 minutes of processor time; not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
 These are the open items of the release 1.0 candidate, a line and a reason each.
 
-1. Layout: `make pnr` is not met as a whole. The engine block meets every
-   target in its third run (setup +60.8 ps at WC, hold +48.6 ps at BC, 0
-   DRC and 0 antenna violations, layout results section 4). The scheduler
-   was started at the small build's size and stopped before detailed
-   routing, so that the engine's routing had the machine's memory, and the
-   acquisition unit has not been laid out. The top is not assembled from
-   the blocks, and no routed netlist has been run in `make gls`.
+1. Layout: `make pnr` is not met as a whole. The engine block (third run,
+   setup +60.8 ps at WC, hold +48.6 ps at BC), the acquisition correlators
+   (+146.0 ps, +57.9 ps) and one acquisition replica stream (+30.1 ps,
+   +35.7 ps) are routed with 0 DRC and 0 antenna violations (layout
+   results, section 4). The scheduler, laid out at the small build's size,
+   did not pass its clock tree step in two starts. In the second, the hold
+   repair stopped at the cap on inserted buffers after 9,964 buffers with a
+   hold WNS of -7.0 ps and 5,562 endpoints short of the 60 ps margin,
+   nearly all of them bank macro write data inputs, and after placement
+   setup missed by 341.4 ps on the `loop_rate_req` to `loop_rate_gnt`
+   feedthrough, 293.8 ps on `loop_row_req` to `loop_row_gnt`, 206.6 ps on
+   `regs_wdata` (42 endpoints), 111.6 ps on `visit_start_rate` (65) and
+   38.4 ps on `visit_stop_mask` (16). It needs budgets for the two
+   feedthroughs and the host write data, output flops placed at their
+   ports and a run with the raised buffer cap; it was not started a third
+   time. The rest of the acquisition unit (power sums, registers,
+   sequencer, phase, peak search, code fill, mixer and capture) is not laid
+   out, the top is not assembled from the blocks, and no routed netlist has
+   been run in `make gls`.
 2. The agreed port budgets (the stop mask and start rate from the
    scheduler's registers, `meas_sample` from the measurement unit's
-   register, the engine's ring and code RAM ports one level of logic from
-   their macros) hold only while the top keeps those far sides as they are.
-   The top has not been assembled to show them after placement.
+   register, the `mix_*` ports from the acquisition mixer's output stage,
+   `taps` from the replica stream's tap registers, the engine's ring and
+   code RAM ports one level of logic from their macros) hold only while the
+   top keeps those far sides as they are. The top has not been assembled to
+   show them after placement, and the scheduler missed its own side of the
+   stop mask and start rate budgets after placement (known issue 1).
 3. The clock-crossing constraints and the ADC clock at half the core clock
    are timed before placement only (`make synth`, every build).
 4. The acquisition unit is still larger than the tracking engine, although
@@ -206,13 +226,14 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    the AHB slave taking a code RAM access at most once in five cycles. The
    worst alignment is shown by reasoning, and the stress run uses a fixed
    refusal pattern.
-6. Coverage was not repeated on the final RTL, so its figures predate the
-   enable cause order fix, the write-only `CMD` and `COMMIT` read test, the
-   tests of this release's last changes and those changes themselves. The
-   new cases `loop_stopping`, `commit_edges`, `secondary_offsets`,
-   `meas_boundary_near`, `meas_boundary_far` and `overflow` were written for
-   bins the last full run did not hit, and each hit its bins in a run of
-   its own. The top-level build has no toggle coverage.
+6. Four covergroup bins are not hit. The forwarding of a channel's state
+   from the write-back buffer is undecided: by reading, the next decision
+   for a channel comes five cycles after its visit ends (four in the small
+   build) while its write-back takes two or three, so the forward may be
+   unreachable. An unknown error cause must stay empty, and the code word
+   error cause and a measurement crossing at sample 0 of a block cannot be
+   reached (test plan, section 6.6). The top-level build has no toggle
+   coverage.
 7. The scheduler proofs run a harness of 4 channels, one band and 8-bit
    block indices (test plan, section 2.2). Every harness assumption but one
    is asserted in the top-level tests, and the proofs are not repeated at
@@ -241,12 +262,13 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    specified outcomes a read of `track_seq` shows, and for a hardware-loop
    life it accepts the rate and loop rows from before or after that dump's
    update, told apart by one word and then read whole (test plan, section
-   2.1). Its 400 runs were made on commit ba930a9, before the capture
-   enable and overflow report changes.
+   2.1).
 10. The 20 ms pull-in case is set mostly by the FLL: a doubled PLL gain
     passes it, and a loop at a random phase passes its 25.5 degree bound
     about 28 % of the time. `accept_short` fails a doubled PLL gain on all
     64 channels (test plan, section 5.3).
+    The PLL transient check of `make pull_in` has a bound computed from one
+    seed, with about twice the error that run showed.
 11. The acquisition unit's split adds register their carry into the next
     cycle and are not carry-select adders, so they do not use the shared
     adder `wb_add_split`.
@@ -268,7 +290,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     for it, so the small build is not covered at the top level.
 15. The mutant runner checks that a mutated copy still elaborates with
     slang, so a mutant that slang accepts and the unit's Verilator build
-    refuses is reported as not built rather than killed.
+    refuses is reported as not built rather than killed, and a row that
+    does not build fails `make mutants-ci` unless it is waived.
 16. The 14 `adc_clk` cycles from a FIFO drop to its status bits
     (interface specification, section 4.4) count one extra edge per
     synchronizer, which simulation does not add. `make unit_ingest`
@@ -279,11 +302,36 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 17. The band FIFO's register-file wrapper reads without a clock, so a
     register-file macro that reads on a clock would need the FIFO to read
     one word ahead.
-18. `make synth` fails on negative slack only. Its 250 ps margin before
-    placement is read from the list of endpoints under 250 ps that it
-    prints.
-19. The last `.ci/run` took 51.9 minutes on two cores of a loaded machine,
-    within the 60-minute aim with 8 minutes to spare, and it was not
-    repeated on an idle machine. `test_top` alone takes 36 minutes of wall
-    time there, so each further top-level case of about a minute of
-    processor time adds to the total directly.
+18. `WORST_LAG` counts the channels eligible for a visit at the root of
+    the selection tree, L + 2 cycles behind the channel state, so a channel
+    in flight or in APPLY is not counted, and a clear loads a sample a few
+    cycles old (interface specification, sections 5.3 and 8.1). The
+    top-level `write_read` case checks the clear value only with no channel
+    active, and the unit case `sched_worst_lag_clear_meets_lag` checks it
+    against the scheduler's own lag sample.
+19. The meetings whose cycle cannot be seen at the ports (a
+    write-one-to-clear or a `WORST_LAG` clear against its event, a host
+    record read against a measurement record write or a dump, a loop read
+    against a host read of the same half) are tested in the unit
+    testbenches only, which drive the events at the unit's ports (test plan,
+    section 2.3). No test resets the ADC domain while `RUN` is clear after a
+    run.
+20. The tracking-while-searching review case runs at one channel and at
+    64 (`acq_track_only0`, `acq_track64`), not at the four channels of the
+    review table's first case, and no `make test` run simulates the
+    scheduler at the large-32 build's 32 channels.
+21. The tests reach a `COMMIT` wait of 26 cycles, the figure without a
+    shadow apply at the bank, and not the worst case of 30 against the
+    bound of 33 (test plan, wait-state results).
+22. The ADC side's overflow report flops are cleared through a
+    synchronizer that `adc_rst_n` itself holds, so from power-on they are
+    unknown until two `adc_clk` edges after `adc_rst_n` rises. The core
+    ignores them until `CAPTURE_READY` is set, so no report is taken from
+    them.
+23. A host measurement record read is moved by a write of its row at
+    most once, because no engine record can arrive in the cycle after the
+    scan's last write (interface specification, section 13.1). The
+    assertion `a_read_moved_once` checks this in every run, but no test
+    drives an engine record at that cycle. A missed record of a channel that
+    stops at the end of the scan is written one cycle after the scan, and
+    the specification gives no latency for it.
