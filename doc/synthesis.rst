@@ -230,12 +230,9 @@ netlist or cell model, a build error, a time-out, a record that differs from
 the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
-``make gls_top``. The reset from X (section 6.3) was repeated by
-``make gls_reset`` on the netlist of commit 3aecd06. The top-level runs of
-section 6.2 were measured by ``make gls`` on the netlist of an earlier
-commit of release 1.0, before the band FIFO words moved into
-``wb_regfile_2clk`` and the overflow report became a request and an
-acknowledge, and they have not been repeated on the final netlist.
+``make gls_top``. The figures of sections 6.2 and 6.3 were measured by
+``make gls`` on the netlist of commit 960677c, the final RTL of the release
+1.0 candidate.
 
 6.1 Macro models
 ----------------
@@ -276,8 +273,9 @@ in 307 files, and one file of 1.5 MB took 38 s to compile, so the compile
 would take well over an hour on two jobs. Verilator therefore reads the
 netlist after Yosys has read the RVT Liberty files
 (``read_liberty -ignore_miss_func``), replaced every cell by its Liberty
-function, flattened it and written it out. The flattened netlist holds
-28,260 flip-flops, as the synthesis report does, and the 49 macro instances.
+function, flattened it and written it out. The flattened netlist of an
+earlier commit held as many flip-flops as its synthesis report (28,260) and
+the 49 macro instances. This count was not taken again on commit 960677c.
 The ten library cells that have no function (the clock gates among them) are
 not used by the netlist, and one that were would stop the flatten step. A
 difference between a cell's Liberty function and its Verilog model would not
@@ -298,30 +296,27 @@ acquisition search runs and one measurement is taken, so the loop assist,
 the measurement unit and the acquisition unit are all active.
 
 The figures below were measured by ``make gls_build`` and ``make gls_top``
-on a shared machine with a load average of 10 to 25, with two jobs. Of the
-build, 525 s went to Verilator itself and 1,757 s to the C++ compile.
+on two cores of a shared machine with a load average of 3 to 15.
 
 .. table:: Gate-level run in Verilator
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Flatten (Yosys)                173 s        2.5 GB
-   Testbench build (Verilator)    38.1 min     4.4 GB
-   ``l1_ca``                      815 s        12 MB        pass
-   ``accept_gate``                838 s        12 MB        pass
+   Flatten (Yosys)                169 s        2.6 GB
+   Testbench build (Verilator)    14.0 min     4.6 GB
+   ``l1_ca``                      620 s                     pass
+   ``accept_gate``                658 s                     pass
    ============================== ============ ============ ======
 
-Both tests ran to the end of their cases (1,216,343 and 1,295,448 core
-cycles, about 1,500 cycles a second) and passed every check of the
+Both tests ran to the end of their cases (1,216,343 and 1,295,384 core
+cycles, about 2,000 cycles a second) and passed every check of the
 testbench. These are the dump records (2 in ``l1_ca``, 192 in
 ``accept_gate``) against the model's expected files and the register reads of
 the host script, which in ``accept_gate`` include the measurement records and
 the search result. Its ``WORST_LAG`` read 65 blocks against the target of
-256. The two tests ran
-side by side, and the memory is the largest resident size seen by ``ps``.
-The tests were not run on the RTL at the same load, so no speed ratio is
-given.
+256. The two tests ran side by side. The tests were not run on the RTL at
+the same load, so no speed ratio is given.
 
 6.3 Reset from X
 ----------------
@@ -339,21 +334,20 @@ The control outputs of section 2 of the interface specification are
 ``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
 checked as well, because section 3.2 requires it to be zero while ``rst_n``
 is low and it comes from a register with a reset. The figures below were
-measured by ``make gls_reset`` on the netlist of commit 3aecd06, on three
-cores of a shared machine with a load average of about 17.
+measured by ``make gls_reset`` on the netlist of commit 960677c.
 
 .. table:: Reset from X in Icarus
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Compile (``iverilog``)         90 s         2.1 GB
-   Run (``vvp``)                  154 s        0.7 GB       pass
+   Compile (``iverilog``)         57 s         2.1 GB
+   Run (``vvp``)                  96 s         0.7 GB       pass
    ============================== ============ ============ ======
 
 A run of a copy of the testbench that never asserts either reset ends with
 every output X and fails, so the check can fail. Both copies were run on the
-earlier netlist. A copy that releases
+netlist of an earlier commit, not on that of commit 960677c. A copy that releases
 ``rst_n`` after a single ``clk`` edge also leaves every output known, so the
 256 cycles are a margin and not the minimum.
 
@@ -362,10 +356,8 @@ earlier netlist. A copy that releases
 
 The following has not been run, and the figures above say nothing about it:
 
-- the layout of the scheduler, the acquisition unit and the top, and routed
-  timing of anything but the engine block (Whitebeam-GNSS Layout Results,
-  section 4)
-- the top-level gate-level runs of section 6.2 on the netlist of commit
-  3aecd06
+- the layout of the scheduler past its clock tree step, of the acquisition
+  unit's code fill, registers and capture, and of the top (Whitebeam-GNSS
+  Layout Results, section 4)
 - gate-level runs of the small build, of a routed netlist and of any other
   top-level test

@@ -147,11 +147,9 @@ differs from that of commit 07e3ed4 only in the measurement unit, where a
 host record read that meets a write of its row is made one cycle later, and
 from that of commit 3aecd06 also in the capture enable and the overflow
 report of the ingest and host units. Each row names the commit it was
-measured on. `make loop_jitter`, `make acq_detect` and `make unit_acq_full`
-were not repeated, because the loop assist, the acquisition unit and the
-model code that they run have not changed since commit 3aecd06. The rows
-measured by `make test` come from the last `.ci/run`, on commit 960677c. A
-figure taken from the model rather than the RTL says so.
+measured on, and the rows measured by `make test` come from the last
+`.ci/run`, on commit 960677c. The 300 ms pull-in's times below 2 Hz were not
+taken again. A figure taken from the model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -162,9 +160,9 @@ figure taken from the model rather than the RTL says so.
 | Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit b9ea94e, before the measurement record read change (outside CI, 31 minutes of processor time, 45 minutes of wall time) |
 | Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms (commit d76dd7f); the PLL transient from 100 to 200 ms is -3.14 degrees off the noise-free replay against a bound of 6.12, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit 960677c (outside CI, 14 minutes of simulation); `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
-| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 3aecd06 (outside CI) |
-| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 3aecd06 (outside CI) |
-| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full`, commit 3aecd06 (outside CI) |
+| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 960677c (outside CI, 2 minutes) |
+| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 960677c (outside CI) |
+| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full`, commit 960677c (outside CI, 2 minutes of simulation) |
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
 | Memory-code fill with the host and 8 memory-code channels on the code RAM | 747 cycles | at most 10,240 | `make test` (`acq_busy_fill`) |
@@ -179,7 +177,7 @@ figure taken from the model rather than the RTL says so.
 | Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
 | Layout of the acquisition correlators and one replica stream, routed | correlators: setup WNS +146.0 ps at WC, hold +57.9 ps at BC, 19,690 cells, 47 minutes; replica stream: +30.1 ps, +35.7 ps, 10,567 cells and 2 macros, 36 minutes; 0 DRC and 0 antenna violations in both | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr`, `make pnr BLOCK=acq_lead`, commit 07e3ed4 (outside CI) |
 | Layout of the scheduler at the small build's size | not passed: the clock tree step's hold repair stopped at its buffer cap with a hold WNS of -7.0 ps, and setup after placement missed by up to 341.4 ps (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), two starts |
-| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 07e3ed4, before the measurement record read change (outside CI, testbench build 19 minutes and 4.6 GB, runs 12 minutes each) |
+| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 960677c (outside CI, testbench build 14 minutes and 4.6 GB, runs 11 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit 960677c (outside CI, 32 minutes on 2 cores) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 960677c (outside CI, 12 minutes on 4 cores) |
