@@ -522,7 +522,8 @@ its clock tree step. The scheduler, laid out at the small build's size
 second start, which stopped in the hold repair of its clock tree step. Of
 the acquisition unit, the routed correlators have a mean insertion of 172.2
 ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
-(``make pnr BLOCK=acq_lead``). The rest of the unit has no tree yet
+(``make pnr BLOCK=acq_lead``), and the other sub-units laid out alone 123.0
+to 149.4 ps. The registers, the code fill and the capture have no tree yet
 (Whitebeam-GNSS Layout Results, section 4).
 Every block port also carries a minimum external delay of 50 ps for hold, so
 the part of a path between two blocks that lies outside a block must take at
@@ -544,13 +545,19 @@ unit has the same budget as that of the engine.
    ``meas_sample``                           input     arrives 300 ps after    a direct connection from the measurement
                                                        the clock               unit's ``arm_sample_q`` with at most 200 ps of
                                                                                wire
-   ``mix_valid``, ``mix_flags``,             input     arrives 300 ps after    a direct connection from the output stage of
-   ``mix_ctx``, ``mix_i``, ``mix_q`` of the            the clock               the acquisition mixer (100 ps clock to output)
-   correlators                                                                 with at most 200 ps of wire
+   ``mix_valid``, ``mix_flags``,             input     arrives 400 ps after    a direct connection from the output stage of
+   ``mix_ctx``, ``mix_i``, ``mix_q`` of the            the clock               the acquisition mixer with at most 200 ps of
+   correlators                                                                 wire; the mixer block drives them within
+                                                                               200 ps of its clock (output delay 1,467 ps)
    ``taps`` of the correlators               input     arrives 400 ps after    a direct connection from a replica stream's
                                                        the clock               tap registers with at most 200 ps of wire; a
                                                                                replica stream block drives them within
                                                                                200 ps of its clock (output delay 1,467 ps)
+   ``data_valid``, ``data_block``,           input     arrives 400 ps after    a direct connection from the acquisition
+   ``data_first``, ``data_flags``,                     the clock               sequencer's data stage and frequency multiple
+   ``data_ctx``, ``stream_mult`` of the                                        registers with at most 200 ps of wire; the
+   mixer                                                                       sequencer block drives them within 200 ps of
+                                                                               its clock (output delay 1,467 ps)
    ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
    ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
    ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the

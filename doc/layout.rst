@@ -39,22 +39,29 @@ The blocks are listed below.
    acq_corr     ``wb_acq_corr``     acquisition correlators alone
    acq_lead     ``wb_acq_lead``     one acquisition replica stream alone (two
                                     are instantiated)
+   acq_power    ``wb_acq_power``    acquisition power sums alone
+   acq_seq      ``wb_acq_seq``      acquisition sequencer alone
+   acq_phase    ``wb_acq_phase``    acquisition code phase steps alone
+   acq_peak     ``wb_acq_peak``     acquisition peak search alone
+   acq_mix      ``wb_acq_mix``      acquisition carrier NCO and mixer alone
+   sched_small  ``wb_sched_block``  the scheduler at the small build's size
    ============ =================== =============================================
 
 The acquisition unit synthesizes to 72,221 cells on its own (section 5),
 more than the engine, whose detailed routing alone peaked at 17.3 GB. It is
-therefore laid out unit by unit, as allowed for a block past 40,000 cells:
-``acq_corr`` holds the correlators and ``acq_lead`` one replica stream, and
-together with the second stream, which is the same module, they hold 62% of
-the unit's cells. These sub-units have flat ports and need no wrapper. The
-rest of the unit (power sums, registers, sequencer, phase, peak search, code
-fill, mixer and capture with its snapshot macros) has not been laid out. The
-``acq`` configuration, the whole unit through its wrapper, has not been run.
+therefore laid out unit by unit, as allowed for a block past 40,000 cells.
+Every sub-unit with flat ports is a block of its own: the correlators
+(``acq_corr``), one replica stream (``acq_lead``, the same module as the
+second stream), the power sums, the sequencer, the code phase steps, the
+peak search and the mixer. Together they hold 87% of the unit's cells. The
+registers, the code fill and the capture with its snapshot macros have
+interfaces for ports and have not been laid out. The ``acq`` configuration,
+the whole unit through its wrapper, has not been run.
 The scheduler is laid out at the small build's size (``sched_small``) for
 the same reason.
 
-``make pnr`` lays out the engine, ``sched_small``, ``acq_corr`` and
-``acq_lead`` one after the other on four cores and
+``make pnr`` lays out the engine, ``sched_small`` and the seven
+acquisition sub-units one after the other on four cores and
 times each routed block at both corners. For every block it prints to
 ``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
 BC, the clock skew, the cells, macros, utilization and core area, the DRC and
@@ -174,14 +181,20 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``meas_sample``         measurement as above                      input 300 ps
                            unit's
                            ``arm_sample_q``
-   ``mix_valid``,          acquisition as above                      input 300 ps on the
-   ``mix_flags``,          mixer's                                   correlators
-   ``mix_ctx``,            output
+   ``mix_valid``,          acquisition 200 ps clock to output and    input 400 ps on the
+   ``mix_flags``,          mixer's     200 ps of wire                correlators, output on the
+   ``mix_ctx``,            output                                    mixer 1,467 ps
    ``mix_i``, ``mix_q``    stage
-   ``taps``                replica     200 ps clock to output and    input 400 ps on the
-                           stream's    200 ps of wire                correlators, output on a
+   ``taps``                replica     as above                      input 400 ps on the
+                           stream's                                  correlators, output on a
                            tap                                       replica stream 1,467 ps
                            registers
+   ``data_valid``,         acquisition as above                      input 400 ps on the mixer,
+   ``data_block``,         sequencer's                               output on the sequencer
+   ``data_first``,         data stage                                1,467 ps
+   ``data_flags``,         and
+   ``data_ctx``,           frequency
+   ``stream_mult``         multiples
    ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 ps
    ``ring_rd_band``,                   select and 50 ps of setup
    ``ring_rd_addr``,
@@ -368,10 +381,10 @@ gave no routed figure.
    =============================== ============== ============== ==========
    Figure                          ``acq_corr``   ``acq_lead``   Target
    =============================== ============== ============== ==========
-   Setup WNS at WC                 +146.0 ps      +30.1 ps       0 or more
+   Setup WNS at WC                 +46.0 ps       +30.1 ps       0 or more
    Setup TNS at WC                 0 ps           0 ps
    Setup WNS from registers        +470.1 ps      +42.5 ps
-   Setup WNS from inputs           +146.0 ps      +30.1 ps
+   Setup WNS from inputs           +46.0 ps       +30.1 ps
    Setup WNS to outputs            +585.9 ps      +42.5 ps
    Hold WNS at BC                  +57.9 ps       +35.7 ps       0 or more
    Hold TNS at BC                  0 ps           0 ps
@@ -387,11 +400,53 @@ gave no routed figure.
    Peak memory                     5.4 GB         3.9 GB
    =============================== ============== ============== ==========
 
+The correlators were laid out with the mixer's ports at an input delay of
+300 ps and had +146.0 ps of setup slack from them. The figures above come
+from ``bash syn/run_pnr.sh --report acq_corr`` on that layout with the
+400 ps that the mixer's ports now have (section 3), and the tap inputs
+already had 400 ps in the run.
+
 The clock tree step of ``acq_lead`` inserted 2,113 hold buffers on the
 paths from its inputs, and that of ``acq_corr`` 385, within the cap of
 section 2. The replica stream's worst setup paths run from its tap
 registers to the ``taps`` outputs, which keep 200 ps of the cycle on this
 side of the port.
+
+The other acquisition sub-units with flat ports were laid out on one core
+each (``make pnr BLOCK=acq_power`` and so on). The power sums, the code phase
+steps and the peak search met every target at the first start. The mixer's
+first start missed setup by 35.7 ps on 76 paths from its output stage
+registers to its ports, against the 100 ps that the ports then left on its
+side, so its output stage got 200 ps (section 3) and it was started again.
+The second start missed by 10.8 ps from the sequencer's ``data_flags`` and
+8.3 ps from its ``stream_mult`` at the general share of 933 ps. Both are
+driven from registers of the sequencer, which meets its 200 ps side of them
+by 55.7 ps or more, so they got the budget of section 3, and the figures
+below come from ``bash syn/run_pnr.sh --report`` on that layout with the
+budget file as it stands. The sequencer misses setup by 693.0 ps on a path
+from its ``hyp_count`` input through the last-group compare to its
+``pass_new_bin`` output, which crosses the block in one cycle and so cannot
+fit two general shares, and by up to 39.1 ps from ``hyp_count`` into its
+next-bin register. ``hyp_count`` is a configuration register that does not
+change during a search, so a registered copy of the last group inside the
+sequencer would remove both paths. That change has not been made, and the
+sequencer was not started a second time.
+
+.. table:: Other acquisition sub-units, routed
+
+   ========================== ========== ========== ========== ========== ==========
+   Figure                     Power sums Sequencer  Code phase Peak       Mixer
+   ========================== ========== ========== ========== ========== ==========
+   Setup WNS at WC            +106.5 ps  -693.0 ps  +53.3 ps   +68.8 ps   +62.1 ps
+   Setup WNS from registers   +593.5 ps  +55.7 ps   +582.3 ps  +580.3 ps  +62.1 ps
+   Hold WNS at BC             +55.7 ps   +59.0 ps   +56.6 ps   +57.8 ps   +58.2 ps
+   Mean clock insertion at WC 136.8 ps   140.1 ps   149.4 ps   143.7 ps   123.0 ps
+   Cells                      9,076      4,512      3,844      3,326      2,389
+   Utilization                46.4%      45.3%      43.5%      45.0%      52.1%
+   DRC violations             0          0          0          0          0
+   Antenna violations         0          0          0          0          0
+   Run time                   45 min     19 min     15 min     15 min     9 min
+   ========================== ========== ========== ========== ========== ==========
 
 5. Acquisition area by sub-unit
 ===============================
@@ -474,9 +529,8 @@ with the flip-flops.
 The following has not been run, and this document gives no figure for it:
 
 - the scheduler past its clock tree step, at either size (section 4), and
-  the acquisition unit's remaining sub-units (power sums, registers,
-  sequencer, phase, peak search, code fill, mixer and capture), whole or
-  one by one
+  the acquisition unit's registers, code fill and capture, whose ports are
+  interfaces, and the whole unit through its wrapper
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
   hardened (loop assist, measurement, host, ingest, dump and code RAM), so

@@ -13,7 +13,7 @@ if [ "${1:-}" = "--report" ]; then
 fi
 blocks=("$@")
 if [ ${#blocks[@]} -eq 0 ]; then
-  blocks=(engine sched_small acq_corr acq_lead)
+  blocks=(engine sched_small acq_corr acq_lead acq_power acq_seq acq_phase acq_peak acq_mix)
 fi
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"

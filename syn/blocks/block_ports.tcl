@@ -59,9 +59,7 @@ proc wb_block_ports {{reference ""}} {
   #   visit_stop_mask  : the scheduler's stopping register
   #   visit_start_rate : the scheduler's visit context register (ctx_rate_q)
   #   meas_sample      : the measurement unit's arm_sample_q
-  #   mix_*            : the acquisition mixer's output stage
-  foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample \
-    mix_valid mix_flags mix_ctx mix_i mix_q}] {
+  foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 300 $port $reference
     } else {
@@ -70,9 +68,12 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
-  # The replica stream's tap registers drive 128 ports each, so their side
-  # gets 200 ps from the clock to the port.
-  foreach port [wb_ports_named {taps}] {
+  # The replica stream's tap registers and the mixer's output stage fan out
+  # to the 16 correlators, and the sequencer's data stage and frequency
+  # multiple registers feed the mixer, so their side gets 200 ps from the
+  # clock to the port.
+  foreach port [wb_ports_named {taps mix_valid mix_flags mix_ctx mix_i mix_q \
+    data_valid data_block data_first data_flags data_ctx stream_mult}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {

@@ -3,12 +3,12 @@
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
 baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
-is not met. The engine, the acquisition correlators and one acquisition
-replica stream are routed within every target, but the scheduler has not
-passed its clock tree step (hold WNS -7.0 ps after the repair reached its
-buffer cap, and setup misses of up to 341.4 ps after placement), the rest
-of the acquisition unit is not laid out and the top is not assembled (known
-issue 1). One time-multiplexed correlator engine at 600 MHz serves every
+is not met. The engine and six acquisition sub-units are routed within
+every target, but the scheduler has not passed its clock tree step (hold
+WNS -7.0 ps after the repair reached its buffer cap, and setup misses of up
+to 341.4 ps after placement), the acquisition sequencer misses setup by
+693.0 ps on a path that crosses it in one cycle, three acquisition
+sub-units are not laid out and the top is not assembled (known issue 1). One time-multiplexed correlator engine at 600 MHz serves every
 channel, eight samples of one channel per cycle, and every channel's state
 lives in SRAM banks between visits. The large build has 64 channels, six arms
 (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands. The small
@@ -157,7 +157,7 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
-| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit b9ea94e, before the measurement record read change (outside CI, 31 minutes of processor time, 45 minutes of wall time) |
+| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit 960677c (outside CI, 28 minutes of processor time) |
 | Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms (commit d76dd7f); the PLL transient from 100 to 200 ms is -3.14 degrees off the noise-free replay against a bound of 6.12, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit 960677c (outside CI, 14 minutes of simulation); `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 960677c (outside CI, 2 minutes) |
@@ -175,7 +175,7 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Flip-flops per added channel | 31.3 (28,269 at 64 channels, 27,267 at 32) | at most 32 | `make synth`, commit 960677c |
 | Cells and macros | 206,238 cells and 49 macros large, 189,639 and 49 large-32, 155,569 and 37 small | | `make synth`, commit 960677c |
 | Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
-| Layout of the acquisition correlators and one replica stream, routed | correlators: setup WNS +146.0 ps at WC, hold +57.9 ps at BC, 19,690 cells, 47 minutes; replica stream: +30.1 ps, +35.7 ps, 10,567 cells and 2 macros, 36 minutes; 0 DRC and 0 antenna violations in both | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr`, `make pnr BLOCK=acq_lead`, commit 07e3ed4 (outside CI) |
+| Layout of the acquisition sub-units with flat ports, each alone, routed, signed off against the budgets as they stand | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps (second start); sequencer -693.0 ps setup and +59.0 ps hold (known issue 1); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others, commits 07e3ed4 and 760c61b, whose acquisition RTL is that of 960677c (outside CI) |
 | Layout of the scheduler at the small build's size | not passed: the clock tree step's hold repair stopped at its buffer cap with a hold WNS of -7.0 ps, and setup after placement missed by up to 341.4 ps (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), two starts |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 960677c (outside CI, testbench build 14 minutes and 4.6 GB, runs 11 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
@@ -189,32 +189,36 @@ taken again. A figure taken from the model rather than the RTL says so.
 These are the open items of the release 1.0 candidate, a line and a reason each.
 
 1. Layout: `make pnr` is not met as a whole. The engine block (third run,
-   setup +60.8 ps at WC, hold +48.6 ps at BC), the acquisition correlators
-   (+146.0 ps, +57.9 ps) and one acquisition replica stream (+30.1 ps,
-   +35.7 ps) are routed with 0 DRC and 0 antenna violations (layout
-   results, section 4). The scheduler, laid out at the small build's size,
-   did not pass its clock tree step in two starts. In the second, the hold
-   repair stopped at the cap on inserted buffers after 9,964 buffers with a
-   hold WNS of -7.0 ps and 5,562 endpoints short of the 60 ps margin,
-   nearly all of them bank macro write data inputs, and after placement
-   setup missed by 341.4 ps on the `loop_rate_req` to `loop_rate_gnt`
-   feedthrough, 293.8 ps on `loop_row_req` to `loop_row_gnt`, 206.6 ps on
-   `regs_wdata` (42 endpoints), 111.6 ps on `visit_start_rate` (65) and
-   38.4 ps on `visit_stop_mask` (16). It needs budgets for the two
-   feedthroughs and the host write data, output flops placed at their
-   ports and a run with the raised buffer cap; it was not started a third
-   time. The rest of the acquisition unit (power sums, registers,
-   sequencer, phase, peak search, code fill, mixer and capture) is not laid
-   out, the top is not assembled from the blocks, and no routed netlist has
-   been run in `make gls`.
+   setup +60.8 ps at WC, hold +48.6 ps at BC) and six of the acquisition
+   sub-units laid out alone are routed within every target with 0 DRC and
+   0 antenna violations (layout results, section 4). The acquisition
+   sequencer misses setup by 693.0 ps on the path from its `hyp_count`
+   input through the last-group compare to its `pass_new_bin` output, which
+   crosses the block in one cycle, and by 39.1 ps from `hyp_count` into a
+   register; a registered copy of the last group would remove both, and
+   the sequencer was started once. The scheduler, laid out at the small
+   build's size, did not pass its clock tree step in two starts. In the
+   second, the hold repair stopped at the cap on inserted buffers after
+   9,964 buffers with a hold WNS of -7.0 ps and 5,562 endpoints short of
+   the 60 ps margin, nearly all of them bank macro write data inputs, and
+   after placement setup missed by 341.4 ps on the `loop_rate_req` to
+   `loop_rate_gnt` feedthrough, 293.8 ps on `loop_row_req` to
+   `loop_row_gnt`, 206.6 ps on `regs_wdata` (42 endpoints), 111.6 ps on
+   `visit_start_rate` (65) and 38.4 ps on `visit_stop_mask` (16). It needs
+   budgets for the two feedthroughs and the host write data, output flops
+   placed at their ports and a run with the raised buffer cap, and it was
+   not started a third time. The acquisition unit's registers, code fill
+   and capture are not laid out, the top is not assembled from the blocks,
+   and no routed netlist has been run in `make gls`.
 2. The agreed port budgets (the stop mask and start rate from the
    scheduler's registers, `meas_sample` from the measurement unit's
-   register, the `mix_*` ports from the acquisition mixer's output stage,
-   `taps` from the replica stream's tap registers, the engine's ring and
-   code RAM ports one level of logic from their macros) hold only while the
-   top keeps those far sides as they are. The top has not been assembled to
-   show them after placement, and the scheduler missed its own side of the
-   stop mask and start rate budgets after placement (known issue 1).
+   register, the acquisition mixer's outputs, the replica streams' taps
+   and the sequencer's data stage and frequency multiples from their
+   registers, the engine's ring and code RAM ports one level of logic from
+   their macros) hold only while the top keeps those far sides as they are.
+   The top has not been assembled to show them after placement, and the
+   scheduler missed its own side of the stop mask and start rate budgets
+   after placement (known issue 1).
 3. The clock-crossing constraints and the ADC clock at half the core clock
    are timed before placement only (`make synth`, every build).
 4. The acquisition unit is still larger than the tracking engine, although
