@@ -1306,9 +1306,8 @@ The following meetings are not tested at the exact cycle.
 3. Known issues
 ===============
 
-``dv/known_issues.txt`` lists one test, ``probe_1114_small``, the seed of
-``make probe`` that fails ``a_env_one_waiting`` (section 2.1). It is reported
-as known and does not fail ``make test``. A top-level case is limited to 240 s
+``dv/known_issues.txt`` lists no test, and the last ``.ci/run``, on commit
+960677c, passed all 778 results of ``make test``. A top-level case is limited to 240 s
 of processor time, with a wall-clock backstop of six times that, so a loaded
 machine does not fail a long case. The following limits of the suite are
 known.
