@@ -186,14 +186,19 @@ module wb_sched_env_chk
   logic                    start_take;
 
   // open visits that have issued no block yet
-  logic [NUM_CHANNELS-1:0] waiting_q;
+  logic [NUM_CHANNELS-1:0] waiting;
   logic [NUM_CHANNELS-1:0] may_issue;
   logic                    waiting_ok;
 
   assign start_take = start_valid && start_ready;
   assign issue_step = order_q[blk_ch[IDX_W-1:0]] - issuing_q;
-  assign may_issue  = waiting_q & ~stop_mask;
-  assign waiting_ok = ($countones(may_issue) <= 1) && ($countones(waiting_q) <= 2);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) waiting[c] = open_q[c] && (issued_q[c] == '0);
+  end
+
+  assign may_issue  = waiting & ~stop_mask;
+  assign waiting_ok = ($countones(may_issue) <= 1) && ($countones(waiting) <= 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,27 +206,23 @@ module wb_sched_env_chk
       starts_q  <= '0;
       ends_q    <= '0;
       issuing_q <= '0;
-      waiting_q <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) issued_q[c] <= '0;
     end else begin
       if (blk_valid) begin
-        waiting_q[blk_ch[IDX_W-1:0]]  <= 1'b0;
         issued_q[blk_ch[IDX_W-1:0]]   <= issued_q[blk_ch[IDX_W-1:0]] + 1'b1;
         last_blk_q[blk_ch[IDX_W-1:0]] <= blk_idx;
         issuing_q                     <= order_q[blk_ch[IDX_W-1:0]];
       end
       if (end_valid) begin
-        waiting_q[end_ch[IDX_W-1:0]] <= 1'b0;
-        open_q[end_ch[IDX_W-1:0]]    <= 1'b0;
-        ends_q                       <= ends_q + 1'b1;
+        open_q[end_ch[IDX_W-1:0]] <= 1'b0;
+        ends_q                    <= ends_q + 1'b1;
       end
       if (start_take) begin
-        waiting_q[start_ch[IDX_W-1:0]] <= 1'b1;
-        open_q[start_ch[IDX_W-1:0]]    <= 1'b1;
-        grant_q[start_ch[IDX_W-1:0]]   <= start_nblk;
-        issued_q[start_ch[IDX_W-1:0]]  <= '0;
-        order_q[start_ch[IDX_W-1:0]]   <= starts_q;
-        starts_q                       <= starts_q + 1'b1;
+        open_q[start_ch[IDX_W-1:0]]   <= 1'b1;
+        grant_q[start_ch[IDX_W-1:0]]  <= start_nblk;
+        issued_q[start_ch[IDX_W-1:0]] <= '0;
+        order_q[start_ch[IDX_W-1:0]]  <= starts_q;
+        starts_q                      <= starts_q + 1'b1;
       end
     end
   end
