@@ -16,12 +16,11 @@ import argparse
 import concurrent.futures
 import os
 import re
-import signal
-import subprocess
 import sys
-import threading
 import time
 from pathlib import Path
+
+from timed_run import run_timed
 
 ROOT = Path(__file__).resolve().parent.parent
 
@@ -74,45 +73,13 @@ def processors():
     return len(os.sched_getaffinity(0))
 
 
-def wait_usage(proc, timeout):
-    """Wait for the target and return its processor time, None after a time-out.
-
-    The processor time is that of make and every process it waited for.
-    """
-    end = time.time() + timeout
-    while True:
-        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
-        if pid:
-            proc.returncode = os.waitstatus_to_exitcode(status)
-            return usage.ru_utime + usage.ru_stime
-        if time.time() > end:
-            return None
-        time.sleep(0.2)
-
-
 def run(target, timeout, jobs):
     start = time.time()
-    # The target runs in its own process group, so a time-out also stops the
-    # builds and simulations that make started.
-    proc = subprocess.Popen(["make", "--no-print-directory", f"-j{jobs}", "-Otarget", target],
-                            cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, start_new_session=True)
-    chunks = []
-    reader = threading.Thread(target=lambda: chunks.append(proc.stdout.read()))
-    reader.start()
-    cpu = wait_usage(proc, timeout)
-    code = proc.returncode
-    if cpu is None:
-        os.killpg(proc.pid, signal.SIGKILL)
-        _, status, usage = os.wait4(proc.pid, 0)
-        # reaped here, so Popen must not wait for the number again
-        proc.returncode = os.waitstatus_to_exitcode(status)
-        cpu = usage.ru_utime + usage.ru_stime
-        code = -1
-    reader.join()
-    out = "".join(chunks)
-    if code == -1:
+    code, out, cpu = run_timed(["make", "--no-print-directory", f"-j{jobs}", "-Otarget", target],
+                               ROOT, None, timeout)
+    if code is None:
         out += f"\ntime-out after {timeout} s\n"
+        code = -1
     log = ROOT / "build" / "logs" / f"{target}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     log.write_text(out)

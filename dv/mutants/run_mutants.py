@@ -33,7 +33,6 @@ import concurrent.futures
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -41,6 +40,8 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from timed_run import run_timed  # noqa: E402
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 
@@ -123,29 +124,13 @@ USAGE_LOCK = threading.Lock()
 
 
 def run_make(command, cwd, env, timeout, account=None):
-    proc = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    chunks = []
-    reader = threading.Thread(target=lambda: chunks.append(proc.stdout.read()))
-    reader.start()
-    end = time.time() + timeout
-    while True:
-        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
-        if pid or time.time() > end:
-            break
-        time.sleep(0.2)
-    if not pid:
-        os.killpg(proc.pid, signal.SIGKILL)
-        _, status, usage = os.wait4(proc.pid, 0)
-    # The process is reaped here, so Popen must not wait for its number again.
-    proc.returncode = os.waitstatus_to_exitcode(status)
-    reader.join()
+    code, out, cpu = run_timed(command, cwd, env, timeout)
     if account:
         with USAGE_LOCK:
-            USAGE[account] = USAGE.get(account, 0.0) + usage.ru_utime + usage.ru_stime
-    if not pid:
+            USAGE[account] = USAGE.get(account, 0.0) + cpu
+    if code is None:
         return None, ""
-    return os.waitstatus_to_exitcode(status), "".join(chunks)
+    return code, out
 
 
 def unlisted_failures(test, log):
