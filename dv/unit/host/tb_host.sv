@@ -534,6 +534,26 @@ module tb_host
   logic                 ev_acq;
   logic                 ev_acq_error;
 
+  function automatic void clear_events();
+    ev_overflow  = '0;
+    ev_gap       = '0;
+    ev_overrun   = 1'b0;
+    ev_result    = 1'b0;
+    ev_meas      = 1'b0;
+    ev_acq       = 1'b0;
+    ev_acq_error = 1'b0;
+  endfunction
+
+  function automatic void drive_events();
+    csr.ev_overflow  = ev_overflow;
+    csr.ev_gap       = ev_gap;
+    csr.ev_overrun   = ev_overrun;
+    csr.ev_result    = ev_result;
+    csr.ev_meas      = ev_meas;
+    csr.ev_acq       = ev_acq;
+    csr.ev_acq_error = ev_acq_error;
+  endfunction
+
   always @(negedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -562,13 +582,7 @@ module tb_host
       data_valid    = 1'b0;
       hready_prev   = 1'b1;
       for (int k = 0; k < SLAVES; k++) served[k].delete();
-      ev_overflow      = '0;
-      ev_gap           = '0;
-      ev_overrun       = 1'b0;
-      ev_result        = 1'b0;
-      ev_meas          = 1'b0;
-      ev_acq           = 1'b0;
-      ev_acq_error     = 1'b0;
+      clear_events();
       // transfers in reset must be ignored
       HSEL             = reset_junk;
       HTRANS           = reset_junk ? HTRANS_NONSEQ : HTRANS_IDLE;
@@ -577,24 +591,12 @@ module tb_host
       HADDR            = ($urandom_range(1) == 0) ? A_IRQ_MASK : 32'h1_0004;
       HWDATA           = 32'hffff_ffff;
       irq_after[cycle] = 4'd0;
-      csr.ev_overflow  = ev_overflow;
-      csr.ev_gap       = ev_gap;
-      csr.ev_overrun   = ev_overrun;
-      csr.ev_result    = ev_result;
-      csr.ev_meas      = ev_meas;
-      csr.ev_acq       = ev_acq;
-      csr.ev_acq_error = ev_acq_error;
+      drive_events();
     end else begin
-      rst_n        = 1'b1;
+      rst_n = 1'b1;
 
       // status events
-      ev_overflow  = '0;
-      ev_gap       = '0;
-      ev_overrun   = 1'b0;
-      ev_result    = 1'b0;
-      ev_meas      = 1'b0;
-      ev_acq       = 1'b0;
-      ev_acq_error = 1'b0;
+      clear_events();
       if (events_on) begin
         for (int b = 0; b < NUM_BANDS; b++) begin
           ev_overflow[b] = ($urandom_range(40) == 0);
@@ -612,13 +614,7 @@ module tb_host
       end
       if (meet_on && address_valid && hready_prev && address_phase.write)
         meet_events(address_phase);
-      csr.ev_overflow  = ev_overflow;
-      csr.ev_gap       = ev_gap;
-      csr.ev_overrun   = ev_overrun;
-      csr.ev_result    = ev_result;
-      csr.ev_meas      = ev_meas;
-      csr.ev_acq       = ev_acq;
-      csr.ev_acq_error = ev_acq_error;
+      drive_events();
       // slave log
       if (chan.done)
         served[0].push_back('{chan.we, 32'(chan.addr), chan.wdata, chan.rdata, chan.err, latency[0]
