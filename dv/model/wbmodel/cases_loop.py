@@ -784,6 +784,13 @@ def prompt_arms(build, angle):
     return arms
 
 
+def prompt_sigma_cycles(samples, cn0):
+    """Deviation in cycles of the prompt angle of a dump of `samples` samples
+    at `cn0` Hz, with the squaring loss of a Costas discriminator."""
+    snr = samples / signal.SAMPLE_RATE * cn0
+    return math.sqrt((1.0 + 1.0 / (2.0 * snr)) / (2.0 * snr)) / (2.0 * math.pi)
+
+
 def replay_phase(case, setup, channel, dumps, block, nudges=None):
     """Carrier phase error in cycles at `block`, and the prompt angles, of the
     channel's rows and loop assist fed with noise-free prompts.
@@ -857,9 +864,8 @@ def expected_phase(case, setup, channel, records, block):
     start = 8 * channel.dyn["blk_pos"]
     for number, (dump_block, offset) in enumerate(dumps):
         epoch = 8 * dump_block + offset
-        snr = (epoch - start) / signal.SAMPLE_RATE * cn0
+        sigma = prompt_sigma_cycles(epoch - start, cn0)
         start = epoch
-        sigma = math.sqrt((1.0 + 1.0 / (2.0 * snr)) / (2.0 * snr)) / (2.0 * math.pi)
         moved = []
         for sign in (1.0, -1.0):
             nudges = [0.0] * len(dumps)

@@ -69,9 +69,8 @@ def window_bound(case, setup, channel, records, window_s):
     epoch_before = start
     for number, (dump_block, offset) in enumerate(dumps):
         epoch = 8 * dump_block + offset
-        snr = (epoch - epoch_before) / signal.SAMPLE_RATE * cn0
+        sigma = cases_loop.prompt_sigma_cycles(epoch - epoch_before, cn0)
         epoch_before = epoch
-        sigma = math.sqrt((1.0 + 1.0 / (2.0 * snr)) / (2.0 * snr)) / (2.0 * math.pi)
         moved = []
         for sign in (1.0, -1.0):
             nudges = [0.0] * len(dumps)
