@@ -167,43 +167,67 @@ so the scheduler is held to its side of the budget when it is laid out.
 
 .. table:: Agreed port budgets
 
-   ======================= =========== ============================= ==============================
-   Ports                   Far side    Budget                        External delay (max)
-   ======================= =========== ============================= ==============================
-   ``visit_stop_mask``     scheduler   100 ps clock to output and    input 300 ps, output on the
-                           stopping    200 ps of wire                scheduler 1,567 ps
+   ======================= ================ ============================= ==============================
+   Ports                   Far side         Budget                        External delay (max)
+   ======================= ================ ============================= ==============================
+   ``visit_stop_mask``     scheduler        100 ps clock to output and    input 300 ps, output on the
+                           stopping         200 ps of wire                scheduler 1,567 ps
                            register
-   ``visit_start_rate``    scheduler   as above                      as above
+   ``visit_start_rate``    scheduler        as above                      as above
                            visit
                            context
                            register
                            (``ctx_rate_q``)
-   ``meas_sample``         measurement as above                      input 300 ps
+   ``meas_sample``         measurement      as above                      input 300 ps
                            unit's
                            ``arm_sample_q``
-   ``mix_valid``,          acquisition 200 ps clock to output and    input 400 ps on the
-   ``mix_flags``,          mixer's     200 ps of wire                correlators, output on the
-   ``mix_ctx``,            output                                    mixer 1,467 ps
+   ``mix_valid``,          acquisition      200 ps clock to output and    input 400 ps on the
+   ``mix_flags``,          mixer's          200 ps of wire                correlators, output on the
+   ``mix_ctx``,            output                                         mixer 1,467 ps
    ``mix_i``, ``mix_q``    stage
-   ``taps``                replica     as above                      input 400 ps on the
-                           stream's                                  correlators, output on a
-                           tap                                       replica stream 1,467 ps
+   ``taps``                replica          as above                      input 400 ps on the
+                           stream's                                       correlators, output on a
+                           tap                                            replica stream 1,467 ps
                            registers
-   ``data_valid``,         acquisition as above                      input 400 ps on the mixer,
-   ``data_block``,         sequencer's                               output on the sequencer
-   ``data_first``,         data stage                                1,467 ps
+   ``data_valid``,         acquisition      as above                      input 400 ps on the mixer,
+   ``data_block``,         sequencer's                                    output on the sequencer
+   ``data_first``,         data stage                                     1,467 ps
    ``data_flags``,         and
    ``data_ctx``,           frequency
    ``stream_mult``         multiples
-   ``ring_rd_en``,         RAM macro   200 ps of wire, 150 ps of     400 ps
-   ``ring_rd_band``,                   select and 50 ps of setup
+   ``loop_rate_req``,      loop             100 ps clock to output and    input 300 ps on the
+   ``loop_row_req``,       assist's         200 ps of wire                scheduler and the dump unit,
+   ``rec_req``             request                                        output on the loop assist
+                           registers                                      1,567 ps
+   ``loop_rate_gnt``,      loop             200 ps of wire and 150 ps to  output 350 ps on the
+   ``loop_row_gnt``,       assist's         the register through at most  scheduler and the dump unit,
+   ``rec_gnt``             grant            one gate                      input on the loop assist
+                           registers                                      1,517 ps
+   ``regs_wdata``,         host's           200 ps clock to output and    input 400 ps on every
+   ``regs_*_wdata``        write data       200 ps of wire                receiving block, output on
+                           register                                       the host 1,467 ps
+                           (``wdata_q``)
+   ``ring_rd_en``,         RAM macro        200 ps of wire, 150 ps of     400 ps
+   ``ring_rd_band``,                        select and 50 ps of setup
    ``ring_rd_addr``,
    ``code_req``,
    ``code_we``,
    ``code_addr``,
-   ``code_wdata``
-   (outputs)
-   ======================= =========== ============================= ==============================
+   ``code_wdata``                                                         output on the engine,
+                                                                          1,467 ps input on the block
+                                                                          that holds the macro
+   ======================= ================ ============================= ==============================
+
+The loop assist's bank and record ports are granted in the cycle of the
+request, by one level of the arbiter in the scheduler's state banks and in
+the dump unit. The loop assist launches each request from a register, holds
+it until its grant and takes the grant into a register, so the path from
+its request register through the arbiter to its grant register is timed as
+an agreed budget rather than registered in the arbiter. A registered grant
+would add a cycle to each of its bank and record accesses. The host's write
+data leaves the AHB slave's data register and reaches every unit, so it has
+a budget of its own. A register in the scheduler's input path would add a
+cycle to ``CMD`` DISABLE, whose wait is at its bound of the wait-state table.
 
 The stop mask and the start rate leave the scheduler straight from their
 registers, and the sample and code RAM ports of the engine reach a RAM macro

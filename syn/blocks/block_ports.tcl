@@ -81,11 +81,50 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
+  # The loop assist's requests leave its request registers, and its grants
+  # end in its grant registers through one gate, so the bank and record
+  # arbiters between them keep the rest of the cycle.
+  #   loop_rate_req, loop_row_req, rec_req : 100 ps clock to output
+  #   loop_rate_gnt, loop_row_gnt, rec_gnt : 150 ps to the grant registers
+  foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 300 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 100}] $port $reference
+    }
+  }
+  foreach port [wb_ports_named {loop_rate_gnt loop_row_gnt rec_gnt}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max [expr {$period - 150}] $port $reference
+    } else {
+      wb_port_delay set_output_delay -max 350 $port $reference
+    }
+  }
+
+  # The host's write data leaves its AHB data register (wdata_q), which
+  # fans out to every unit, so its side gets 200 ps from the clock. The host
+  # block names one output per unit (regs_<unit>_wdata) and every receiving
+  # block names its input regs_wdata.
+  foreach port [wb_ports_named {regs_wdata regs_chan_wdata regs_results_wdata \
+    regs_code_wdata regs_meas_wdata regs_acq_wdata}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
   # The sample ring read and the code RAM port reach a RAM macro through the
   # top's select logic: 200 ps of wire, 150 ps of select and 50 ps of setup.
-  set macro_outputs [wb_ports_named {ring_rd_en ring_rd_band ring_rd_addr \
-    code_req code_we code_addr code_wdata}]
-  wb_port_delay set_output_delay -max 400 $macro_outputs $reference
+  # The block that holds the macro keeps the select and the setup.
+  foreach port [wb_ports_named {ring_rd_en ring_rd_band ring_rd_addr \
+    code_req code_we code_addr code_wdata}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max [expr {$period - 200}] $port $reference
+    } else {
+      wb_port_delay set_output_delay -max 400 $port $reference
+    }
+  }
 }
 
 # Mean clock arrival at the flops of the block, and the flop clock pin whose
