@@ -1,7 +1,7 @@
 # =============================================================================
 # tb.mk : top-level testbench builds and tests
 # =============================================================================
-TB_BUILDS  := large small
+TB_BUILDS  := large large32 small
 TB_SOURCES := dv/tb/wb_tb_ahb_if.sv dv/tb/wb_tb_adc_if.sv dv/tb/wb_tb_pkg.sv \
               dv/tb/wb_tb_port_chk.sv dv/tb/tb_top.sv
 TB_DEPENDS := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh rtl/*/*.sv rtl/*.f)

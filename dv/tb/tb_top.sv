@@ -95,6 +95,7 @@ module tb_top;
       "reset_acq":      test = wb_test_reset_acq::new(env);
       "record_contend": test = wb_test_record_contend::new(env);
       "reset_loop":     test = wb_test_reset_loop::new(env);
+      "adc_stopped":    test = wb_test_adc_stopped::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

@@ -98,6 +98,15 @@ class wb_tb_adc;
     state = IDLE;
   endfunction
 
+  // After a stop, playback goes on from a line of the file, aligned to the
+  // capture start of the next RUN.
+  function automatic void resume(int line);
+    next_line     = line;
+    lines_sampled = line;
+    flush_left    = 0;
+    state         = ARMED;
+  endfunction
+
   // called at the clk edge that completes a write raising CTRL.RUN
   function automatic void note_run();
     rises_since_run = 0;

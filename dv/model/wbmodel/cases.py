@@ -443,6 +443,15 @@ def case_levels(case):
     return levels
 
 
+def large32_build(case):
+    """The same case on the large build at 32 channels, for channels 0 to 31."""
+    if case.build is not tlm.LARGE:
+        raise ValueError(f"{case.name} is not a large-build case")
+    if any(setup.index >= tlm.LARGE32.channels for setup in case.setups):
+        raise ValueError(f"{case.name} uses a channel that the large-32 build lacks")
+    return dataclasses.replace(case, build=tlm.LARGE32)
+
+
 def small_build(case):
     """The same case on the small build, for cases with L1 channels only."""
     if any(setup.satellite.signal.band != BAND_L1 for setup in case.setups):

@@ -16,8 +16,8 @@ def lookup(name):
 
 
 def default_parent(case, build):
-    if build == "small":
-        return cases.BUILD_DIR / "small"
+    if build in ("small", "large32"):
+        return cases.BUILD_DIR / build
     return cases.COMMITTED_DIR if case.committed else cases.BUILD_DIR
 
 
@@ -28,9 +28,11 @@ def main(argv=None):
     parser.add_argument("--out", type=Path,
                         help="parent folder of the case folders (default: dv/tests/cases for "
                              "committed cases, build/model/cases for the others, "
-                             "build/model/cases/small for the small build)")
-    parser.add_argument("--build", choices=("large", "small"), default="large",
-                        help="build to generate for (small: L1 cases only)")
+                             "build/model/cases/small and build/model/cases/large32 for those "
+                             "builds)")
+    parser.add_argument("--build", choices=("large", "large32", "small"), default="large",
+                        help="build to generate for (small: L1 cases only, large32: channels "
+                             "0 to 31 only)")
     parser.add_argument("--committed", action="store_true", help="only the committed cases")
     parser.add_argument("--list", action="store_true", help="list the cases and exit")
     args = parser.parse_args(argv)
@@ -52,6 +54,8 @@ def main(argv=None):
             continue
         if args.build == "small":
             case = cases.small_build(case)
+        elif args.build == "large32":
+            case = cases.large32_build(case)
         parent = args.out or default_parent(case, args.build)
         records = cases.write_case(case, parent / name)
         print(f"{case.name:24s} {len(records):5d} records  {time.time() - start:5.1f} s  "

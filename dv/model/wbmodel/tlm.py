@@ -52,8 +52,9 @@ class Build:
 
 
 LARGE = Build("large", 64, ("ve", "e", "p", "l", "vl", "dp"), 2, 36)
+LARGE32 = Build("large32", 32, ("ve", "e", "p", "l", "vl", "dp"), 2, 36)
 SMALL = Build("small", 16, ("e", "p", "l"), 1, 16)
-BUILDS = {"large": LARGE, "small": SMALL}
+BUILDS = {"large": LARGE, "large32": LARGE32, "small": SMALL}
 
 
 def arm_delays(build, el_spacing, vv_spacing):
