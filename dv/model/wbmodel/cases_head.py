@@ -2,6 +2,8 @@
 # cases_head.py : enable and commit checks at the head margin
 # =============================================================================
 
+import dataclasses
+
 from . import cases, program, regs, samples, signal, tlm
 from .program import ChannelSetup
 from .signal import BAND_L1, Satellite, Scenario
@@ -153,4 +155,55 @@ def head_age_script(case, directory, model_channels, records, final, levels, ram
     return script.text()
 
 
-CASES = {"head_age": head_age}
+# -----------------------------------------------------------------------------
+# Commits stored behind the head
+# -----------------------------------------------------------------------------
+
+# dumps of channel 0 whose blocks are commit targets, and the carrier steps
+BEHIND_DUMPS = (6, 12, 18, 24)
+BEHIND_STEPS = (3000, -5000, 7000, -2000)
+BEHIND_BLOCKS = 2400
+
+
+def commit_behind():
+    sat = Satellite(signal.custom_lfsr(cases.M7, BAND_L1, 10.23e6), doppler_hz=-1200.0,
+                    code_phase=70.4, cn0_dbhz=55.0, carrier_phase=0.65)
+    scenario = Scenario(samples=8 * BEHIND_BLOCKS, satellites=[sat], seed=50)
+    # channel 1 takes the test's own commits, which change nothing
+    setups = [ChannelSetup(0, sat, code=cases.M7, track_len=1),
+              ChannelSetup(1, sat, code=cases.M7, track_len=1, el_spacing=3, vv_spacing=9)]
+    case = cases.Case("commit_behind", "carrier commits with their dump block as the target",
+                      tlm.LARGE, (samples.FMT_TWOS_COMP, samples.FMT_OFFSET_BIN),
+                      BEHIND_BLOCKS, scenario, setups)
+    dumps = [record.blk for record in cases.model_records(case)
+             if record.channel == 0 and record.stream == "T"]
+    carr_freq, _ = program.rate_words(setups[0], scenario.intermediate_hz[BAND_L1])
+    setups[0].commits = []
+    for index, step in zip(BEHIND_DUMPS, BEHIND_STEPS):
+        carr_freq = (carr_freq + step) % (1 << 32)
+        setups[0].commits.append(tlm.Commit(dumps[index], tlm.GRP_CARR_FREQ,
+                                            {"carr_freq": carr_freq}))
+    case.script = commit_behind_script
+    return case
+
+
+def commit_behind_script(case, directory, model_channels, records, final, levels, ram):
+    """The usual script without its commits, which the test writes itself.
+
+    Each line of commits.txt holds the channel, the target block, the group
+    mask and the shadow row words that the test writes before its COMMIT.
+    """
+    lines = ["# channel target mask shadow words 0 to n"]
+    for channel in model_channels:
+        for commit in channel.commits:
+            values = shadow_row(commit.target, commit.shadow)
+            packed = regs.pack("SHADOW", values)
+            words = regs.words(packed, regs.row_width("SHADOW", 0))
+            lines.append(f"C {channel.index} {commit.target} {commit.mask:x} "
+                         + " ".join(f"{word:08x}" for word in words))
+    (directory / "commits.txt").write_text("\n".join(lines) + "\n")
+    plain = [dataclasses.replace(channel, commits=[]) for channel in model_channels]
+    return cases.host_script(case, plain, records, final)
+
+
+CASES = {"head_age": head_age, "commit_behind": commit_behind}
