@@ -173,6 +173,23 @@ exceeds its time limit counts as failed. The table below lists the tests.
    write_read_small    small the same in the small build                           pass
    =================== ===== ==================================================== ===========
 
+The large-32 build has one top-level case of its own, listed in the table
+below. Its testbench is built by ``make test_top`` beside those of the other
+two builds, and its model case is the large build's case with the channel
+count of the large-32 build (``--build large32``).
+
+.. table:: Top-level test of the large-32 build
+
+   =============== ======= ================================================ ======
+   Test            Build   Checks                                           Status
+   =============== ======= ================================================ ======
+   multi32_large32 large32 ``multi8`` run four times over (32 channels) at  pass
+                           ``halfclk=9``, so the scheduler and its
+                           selection tree of 32 channels are simulated,
+                           every record exact and ``WORST_LAG`` below 256
+                           blocks (69 in the last run)
+   =============== ======= ================================================ ======
+
 The wait-state tests play their case while the test makes every access of
 the bounds table in turn, with a random gap of up to 40 cycles between
 rounds. The channels of the case keep the engine busy. Unless the script
@@ -215,10 +232,48 @@ COMMIT stay below theirs, because the engine uses few of the bank cycles
 that it may take. A COMMIT makes four requests to the shadow bank, which the
 engine reads only to apply a commit at a dump, at most once in three
 cycles. Each request therefore waits one cycle at most, and a COMMIT at most
-30 wait states. The tests measured 26, the count with no wait at the bank,
-because no shadow apply met a COMMIT of the test. A pending loop update
+30 wait states. The tests above measured 26, the count with no wait at the
+bank, because no shadow apply met a COMMIT of theirs. A pending loop update
 never delays a host access, because the bank arbiter serves the host before
 the loop assist.
+
+The COMMITs that meet shadow applies are made by ``commit_wait`` and
+``commit_wait_single``, which play ``smoke_lfsr`` on eight and on two copies
+of its channel with ``THRESHOLD`` 1. Before every dump the test commits each
+copy but two to that dump, with a zero epoch adjustment, so the dump visits
+of the copies apply their commits one after the other as the head passes the
+dump block. One of the two remaining copies then gets a COMMIT that is
+measured, started 8 to 39 cycles after the head step in ``commit_wait`` (all
+copies but two apply in the burst) and 20 cycles before to 11 cycles after it
+in ``commit_wait_single`` (one apply a dump). Its own commit applies at the
+next dump, where the other copy is measured. The applies are counted from the
+scheduler's apply flag for the report only, and the test fails when a COMMIT
+exceeds the bound of section 11 of the interface specification or when no
+measured COMMIT met an apply. The results of the last run are given in the
+table below.
+
+.. table:: COMMIT wait states against shadow applies
+
+   ================== ====== ====== ============ ================ =========
+   Test               Rounds Met    Wait states  Largest          Bound
+                              apply (rounds)
+   ================== ====== ====== ============ ================ =========
+   commit_wait        31     31     26 (15),     28               33
+                                    27 (12),
+                                    28 (4)
+   commit_wait_single 31     16     26 (28),     27               33
+                                    27 (3)
+   ================== ====== ====== ============ ================ =========
+
+The worst case of 30 was not reached from the bus, and the largest wait
+measured is 28. In ``commit_wait_single`` a single apply delayed the COMMIT
+only when it landed 24 or 26 cycles after the address phase, and not at 8,
+10, 12, 14, 16, 18, 20, 22 or 28 cycles, and the applies of that run fell on
+even cycles only. So only two of the four shadow requests of a COMMIT were
+delayed by an apply. With two applies of the burst on those two requests the
+COMMIT took 28 wait states, and no run of either test, nor six earlier runs
+of the same stimulus with other start ranges, found a third request that an
+apply delays.
 
 The loop tests below run model cases in which every record depends on the
 loop's rate words, so an exact record stream checks the loop assist bit for
@@ -1001,7 +1056,10 @@ channel registers do. The shadow proof therefore does not show that no dump
 at or after the target lands before the commit is stored, which the hold and
 the target rule give. ``sched_cx_commit_at_head`` checks this in simulation,
 because every accepted commit there must apply at the first dump at or after
-its target.
+its target, and the top-level ``commit_behind`` stores commits after the head
+has passed their target and checks their dumps against the model (section
+2.3). With ``clk`` held in the wait states of the COMMIT, the head passes a
+stored target by more than one block, and ``a_env_commit_target`` fails.
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
@@ -1117,11 +1175,36 @@ acquisition unit. The tests are listed in the table below.
                               channel unchanged over 20,000 cycles, then the whole case
                               against the model
    reset_loop_small     small the same on ``loop_pull_in``                                 pass
+   reset_adc_stopped    large ``commit_edges`` stopped twice by a ``CTRL`` write with      pass
+                              ``RUN`` clear, then an ADC reset, once after capture has
+                              stopped and once in the second ``adc_clk`` cycle after
+                              the write. The stop at a block boundary,
+                              ``CAPTURE_READY`` clear and ``RUN`` refused in the reset,
+                              both heads unchanged by it, no gap bit, no
+                              ``IRQ_STATUS.ERROR`` and no ``irq_error``, the channels
+                              active. A new ``RUN`` starts with the stopped head as the
+                              next block index, the file played on from that block, and
+                              every record and final row against the model
+   commit_wait          large COMMITs meeting the shadow applies of a burst of dumps on    pass
+                              ``smoke_lfsr`` run eight times over, largest wait state
+                              count against the bound (section 2)
+   commit_wait_single   large the same with one apply a dump (two copies), the wait of     pass
+                              a COMMIT by the cycle of its apply
+   commit_behind        large carrier commits of ``commit_behind`` whose target is the     fail
+                              dump block, each written one cycle after the head steps
+                              to the block before it, with ``clk`` held for 4.5 blocks
+                              from three cycles after the target check. The head passes
+                              the target before the store, no block of the channel is
+                              issued from the COMMIT to the store, and every record and
+                              final row against the model (each commit applied at its
+                              target dump)
    ==================== ===== ============================================================ ======
 
-The status is that of one run of ``make test_top`` with ``TB_ONLY`` set to
-these thirteen tests, on commit 2f3c841. In that run the row write cut after
-one wait state left the word unchanged in both builds. ``busy_channel``,
+The status of the first thirteen tests is that of one run of ``make
+test_top`` with ``TB_ONLY`` set to them, on commit 2f3c841, and that of the
+last four is that of their own runs on the large testbench build. In the
+first run the row write cut after one wait state left the word unchanged in
+both builds. ``busy_channel``,
 ``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79 and 770
 requests, and ``record_contend`` and ``record_contend_small`` made 48,363 and
 128,672 record reads with at most 2 wait states. The reset of ``reset_loop``
@@ -1141,6 +1224,58 @@ first samples ``adc_rst_n`` high, so its address phase is sampled at the
 second ``clk`` edge after that ``adc_clk`` edge. The first access after a
 core reset is sampled at the first ``clk`` edge with ``rst_n`` high.
 
+``reset_adc_stopped`` holds the script in its head poll for each of its two
+rounds. Section 4.2 of the interface specification gives no latency for the
+stop, so the test accepts a last block that holds any sample up to the third
+``adc_clk`` rise after ``RUN`` clears, and with the reset at the second rise
+the block in progress must be dropped. Sections 3.3 and 4.4 flag a gap only
+for an ADC reset seen while capture is enabled, so no gap bit may be set. The
+block counter starts at zero only after a core reset (section 4.2), so the
+test resumes the file at the stopped head, and the ADC model drives its
+first sample at the third rise after the new ``RUN``. A renumbered block or a
+shifted sample changes the records. In the last run ``RUN`` cleared after
+6,405 samples stopped capture at block 801, and after 12,803 samples with
+the reset at the second rise at block 1,600. With the file resumed one sample
+late, the test failed on the final rows.
+
+``commit_behind`` stores the carrier commits of the model case of the same
+name, whose target is a tracking dump block of channel 0, with
+``THRESHOLD`` 1, so the channel can be visited as soon as the head passes its
+position. The host writes the shadow row and, one cycle after the head steps
+to the block before the target, the COMMIT. While ``adc_clk`` runs at no more
+than half the ``clk`` frequency the head steps at most once in 16 cycles, and
+the check and the store are too close for two steps. In sweeps of the
+COMMIT's start over a block, at ``halfclk=4`` and at ``halfclk=2`` beyond the
+specified ratio, every commit was stored 26 cycles into its COMMIT and none
+with the head past its target. The test therefore holds ``clk`` for 4.5
+blocks in the wait states of the COMMIT,
+which section 2 of the interface specification allows, and the FIFO backlog
+then moves the head by one block a cycle. The cycle of the hold comes from a
+calibration on channel 1 with commits that adjust the epoch count by zero. It
+starts at the first hold offset whose COMMIT is accepted, which ends at about
+the check, and the case's commits are held from three cycles later. A
+``HEAD_L1`` read follows each COMMIT back to back, and the head steps by one
+block a cycle at most, so the head at the store is at least the value read
+less the cycles from the store to that read. The store is the rise of the
+channel registers' commit flag, which ``STATUS.COMMIT`` shows, and the issue
+of the target block is read from the engine's block strobe. Both are watched
+inside the design for the report and the ordering check only.
+
+In the last run all four commits were stored 26 cycles into the COMMIT with
+the head at least one block past their target, the target block was issued 8
+to 9 cycles after the store, and every record and final row matched the
+model, so each commit applied at its target dump. The test fails on two
+assertions of the bound checkers. ``a_env_commit_target`` of
+``wb_sched_env_chk`` fails at every store, because the head has passed the
+stored target by more than the one block that the shadow proof's harness
+allows (section 2.2). ``a_commit_target_ahead`` of ``wb_sched_chk`` fails at
+the first accepted calibration COMMIT, whose hold ended just before the
+check. The backlog then moved the head two blocks in the two cycles that the
+check's head may be old, so a target one block behind the head of the check
+cycle was accepted. Section 5.5 of the interface specification refuses such a
+target, on the ground that the head moves at most once in those two cycles,
+which a ``clk`` hold breaks.
+
 Each reset and each meeting of requests for which the interface
 specification gives an outcome is listed in the table below with the tests
 that check it.
@@ -1157,6 +1292,9 @@ that check it.
    core reset in the wait states of a transfer  3.2     ``reset_mid``
    interrupt outputs low in a core reset        3.3     ``reset_mid``
    ``adc_rst_n`` alone, gap, heads aligned      3.3     ``reset_adc``, ``reset_adc_mid``
+   ``adc_rst_n`` with ``RUN`` clear after a     3.3,    ``reset_adc_stopped``
+   run, then a new ``RUN``                      3.4,
+                                                4.2
    first-cycle access after ``adc_rst_n``       3.4     ``run_window`` (``RUN`` only),
                                                         ``reset_adc_mid``
    both resets overlapping                      3.4     ``run_window``
@@ -1170,6 +1308,10 @@ that check it.
    code fill against engine and host            10      ``acq_busy_fill``
    commit and dump                              5.5     ``shadow_commit``, ``commit_edges``,
                                                         ``head_age``
+   commit stored after the head passed its      5.5     ``commit_behind`` (fails, see above)
+   target
+   COMMIT and a shadow apply at the bank        10, 11  ``commit_wait``, ``commit_wait_single``
+                                                        (28 of the 30 wait states reached)
    disable and visit                            5.4     ``disable``, probe
    ENABLE or COMMIT of a stopping channel       5.2     ``loop_stopping``
    ENABLE and a pending missed record           5.2     ``meas_enable_pending``
@@ -1296,12 +1438,8 @@ The following meetings are not tested at the exact cycle.
 * A host write of a new word to a code slot that an active channel or the
   code fill reads. The engine and the fill may take either word (section
   10), and ``busy_channel_e1`` rewrites the slots only with their own words.
-* An ADC reset while ``RUN`` is clear after a run. Sections 3.3 and 4.4 flag
-  a gap only for an ADC reset seen while capture is enabled, so no gap bit
-  may be set, but no test resets the ADC domain in that state. The ADC
-  resets of ``reset_adc``, ``reset_adc_mid``, ``write_read``, ``acq_gap``,
-  the ``run_window`` and ``run_edge`` cases and ``unit_ingest`` come with
-  ``RUN`` set or before the first block since the last core reset.
+* A COMMIT whose four shadow requests all meet an apply. The largest wait
+  reached is 28 of the 30 that the bank arbitration allows (section 2).
 
 3. Known issues
 ===============
@@ -1943,8 +2081,9 @@ exclusions, is listed below with its reason.
                                           by one cycle, so the arm cannot be reached
    rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
                                           of levels, built only at 32 channels (the
-                                          large-32 build), which no test of
-                                          ``make test`` simulates. One run of the
+                                          large-32 build), whose only top-level
+                                          case, ``multi32_large32``, was added
+                                          after the run of 6.3. One run of the
                                           scheduler testbench at 32 channels,
                                           three seeds, covered both arms and
                                           passed (see below)

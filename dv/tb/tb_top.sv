@@ -96,6 +96,7 @@ module tb_top;
       "record_contend": test = wb_test_record_contend::new(env);
       "reset_loop":     test = wb_test_reset_loop::new(env);
       "adc_stopped":    test = wb_test_adc_stopped::new(env);
+      "commit_wait":    test = wb_test_commit_wait::new(env);
       "commit_behind":  test = wb_test_commit_behind::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));

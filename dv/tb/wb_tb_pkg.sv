@@ -217,5 +217,6 @@ package wb_tb_pkg;
   `include "wb_test_record_contend.svh"
   `include "wb_test_reset_loop.svh"
   `include "wb_test_adc_stopped.svh"
+  `include "wb_test_commit_wait.svh"
   `include "wb_test_commit_behind.svh"
 endpackage
