@@ -59,7 +59,7 @@ depend on the schedule. The table below lists the settings in use.
 The setting is the ``adc_clk`` period in half periods of ``clk``. Every
 ``adc_clk`` edge falls midway between two ``clk`` edges. The AHB master can
 also hold ``clk`` low for a whole number of periods while ``adc_clk`` runs,
-which only the test ``overflow`` does.
+which only the tests ``overflow`` and ``commit_behind`` do.
 
 The ADC model holds ``adc_clk`` low from the address phase of a ``CTRL``
 write until four ``clk`` cycles after its data phase, so that no ``adc_clk``
@@ -271,9 +271,9 @@ only when it landed 24 or 26 cycles after the address phase, and not at 8,
 10, 12, 14, 16, 18, 20, 22 or 28 cycles, and the applies of that run fell on
 even cycles only. So only two of the four shadow requests of a COMMIT were
 delayed by an apply. With two applies of the burst on those two requests the
-COMMIT took 28 wait states, and no run of either test, nor six earlier runs
-of the same stimulus with other start ranges, found a third request that an
-apply delays.
+COMMIT took 28 wait states, and neither test, nor earlier runs of the same
+stimulus with other start ranges, found a third request that an apply
+delays.
 
 The loop tests below run model cases in which every record depends on the
 loop's rate words, so an exact record stream checks the loop assist bit for
