@@ -34,10 +34,10 @@ The modules are listed in the table below.
 Cases are written with the command below, run from the repository root.
 
 ```
-PYTHONPATH=dv/model python3 -m wbmodel.gen [case ...] [--build large|small] [--out DIR]
+PYTHONPATH=dv/model python3 -m wbmodel.gen [case ...] [--build large|large32|small] [--out DIR]
 ```
 
-Without a case name every case is written. Without `--out`, committed cases go to `dv/tests/cases/<case>/` and the others to `build/model/cases/<case>/` (`build/model/cases/small/` for the small build). The small build accepts only cases whose channels are all on band L1. Each case takes a few seconds at most.
+Without a case name every case is written. Without `--out`, committed cases go to `dv/tests/cases/<case>/` and the others to `build/model/cases/<case>/` (`build/model/cases/small/` and `build/model/cases/large32/` for those builds). The small build accepts only cases whose channels are all on band L1, and the large-32 build takes a large-build case whose channels are 0 to 31, unchanged except for the channel count. Each case takes a few seconds at most.
 
 The self-tests run with `python3 -m tests` (one result line per test and a closing count) or `python3 -m unittest` from `dv/model`. The make target `unit_model` in `model.mk` runs the first form.
 
@@ -165,6 +165,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `loop_visit_apply` | no | hardware loop with `THRESHOLD` 1, so the channel is eligible again at once |
 | `loop_mode_switch` | no | loop-group commits from the hardware to the software loop and back |
 | `loop_simultaneous` | no | two hardware-loop channels dumping in one block, `THRESHOLD` 1 |
+| `commit_behind` | no | carrier commits of channel 0 with a tracking dump block as the target, written by the test from `commits.txt` (channel, target, mask and shadow row words) rather than by the script, and a second channel for the test's own commits |
 
 | `meas_samples` | no | ten measurements, one on each sample offset of a block, one on the prompt epoch of a dump and one in a dump block before its epoch, five channels with prompt delays 1 to 16, one with a negative carrier word |
 | `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
