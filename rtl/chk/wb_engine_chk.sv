@@ -200,6 +200,23 @@ module wb_engine_chk
   a_end_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) end_now |=> !end_now);
 
+  // Visits ended in the issue stage and not yet reported. Three ends are
+  // five cycles apart at least, because the third visit enters the free
+  // setup slot only after the second is loaded, so the five-stage end
+  // pipeline holds two reports at most. The scheduler proofs take this
+  // number as their END_HELD.
+  localparam int END_HELD = 2;
+
+  logic [2:0] end_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) end_held_q <= '0;
+    else end_held_q <= end_held_q + 3'(end_now) - 3'(end_valid);
+  end
+
+  a_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n) end_held_q <= 3'(END_HELD));
+
   a_blk_report :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_block |=> blk_valid && (blk_ch == $past(

@@ -7,6 +7,8 @@ bound_prove
 bound_late_prove
 retire_prove
 reach_cover
+forward_small_cover
+forward_large_cover
 
 [options]
 blocks_prove: mode prove
@@ -19,6 +21,10 @@ retire_prove: mode prove
 retire_prove: depth 6
 reach_cover: mode cover
 reach_cover: depth 24
+forward_small_cover: mode cover
+forward_small_cover: depth 30
+forward_large_cover: mode cover
+forward_large_cover: depth 30
 
 [engines]
 blocks_prove: smtbmc bitwuzla
@@ -26,16 +32,21 @@ bound_prove: abc pdr
 bound_late_prove: abc pdr
 retire_prove: smtbmc bitwuzla
 reach_cover: smtbmc yices
+forward_small_cover: smtbmc yices
+forward_large_cover: smtbmc yices
 
 [script]
-# The builds' write-back buffer of four entries, so that a start can meet a
-# held end report and a loaded visit. The shadow proof keeps the harness
-# default of two entries.
+# The builds' write-back buffer of four entries and end pipeline of two
+# waiting reports. Both bound tasks take the facts of blocks_prove as
+# assumptions (ASSUME_BLOCKS). The forward covers give the selection tree the
+# register stages of the small build (16 leaves) and the large build (64).
 blocks_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BLOCKS --top wb_sched_formal -f files.f
-bound_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROMPT_END --top wb_sched_formal -f files.f
+bound_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROMPT_END -D PROVE_BLOCKS -D ASSUME_BLOCKS --top wb_sched_formal -f files.f
 bound_late_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BOUND -D PROVE_BLOCKS -D ASSUME_BLOCKS --top wb_sched_formal -f files.f
 retire_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BLOCKS -D PROVE_RETIRE --top wb_sched_formal -f files.f
 reach_cover: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D COVER_SCHED --top wb_sched_formal -f files.f
+forward_small_cover: read_slang -U SYNTHESIS -G WB_DEPTH=4 -G SELECT_WIDTH=16 -D COVER_FORWARD -D FORWARD_PLAIN --top wb_sched_formal -f files.f
+forward_large_cover: read_slang -U SYNTHESIS -G WB_DEPTH=4 -G SELECT_WIDTH=64 -D COVER_FORWARD -D FORWARD_PLAIN --top wb_sched_formal -f files.f
 prep -top wb_sched_formal
 memory_map
 opt_clean

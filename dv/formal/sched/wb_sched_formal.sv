@@ -11,7 +11,12 @@ module wb_sched_formal
     parameter  int POS_BITS     = 6,
     parameter  int AHEAD_MAX    = 8,
     parameter  int WB_DEPTH     = 2,
+    // the engine's end pipeline holds at most two ended visits unreported
+    parameter  int END_HELD     = 2,
     parameter  int THRESH_MAX   = 3,
+    // leaves of the selection tree, which set its register stages: 16 for
+    // the two stages of the small build, 64 for the three of the large one
+    parameter  int SELECT_WIDTH = NUM_CHANNELS,
     // the head never runs this far past a channel, because the ring keeps 12
     // blocks past the halt lag readable, as in the builds
     parameter  int LAG_CAP      = HALT_LAG + 12,
@@ -60,7 +65,7 @@ module wb_sched_formal
     input sec_row_t                    any_sec
 );
 
-  localparam int TREE_DELAY = (IDX_W + 1) / 2;
+  localparam int TREE_DELAY = ($clog2(SELECT_WIDTH) + 1) / 2;
   localparam int SELECT_BOUND = TREE_DELAY + 2;
 
   // ---------------------------------------------------------------------------
@@ -119,7 +124,9 @@ module wb_sched_formal
   logic                                          enable_valid;
   logic                                          disable_valid;
   logic                                          commit_valid;
+  logic        [        IDX_W-1:0]               commit_ch;
   logic                                          hold_valid;
+  logic        [        IDX_W-1:0]               hold_ch;
 
   logic        [COMMIT_MASK_W-1:0]               land_mask;
   logic                                          loop_done;
@@ -145,7 +152,7 @@ module wb_sched_formal
       .disable_valid(disable_valid),
       .disable_ch   (CH_W'(any_disable_ch)),
       .commit_valid (commit_valid),
-      .commit_ch    (CH_W'(any_commit_ch)),
+      .commit_ch    (CH_W'(commit_ch)),
       .select_valid (select_valid),
       .select_ch    (select_ch),
       .finish_valid (finish_valid),
@@ -178,14 +185,21 @@ module wb_sched_formal
       .overrun_event(overrun_event)
   );
 
+  // Leaves past the harness channels are never eligible.
+  logic [SELECT_WIDTH-1:0]            tree_eligible;
+  logic [SELECT_WIDTH-1:0][LAG_W-1:0] tree_key;
+
+  assign tree_eligible = SELECT_WIDTH'(eligible);
+  assign tree_key      = (SELECT_WIDTH * LAG_W)'(lag_key);
+
   wb_sched_select #(
-      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_CHANNELS(SELECT_WIDTH),
       .KEY_W       (LAG_W)
   ) u_select (
       .clk       (clk),
       .rst_n     (rst_n),
-      .eligible  (eligible),
-      .key       (lag_key),
+      .eligible  (tree_eligible),
+      .key       (tree_key),
       .cand_valid(cand_valid),
       .cand_ch   (cand_ch),
       .cand_key  (cand_key)
@@ -211,7 +225,7 @@ module wb_sched_formal
       .pos         (pos),
       .head_next   (head_next),
       .hold_valid  (hold_valid),
-      .hold_ch     (CH_W'(any_hold_ch)),
+      .hold_ch     (CH_W'(hold_ch)),
       .visit       (visit.sched),
       .select_valid(select_valid),
       .select_ch   (select_ch),
@@ -272,8 +286,50 @@ module wb_sched_formal
   assign enable_valid  = rst_n && any_enable && (own[any_enable_ch] == OWN_INACTIVE)
                          && (!any_enable_ok || start_legal);
   assign disable_valid = rst_n && any_disable;
-  assign commit_valid = rst_n && any_commit;
-  assign hold_valid = any_hold;
+
+  // The channel page holds a channel from its COMMIT check to the store. A
+  // passed check is modelled from the check cycle, which takes the target,
+  // and any_commit stores it in a later cycle. Holds of failed checks come
+  // from any_hold.
+  logic               check_now;
+  logic               store_now;
+  logic               cmt_q;
+  logic [  IDX_W-1:0] cmt_ch_q;
+  logic [TRACK_W-1:0] cmt_target_q;
+  logic [TRACK_W-1:0] cmt_head_q;
+
+  assign check_now    = rst_n && any_commit && !cmt_q;
+  assign store_now    = rst_n && any_commit && cmt_q;
+  assign commit_valid = store_now;
+  assign commit_ch    = cmt_ch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmt_q <= 1'b0;
+    end else begin
+      if (check_now) begin
+        cmt_q        <= 1'b1;
+        cmt_ch_q     <= any_commit_ch;
+        cmt_target_q <= any_target;
+        cmt_head_q   <= head;
+      end else if (store_now) begin
+        cmt_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (check_now) begin
+      hold_valid = 1'b1;
+      hold_ch    = any_commit_ch;
+    end else if (cmt_q && !store_now) begin
+      hold_valid = 1'b1;
+      hold_ch    = cmt_ch_q;
+    end else begin
+      hold_valid = any_hold;
+      hold_ch    = any_hold_ch;
+    end
+  end
 
   logic [TRACK_W-1:0] head_prev;
 
@@ -328,9 +384,10 @@ module wb_sched_formal
   // ---------------------------------------------------------------------------
   // Engine: one setup slot, one visit issuing, ends in visit order
   // ---------------------------------------------------------------------------
-  // An end report waits for any_end_go, while the next visit may already
-  // issue, as the engine's end pipeline allows. It is reported at the latest
-  // when the next visit ends.
+  // Ended visits wait for their report, oldest first, while later visits
+  // issue, as the engine's end pipeline allows. Each report waits for
+  // any_end_go, and the oldest is released at the latest when another visit
+  // ends with END_HELD reports waiting.
   logic                   setup_q;
   logic [      IDX_W-1:0] setup_ch_q;
   logic [    TRACK_W-1:0] setup_pos_q;
@@ -340,16 +397,18 @@ module wb_sched_formal
   logic [    TRACK_W-1:0] cur_pos_q;
   logic [    TRACK_W-1:0] first_q;
   logic [VISIT_CNT_W-1:0] left_q;
-  logic                   end_q;
-  logic [      IDX_W-1:0] end_ch_q;
-  logic [    TRACK_W-1:0] end_pos_q;
-  logic [VISIT_CNT_W-1:0] end_nblk_q;
-  logic                   end_dump_q;
-  logic                   end_stop_q;
+  logic [   END_HELD-1:0] end_q;
+  logic [      IDX_W-1:0] end_ch_q     [END_HELD];
+  logic [    TRACK_W-1:0] end_pos_q    [END_HELD];
+  logic [VISIT_CNT_W-1:0] end_nblk_q   [END_HELD];
+  logic [   END_HELD-1:0] end_dump_q;
+  logic [   END_HELD-1:0] end_stop_q;
+  logic [   END_HELD-1:0] end_keep;
   logic                   start_take;
   logic                   issue_now;
   logic                   stop_now;
   logic                   last_now;
+  logic                   end_new;
   logic                   end_fire;
 
   assign visit.start_ready = rst_n && any_ready && !setup_q;
@@ -357,20 +416,40 @@ module wb_sched_formal
   assign stop_now          = busy_q && visit.stop_mask[cur_ch_q];
   assign issue_now         = busy_q && !stop_now && any_issue;
   assign last_now          = issue_now && (any_dump || (left_q == VISIT_CNT_W'(1)));
+  assign end_new           = stop_now || last_now;
 `ifdef PROMPT_END
   // end reported in the cycle after the last block, for the shorter bound proof
-  assign end_fire = end_q;
+  assign end_fire = end_q[0];
 `else
-  assign end_fire = end_q && (any_end_go || stop_now || last_now);
+  assign end_fire = end_q[0] && (any_end_go || (end_q[END_HELD-1] && end_new));
 `endif
+
+  // ends still waiting after this cycle's report, in their new places
+  assign end_keep = end_fire ? (end_q >> 1) : end_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       setup_q <= 1'b0;
       busy_q  <= 1'b0;
-      end_q   <= 1'b0;
+      end_q   <= '0;
     end else begin
-      if (end_fire) end_q <= 1'b0;
+      end_q <= end_keep;
+      for (int k = 0; k < END_HELD; k++) begin
+        if (end_new && (k == $countones(end_keep))) begin
+          end_q[k]      <= 1'b1;
+          end_ch_q[k]   <= cur_ch_q;
+          end_pos_q[k]  <= cur_pos_q + TRACK_W'(issue_now);
+          end_nblk_q[k] <= VISIT_CNT_W'(cur_pos_q - first_q) + VISIT_CNT_W'(issue_now);
+          end_dump_q[k] <= last_now && any_dump;
+          end_stop_q[k] <= stop_now;
+        end else if (end_fire && (k < END_HELD - 1)) begin
+          end_ch_q[k]   <= end_ch_q[k+1];
+          end_pos_q[k]  <= end_pos_q[k+1];
+          end_nblk_q[k] <= end_nblk_q[k+1];
+          end_dump_q[k] <= end_dump_q[k+1];
+          end_stop_q[k] <= end_stop_q[k+1];
+        end
+      end
 
       if (start_take) begin
         setup_q      <= 1'b1;
@@ -384,14 +463,8 @@ module wb_sched_formal
         left_q    <= left_q - 1'b1;
       end
 
-      if (stop_now || last_now) begin
-        busy_q     <= 1'b0;
-        end_q      <= 1'b1;
-        end_ch_q   <= cur_ch_q;
-        end_pos_q  <= cur_pos_q + TRACK_W'(issue_now);
-        end_nblk_q <= VISIT_CNT_W'(cur_pos_q - first_q) + VISIT_CNT_W'(issue_now);
-        end_dump_q <= last_now && any_dump;
-        end_stop_q <= stop_now;
+      if (end_new) begin
+        busy_q <= 1'b0;
       end else if (!busy_q && setup_q && !start_take) begin
         busy_q    <= 1'b1;
         setup_q   <= 1'b0;
@@ -407,12 +480,12 @@ module wb_sched_formal
   assign visit.blk_ch         = CH_W'(cur_ch_q);
   assign visit.blk_idx        = {any_row[BLK_IDX_W-1:TRACK_W], cur_pos_q};
   assign visit.end_valid      = end_fire;
-  assign visit.end_ch         = CH_W'(end_ch_q);
-  assign visit.end_nblk       = end_nblk_q;
-  assign visit.end_track_dump = end_dump_q;
-  assign visit.end_stopped    = end_stop_q;
-  assign visit.end_dump_blk   = {any_row[BLK_IDX_W-1:TRACK_W], end_pos_q - TRACK_W'(1)};
-  assign visit.end_dyn        = dyn_row_t'({any_row[DYN_ROW_W-1:TRACK_W], end_pos_q});
+  assign visit.end_ch         = CH_W'(end_ch_q[0]);
+  assign visit.end_nblk       = end_nblk_q[0];
+  assign visit.end_track_dump = end_dump_q[0];
+  assign visit.end_stopped    = end_stop_q[0];
+  assign visit.end_dump_blk   = {any_row[BLK_IDX_W-1:TRACK_W], end_pos_q[0] - TRACK_W'(1)};
+  assign visit.end_dyn        = dyn_row_t'({any_row[DYN_ROW_W-1:TRACK_W], end_pos_q[0]});
   assign visit.end_acc        = any_row[DYN_ACC_W-1:DYN_ROW_W];
 
   // ---------------------------------------------------------------------------
@@ -430,7 +503,7 @@ module wb_sched_formal
       if (enable_valid && any_enable_ok) ref_pos[any_enable_ch] <= any_start;
       if (issue_now) ref_pos[cur_ch_q] <= ref_pos[cur_ch_q] + 1;
       if (start_take) open_q[visit.start_ch[IDX_W-1:0]] <= 1'b1;
-      if (end_fire) open_q[end_ch_q] <= 1'b0;
+      if (end_fire) open_q[end_ch_q[0]] <= 1'b0;
     end
   end
 
@@ -506,7 +579,10 @@ module wb_sched_formal
       at_ctx[c]      = u_visit.ctx_valid_q && (u_visit.ctx_ch_q == CH_W'(c));
       at_setup[c]    = setup_q && (setup_ch_q == IDX_W'(c));
       at_busy[c]     = busy_q && (cur_ch_q == IDX_W'(c));
-      at_end[c]      = end_q && (end_ch_q == IDX_W'(c));
+      at_end[c]      = 1'b0;
+      for (int k = 0; k < END_HELD; k++) begin
+        if (end_q[k] && (end_ch_q[k] == IDX_W'(c))) at_end[c] = 1'b1;
+      end
       young_valid[c] = 1'b0;
       young_pos[c]   = '0;
       for (int k = 0; k < WB_DEPTH; k++) begin
@@ -545,7 +621,15 @@ module wb_sched_formal
       `BLOCKS_FACT (!setup_q
                     || ((setup_nblk_q != '0) && (setup_nblk_q <= VISIT_CNT_W'(VISIT_LEN))));
       `BLOCKS_FACT (!busy_q || (left_q <= VISIT_CNT_W'(VISIT_LEN)));
-      `BLOCKS_FACT (!end_q || (end_nblk_q <= VISIT_CNT_W'(VISIT_LEN)));
+      for (int k = 0; k < END_HELD; k++) begin
+        if (end_q[k]) `BLOCKS_FACT (end_nblk_q[k] <= VISIT_CNT_W'(VISIT_LEN));
+        if (k > 0) begin
+          if (end_q[k]) begin
+            `BLOCKS_FACT (end_q[k-1]);
+            `BLOCKS_FACT (end_ch_q[k] != end_ch_q[k-1]);
+          end
+        end
+      end
       `BLOCKS_FACT (!u_visit.rsp_q || (u_visit.rsp_ch_q < CH_W'(NUM_CHANNELS)));
       `BLOCKS_FACT (!u_visit.ctx_valid_q || (u_visit.ctx_ch_q < CH_W'(NUM_CHANNELS)));
       for (int i = 0; i < WB_DEPTH; i++) begin
@@ -606,9 +690,11 @@ module wb_sched_formal
           `BLOCKS_FACT (TRACK_W'(cur_pos_q - first_q) < TRACK_W'(VISIT_LEN));
           `BLOCKS_FACT (TRACK_W'(cur_pos_q - first_q) + TRACK_W'(left_q) <= TRACK_W'(VISIT_LEN));
         end
-        if (at_end[c]) begin
-          `BLOCKS_FACT (end_pos_q == ref_pos[c]);
-          `BLOCKS_FACT (POS_BITS'(pos[c] + POS_BITS'(end_nblk_q)) == ref_pos[c][POS_BITS-1:0]);
+        for (int k = 0; k < END_HELD; k++) begin
+          if (end_q[k] && (end_ch_q[k] == IDX_W'(c))) begin
+            `BLOCKS_FACT (end_pos_q[k] == ref_pos[c]);
+            `BLOCKS_FACT (POS_BITS'(pos[c] + POS_BITS'(end_nblk_q[k])) == ref_pos[c][POS_BITS-1:0]);
+          end
         end
       end
     end
@@ -659,7 +745,7 @@ module wb_sched_formal
     logic ready;
 
     assign ready = u_visit.read_free && u_visit.credit_ok && u_visit.issue_slot
-                   && !(hold_valid && (any_hold_ch == IDX_W'(c)));
+                   && !(hold_valid && (hold_ch == IDX_W'(c)));
 
     always_ff @(posedge clk) begin
       if (!rst_n || !(best_valid && (best_ch == IDX_W'(c)))
@@ -687,21 +773,47 @@ module wb_sched_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) visited_q <= '0;
-    else if (end_fire) visited_q[end_ch_q] <= 1'b1;
+    else if (end_fire) visited_q[end_ch_q[0]] <= 1'b1;
   end
 
   always_comb begin
     if (rst_n) begin
       cover (start_take && visited_q[visit.start_ch[IDX_W-1:0]]);
       cover (u_visit.rsp_q && u_visit.rsp_fwd_q);
-      cover (end_fire && end_stop_q);
+      cover (end_fire && end_stop_q[0]);
       cover (end_fire && busy_q && (cur_pos_q != first_q));
       cover (land_valid && land_dump);
       cover (u_status.overrun_event);
       cover (wait_q[0] == 4'(SELECT_BOUND - 1));
-      cover (start_take && busy_q && (cur_pos_q == first_q) && end_q && end_stop_q
-             && (end_nblk_q == '0));
+      cover (start_take && busy_q && (cur_pos_q == first_q) && end_q[0] && end_stop_q[0]
+             && (end_nblk_q[0] == '0));
+      cover (end_q[END_HELD-1]);
     end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
+  // Write-back forward
+  // ---------------------------------------------------------------------------
+`ifdef COVER_FORWARD
+  always_comb begin
+    if (rst_n) cover (u_visit.rsp_q && u_visit.rsp_fwd_q);
+  end
+`endif
+
+`ifdef FORWARD_PLAIN
+  // no host command after the enables, and end reports two cycles apart as
+  // in the engine
+  logic end_fire_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) end_fire_q <= 1'b0;
+    else end_fire_q <= end_fire;
+  end
+
+  always_comb begin
+    assume (!any_disable && !any_commit && !any_hold);
+    assume (!(end_fire && end_fire_q));
   end
 `endif
 
@@ -712,22 +824,24 @@ module wb_sched_formal
   // A commit passes the target check of the channel page: no commit pending,
   // and a target at or ahead of the head of the check. The head can step
   // once more before the commit is stored, so the target may be one block
-  // behind the head here. A channel that stops between the check and the
-  // commit ignores it.
+  // behind the head at the store. A channel that stops between the check
+  // and the store ignores the commit.
   localparam int TARGET_AHEAD = 8;
   localparam int TARGET_PAST = 32;
   localparam int SHADOW_PTR_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
 
   logic [     TRACK_W-1:0] target_q   [NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] pending_q;
+  logic [     TRACK_W-1:0] check_ahead;
   logic [     TRACK_W-1:0] commit_ahead;
   logic                    target_may_pass;
 
-  assign commit_ahead = any_target - head + TRACK_W'(1);
+  assign check_ahead  = any_target - head;
+  assign commit_ahead = cmt_target_q - head + TRACK_W'(1);
 
   always_comb begin
-    assume (!any_commit || (!commit[any_commit_ch]
-                            && (commit_ahead <= TRACK_W'(TARGET_AHEAD + 1))));
+    assume (!check_now || (!commit[any_commit_ch] && (check_ahead <= TRACK_W'(TARGET_AHEAD))));
+    assume (!(head_step && cmt_q) || (commit_ahead != '0));
   end
 
   // Block indices are followed in TRACK_W bits, so the head stays within
@@ -753,12 +867,12 @@ module wb_sched_formal
                                     && (own[c] != OWN_INACTIVE)))
           pending_q[c] <= 1'b0;
         else if (land_valid && land_applied && (land_ch == CH_W'(c))) pending_q[c] <= 1'b0;
-        else if (commit_valid && (any_commit_ch == IDX_W'(c)) && (own[c] != OWN_INACTIVE)
+        else if (commit_valid && (commit_ch == IDX_W'(c)) && (own[c] != OWN_INACTIVE)
                  && !stopping[c])
           pending_q[c] <= 1'b1;
-        if (commit_valid && (any_commit_ch == IDX_W'(c)) && (own[c] != OWN_INACTIVE)
+        if (commit_valid && (commit_ch == IDX_W'(c)) && (own[c] != OWN_INACTIVE)
             && !stopping[c])
-          target_q[c] <= any_target;
+          target_q[c] <= cmt_target_q;
       end
     end
   end
@@ -787,6 +901,17 @@ module wb_sched_formal
   assign land_blk  = u_visit.head_tag.dump_blk[TRACK_W-1:0];
   assign land_live = land_valid && land_dump && pending_q[land_ch[IDX_W-1:0]];
 
+  // channel and target between the check and the store
+  logic               window_valid;
+  logic [  IDX_W-1:0] window_ch;
+  logic [TRACK_W-1:0] window_target;
+  logic [TRACK_W-1:0] window_rel;
+
+  assign window_valid  = check_now || cmt_q;
+  assign window_ch     = check_now ? any_commit_ch : cmt_ch_q;
+  assign window_target = check_now ? any_target : cmt_target_q;
+  assign window_rel    = land_blk - window_target;
+
   always_comb begin
     if (rst_n) begin
       // only a pending commit applies, once, at a dump at or after its target
@@ -799,6 +924,10 @@ module wb_sched_formal
 
       // the first dump at or after the target applies it
       if (land_live && land_at_target) assert (land_applied);
+
+      // no dump at or after the target lands between the check and the store
+      if (window_valid && land_valid && land_dump && (land_ch == CH_W'(window_ch)))
+        assert (window_rel[TRACK_W-1]);
 
       // the scheduler writes the rate row only in an apply
       if (rate_port.req && rate_port.we) assert (land_valid && land_applied);
@@ -824,6 +953,78 @@ module wb_sched_formal
         if (stopping[c]) assert (!pending_q[c]);
       end
 
+`ifdef PROVE_BLOCKS
+      // Every block of the held channel that is in flight or buffered lies
+      // before the head of the check, because no visit of it is decided
+      // after the check.
+      if (cmt_q) begin
+        assert (!pending_q[cmt_ch_q]);
+        if (buffered[cmt_ch_q] || (own[cmt_ch_q] == OWN_INFLIGHT))
+          assert (!((cmt_head_q - ref_pos[cmt_ch_q]) >> (TRACK_W - 1)));
+        assert ((head - cmt_head_q) <= TRACK_W'(TARGET_AHEAD + 1));
+        assert ((cmt_target_q - cmt_head_q) <= TRACK_W'(TARGET_AHEAD));
+        assert (commit_ahead <= TRACK_W'(TARGET_AHEAD + 1));
+        if (at_issue[cmt_ch_q])
+          assert (!((cmt_head_q - ref_pos[cmt_ch_q] - TRACK_W'(u_visit.issue_nblk_q))
+                    >> (TRACK_W - 1)));
+        if (at_rsp[cmt_ch_q])
+          assert (!((cmt_head_q - ref_pos[cmt_ch_q] - TRACK_W'(u_visit.rsp_nblk_q))
+                    >> (TRACK_W - 1)));
+        if (at_ctx[cmt_ch_q])
+          assert (!((cmt_head_q - ref_pos[cmt_ch_q] - TRACK_W'(u_visit.ctx_nblk_q))
+                    >> (TRACK_W - 1)));
+        if (at_setup[cmt_ch_q])
+          assert (!((cmt_head_q - ref_pos[cmt_ch_q] - TRACK_W'(setup_nblk_q)) >> (TRACK_W - 1)));
+        if (at_busy[cmt_ch_q])
+          assert (!((cmt_head_q - cur_pos_q - TRACK_W'(left_q)) >> (TRACK_W - 1)));
+        for (int k = 0; k < END_HELD; k++) begin
+          if (end_q[k] && (end_ch_q[k] == cmt_ch_q))
+            assert (!((cmt_head_q - end_pos_q[k]) >> (TRACK_W - 1)));
+        end
+        for (int i = 0; i < WB_DEPTH; i++) begin
+          if (u_visit.slot_valid[i] && (u_visit.buf_tag[i].ch == CH_W'(cmt_ch_q)))
+            assert ((u_visit.buf_tag[i].dump_blk[TRACK_W-1:0] - cmt_head_q) >> (TRACK_W - 1));
+        end
+      end
+
+      // A buffered end lies a few visits before its channel's next block,
+      // which is not ahead of the head while the channel is served. A visit
+      // that began at a buffered end began at the youngest one.
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        logic [SHADOW_PTR_W-1:0] older;
+        logic [     TRACK_W-1:0] older_pos;
+        older     = SHADOW_PTR_W'(u_visit.rd_ptr_q + SHADOW_PTR_W'(i));
+        older_pos = u_visit.u_buffer.g_flops.mem[older][TRACK_W-1:0];
+        if (i < int'(u_visit.count_q)) begin
+          assert (u_visit.buf_tag[older].dump_blk[TRACK_W-1:0] + TRACK_W'(1) == older_pos);
+          assert ((ref_pos[u_visit.buf_tag[older].ch[IDX_W-1:0]] - older_pos)
+                  <= TRACK_W'((int'(u_visit.count_q) - i) * VISIT_LEN));
+          for (int j = i + 1; j < WB_DEPTH; j++) begin
+            logic [SHADOW_PTR_W-1:0] younger;
+            younger = SHADOW_PTR_W'(u_visit.rd_ptr_q + SHADOW_PTR_W'(j));
+            if ((j < int'(u_visit.count_q))
+                && (u_visit.buf_tag[younger].ch == u_visit.buf_tag[older].ch))
+              assert ((u_visit.u_buffer.g_flops.mem[younger][TRACK_W-1:0] - older_pos)
+                      <= TRACK_W'((j - i) * VISIT_LEN));
+          end
+        end
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (buffered[c] || (own[c] == OWN_INFLIGHT))
+          assert (!((head - ref_pos[c]) >> (TRACK_W - 1)));
+        if (young_valid[c]) begin
+          assert ((ref_pos[c] - young_pos[c]) <= TRACK_W'(VISIT_LEN));
+          if (at_issue[c] || at_rsp[c] || at_ctx[c] || at_setup[c])
+            assert (young_pos[c] == ref_pos[c]);
+          if (at_busy[c]) assert (young_pos[c] == first_q);
+          for (int k = 0; k < END_HELD; k++) begin
+            if (end_q[k] && (end_ch_q[k] == IDX_W'(c)))
+              assert (young_pos[c] == end_pos_q[k] - TRACK_W'(end_nblk_q[k]));
+          end
+        end
+      end
+`endif
+
       // a buffered dump is its channel's youngest entry, and a running
       // channel waits in APPLY while it is buffered
       for (int k = 0; k < WB_DEPTH; k++) begin
@@ -831,7 +1032,8 @@ module wb_sched_formal
         older = SHADOW_PTR_W'(u_visit.rd_ptr_q + SHADOW_PTR_W'(k));
         if ((k < int'(u_visit.count_q)) && u_visit.buf_tag[older].dump) begin
           assert ((own[u_visit.buf_tag[older].ch[IDX_W-1:0]] == OWN_APPLY)
-                  || stopping[u_visit.buf_tag[older].ch[IDX_W-1:0]]);
+                  || ((own[u_visit.buf_tag[older].ch[IDX_W-1:0]] == OWN_IDLE)
+                      && stopping[u_visit.buf_tag[older].ch[IDX_W-1:0]]));
           for (int j = k + 1; j < WB_DEPTH; j++) begin
             logic [SHADOW_PTR_W-1:0] younger;
             younger = SHADOW_PTR_W'(u_visit.rd_ptr_q + SHADOW_PTR_W'(j));
@@ -865,12 +1067,13 @@ module wb_sched_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) behind_q <= '0;
-    else if (commit_valid) behind_q[any_commit_ch] <= (commit_ahead == '0);
+    else if (commit_valid) behind_q[commit_ch] <= (commit_ahead == '0);
   end
 
   always_comb begin
     if (rst_n) begin
       cover (land_valid && land_applied && behind_q[land_ch[IDX_W-1:0]]);
+      cover (window_valid && land_valid && land_dump && (land_ch == CH_W'(window_ch)));
       cover (land_valid && land_applied && (land_rel == '0));
       cover (land_valid && land_applied && (land_rel != '0));
       cover (land_valid && land_dump && !land_applied && (land_ch == CH_W'(0))

@@ -16,8 +16,8 @@ shadow_prove: smtbmc bitwuzla
 shadow_cover: smtbmc yices
 
 [script]
-shadow_prove: read_slang -U SYNTHESIS -D PROVE_BLOCKS -D PROVE_SHADOW --top wb_sched_formal -f files.f
-shadow_cover: read_slang -U SYNTHESIS -D PROVE_SHADOW -D COVER_SHADOW --top wb_sched_formal -f files.f
+shadow_prove: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_BLOCKS -D PROVE_SHADOW --top wb_sched_formal -f files.f
+shadow_cover: read_slang -U SYNTHESIS -G WB_DEPTH=4 -D PROVE_SHADOW -D COVER_SHADOW --top wb_sched_formal -f files.f
 prep -top wb_sched_formal
 memory_map
 opt_clean
