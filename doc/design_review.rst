@@ -51,7 +51,9 @@ outside CI.
                                                                                                      pending commit applies once, at the
                                                                                                      first tracking dump at or after its
                                                                                                      target, in every schedule of the
-                                                                                                     4-channel harness), ``loop_shadow``
+                                                                                                     4-channel harness, and no such dump
+                                                                                                     lands between the COMMIT check and
+                                                                                                     the store), ``loop_shadow``
                                                                                                      against ``sched_cx_loop_after_landing``
                                                                                                      (the same four commits at
                                                                                                      ``THRESHOLD`` 32 and 1) and

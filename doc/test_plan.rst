@@ -459,47 +459,58 @@ present head. The same build with the previous ``a_commit_target_ahead``,
 which compared the target with the present head, stops on that assertion in
 this case.
 
-The proofs of ``make formal`` run with SymbiYosys at 4 channels, a
-write-back buffer of four rows (two in the shadow proof), a halt lag of 12
-blocks and visits of up to 4 blocks. Each prints its own ``PASS`` or
-``FAIL`` line, which ``dv/run_tests.py`` counts, and an undecided proof, a
-solver error or a time-out is a failure. The proofs are listed in the table below.
+The proofs of ``make formal`` run with SymbiYosys at 4 channels, the
+write-back buffer of four rows and the two waiting end reports of the
+builds, a halt lag of 12 blocks and visits of up to 4 blocks. Each prints
+its own ``PASS`` or ``FAIL`` line, which ``dv/run_tests.py`` counts, and an
+undecided proof, a solver error or a time-out is a failure. A task proved by
+k-induction gives its induction depth, and a proof by abc pdr is unbounded.
+The proofs are listed in the table below.
 
 .. table:: Proofs
 
-   ============================= =============== =========== ====== ==================================
-   Proof                         Engine          Depth       Time   Property
-   ============================= =============== =========== ====== ==================================
-   formal_epoch_split_prove_smt  smtbmc yices    1,          72 s   pre-epoch and post-epoch partial
-                                                 unbounded          sums add up to the whole block
-   formal_epoch_split_prove_pdr  abc pdr         unbounded   79 s   the same
-   formal_sched_blocks_prove     smtbmc bitwuzla 6,          18 s   every block of a channel once and
-                                                 unbounded          in order, from its start block
-   formal_sched_bound_prove      abc pdr         unbounded   268 s  the oldest eligible channel is
-                                                                    selected within L + 2 ready cycles
-   formal_sched_bound_late_prove abc pdr         unbounded   81 s   the same with late visit end
-                                                                    reports, assuming the facts of
-                                                                    ``blocks_prove``
-   formal_sched_retire_prove     smtbmc bitwuzla 6,          15 s   an INACTIVE channel holds no stop
-                                                 unbounded          request and no commit
-   formal_sched_reach_cover      smtbmc yices    24, cover   7 s    the proof conditions are reachable
-   formal_shadow_shadow_prove    smtbmc bitwuzla 6,          31 s   a commit applies at exactly one
-                                                 unbounded          dump
-   formal_shadow_shadow_cover    smtbmc yices    40, cover   10 s   the apply cases are reachable
-   formal_chan_regs_margin_prove smtbmc bitwuzla 4,          3 s    the start block and target
-                                                 unbounded          outcomes of sections 5.2 and 5.5
-                                                                    against the head at the decision
-   formal_chan_regs_margin_cover smtbmc yices    30, cover   42 s   both margins are reachable
-   ============================= =============== =========== ====== ==================================
+   ================================ =============== =========== ====== ===================================
+   Proof                            Engine          Depth       Time   Property
+   ================================ =============== =========== ====== ===================================
+   formal_epoch_split_prove_smt     smtbmc yices    1,          72 s   pre-epoch and post-epoch partial
+                                                    unbounded          sums add up to the whole block
+   formal_epoch_split_prove_pdr     abc pdr         unbounded   79 s   the same
+   formal_sched_blocks_prove        smtbmc bitwuzla 6,          9 s    every block of a channel once and
+                                                    unbounded          in order, from its start block
+   formal_sched_bound_prove         abc pdr         unbounded   63 s   the oldest eligible channel is
+                                                                       selected within L + 2 ready cycles,
+                                                                       assuming the facts of
+                                                                       ``blocks_prove``
+   formal_sched_bound_late_prove    abc pdr         unbounded   68 s   the same with late visit end
+                                                                       reports
+   formal_sched_retire_prove        smtbmc bitwuzla 6,          8 s    an INACTIVE channel holds no stop
+                                                    unbounded          request and no commit
+   formal_sched_reach_cover         smtbmc yices    24, cover   4 s    the proof conditions are reachable
+   formal_sched_forward_small_cover smtbmc yices    30, cover   3 s    a visit reads its state from the
+                                                                       write-back buffer, with the small
+                                                                       build's selection tree
+   formal_sched_forward_large_cover smtbmc yices    30, cover   10 s   the same with the large build's
+                                                                       selection tree
+   formal_shadow_shadow_prove       smtbmc bitwuzla 6,          45 s   a commit applies at exactly one
+                                                    unbounded          dump, and no dump at or after its
+                                                                       target lands between the check and
+                                                                       the store
+   formal_shadow_shadow_cover       smtbmc yices    40, cover   4 s    the apply cases are reachable
+   formal_chan_regs_margin_prove    smtbmc bitwuzla 4,          3 s    the start block and target
+                                                    unbounded          outcomes of sections 5.2 and 5.5
+                                                                       against the head at the decision
+   formal_chan_regs_margin_cover    smtbmc yices    30, cover   42 s   both margins are reachable
+   ================================ =============== =========== ====== ===================================
 
 The times are the solver process times that SymbiYosys reported. The
-``formal_sched`` rows come from one run of ``taskset -c 0 make
-formal_sched`` with the four-entry write-back buffer, which took 883 s of
-wall time on a shared machine (load average about 18). The other rows
-come from an earlier run of ``taskset -c 0,1 make formal`` on a shared
-machine (load average about 24), which took 730 s of processor time and
-754 s of wall time. ``formal_sched_bound_prove`` varies most: with two
-entries it took 225 s, 452 s and 764 s in three earlier runs.
+``formal_sched`` rows come from one run of ``taskset -c 3 make formal_sched``
+on commit 9c87a39, which took 476 s of wall time and 169 s of processor time
+on one core of a shared machine (load average about 20). The
+``formal_shadow`` rows come from ``taskset -c 4 make formal_shadow`` on the
+same commit beside it, 216 s of wall time and 51 s of processor time. The
+other rows come from an earlier run of ``taskset -c 0,1 make formal`` on a
+shared machine (load average about 24), which took 730 s of processor time
+and 754 s of wall time.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
@@ -507,26 +518,41 @@ in the write-back of a dump and only at a dump block at or after the target,
 that the first dump at or after the target applies the commit, that the
 scheduler writes the rate row only in an apply, and that no apply lands while
 the loop assist still owes the rate write of an earlier dump of the channel.
-A disable or an overrun cancels the commit, and no apply may follow. The
-cover task reaches an apply on the target block itself, an apply after it, an
-apply of a commit stored one block behind the head, a dump before the target,
-a dump at the target whose commit a disable cancelled during the merge, and a
-loop done after an apply.
+A disable or an overrun cancels the commit, and no apply may follow.
+
+The harness holds a channel from its COMMIT check to the store, as the
+channel registers do from the first wait state of the COMMIT write. The
+check takes a target from the head of the check cycle to TARGET_AHEAD
+blocks ahead of it, with no commit pending, and the commit is stored in any
+later cycle. The head may step while the channel is held, up to one block
+past the target. No visit of the held channel is decided, and the shadow
+proof asserts that no dump of the channel at or after the target lands from
+the check cycle to the store cycle. Together with the first-dump assertion,
+a commit stored one block behind the head therefore still applies at the
+first dump at or after its target.
+
+The cover task reaches an apply on the target block itself, an apply after
+it, an apply of a commit stored one block behind the head, a dump before the
+target, a dump at the target whose commit a disable cancelled during the
+merge, a dump of a held channel landing between the check and the store,
+and a loop done after an apply.
 
 ``formal_sched_bound_late_prove`` proves the visit bound on the harness with
-late visit end reports, the harness of ``formal_sched_blocks_prove``. It
-reads the harness with ``PROVE_BLOCKS`` and ``ASSUME_BLOCKS``, which turn the
-position and pipeline facts of ``blocks_prove`` (the induction strengthening
-included, 152 checks after elaboration) into assumptions and leave the six
-bound checks to prove. This is sound because ``blocks_prove`` proves those
-facts on the same harness, with the same assumptions, without them, and
-``formal_sched`` reports the bound task as failed when ``blocks_prove`` has
-not passed. It took from 49 s to 107 s of processor time in four runs.
-Without the facts the proof took 500 s of processor time in one run and had
-not finished after 29 minutes in a second. A k-induction of depth 10 with the
-facts (smtbmc bitwuzla) fails its induction step on the bound assertion, so
-the task keeps abc pdr. The late harness can also release every end report
-at once, so its traces include those of ``formal_sched_bound_prove``.
+late visit end reports, the harness of ``formal_sched_blocks_prove``.
+``formal_sched_bound_prove`` proves it with every end report in the cycle
+after the last block (define ``PROMPT_END``). Both read the harness with
+``PROVE_BLOCKS`` and ``ASSUME_BLOCKS``, which turn the position and pipeline
+facts of ``blocks_prove``, the induction strengthening included, into
+assumptions and leave the six bound checks to prove. This is sound because
+``blocks_prove`` proves those facts on the harness with late end reports,
+with the same assumptions, without them, and the prompt harness is that
+harness with every end report released at once. ``formal_sched`` reports a
+bound task as failed when ``blocks_prove`` has not passed. Without the facts
+``formal_sched_bound_prove`` took from 159 s to 1,657 s in earlier runs, and
+``formal_sched_bound_late_prove`` 500 s in one run and more than 29 minutes
+in a second. A k-induction of depth 10 with the facts (smtbmc bitwuzla)
+failed its induction step on the bound assertion, so both tasks keep abc
+pdr.
 
 ``formal_sched_retire_prove`` shows that a second DISABLE reaching a stopping
 channel in the cycle in which it retires leaves the channel INACTIVE with
@@ -893,11 +919,11 @@ Every assumption of the scheduler and shadow harnesses
 (``dv/formal/sched/wb_sched_formal.sv``) is asserted on the real environment
 of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
 binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
-test of both builds runs it. The one exception is the number of visit end
-reports held at once, which is one in the harness engine and is not
-asserted (see the limits below). Four assumptions were already asserted by
-``wb_sched_chk`` and keep their assertions there. The table below gives each
-assumption with its assertion.
+test of both builds runs it. Four assumptions were already asserted by
+``wb_sched_chk`` and keep their assertions there, and the number of visit
+end reports waiting at once is asserted by ``wb_engine_chk``, which sees the
+engine's end pipeline. The table below gives each assumption with its
+assertion.
 
 .. table:: Harness assumptions and their assertions
 
@@ -932,6 +958,8 @@ assumption with its assertion.
    without a block
    visits issue one after another in start order   ``a_env_issue_order``
    visits end in start order                       ``a_env_end_order``
+   at most two ended visits wait for their end     ``a_end_held`` (``wb_engine_chk``)
+   report
    a visit issues only granted blocks              ``a_env_block_granted``
    no block of a channel after its stop flag       ``a_env_stop_before_block``
    a visit ends early only for a stop or a dump    ``a_env_end_cause``
@@ -953,10 +981,19 @@ did not use until then.
   ``shadow_commit`` and ``future_start``, and in ``multi8`` and ``overrun``
   two of them waited for their end report while the third issued. The
   assertion was first written as at most two open visits, and it failed in
-  those four tests. The harness engine now holds an
-  end report until a free input releases it, and at the latest until the
-  next visit ends, and its cover task reaches an end reported after the next
-  visit has issued a block. ``formal_sched_bound_prove`` keeps the prompt end
+  those four tests. The harness engine now holds up to two end reports,
+  each until a free input releases it, and the oldest at the latest when
+  another visit ends with two waiting. Its cover task reaches an end
+  reported after the next visit has issued a block, and two reports
+  waiting. Two is the most the engine can hold. A visit end is reported
+  five cycles after it, and of any three visit ends the third is at least
+  five cycles after the first, because the third visit enters the setup
+  slot only in the cycle after the second is loaded (at or after the first
+  end), waits two cycles for its rate multiples and then needs its prime
+  cycle and one run cycle. ``a_end_held`` of ``wb_engine_chk`` asserts the
+  number in every test that binds the checkers, and it passed in
+  ``multi8``, ``overrun``, ``probe_1114_small``, ``loop_pull_in_small`` and
+  ``unit_engine`` on commit 9c87a39. ``formal_sched_bound_prove`` keeps the prompt end
   report (define ``PROMPT_END``), and ``formal_sched_bound_late_prove``
   proves the same bound with late end reports (section 2).
 * LAG_CAP was HALT_LAG + 4. In ``overrun`` (``adc_clk`` at half the ``clk``
@@ -996,12 +1033,11 @@ did not use until then.
   visit of a stopping channel issues no further block, so it counts only
   against the first limit.
 
-The harness does not hold the channel from the check to the store, as the
-channel registers do. The shadow proof therefore does not show that no dump
-at or after the target lands before the commit is stored, which the hold and
-the target rule give. ``sched_cx_commit_at_head`` checks this in simulation,
-because every accepted commit there must apply at the first dump at or after
-its target.
+The harness holds the channel from the check to the store, as the channel
+registers do, and the shadow proof shows that no dump at or after the
+target lands before the commit is stored (section 2).
+``sched_cx_commit_at_head`` checks the same in simulation, because every
+accepted commit there must apply at the first dump at or after its target.
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
@@ -1016,7 +1052,9 @@ in simulation.
    ======================== ======= ============ ==========================================
    channels                 4       64, 16       ``NUM_CHANNELS``, selection tree of 1
                                                  stage against 3 and 2, checked by
-                                                 ``a_oldest_first`` and ``a_visit_bound``
+                                                 ``a_oldest_first`` and ``a_visit_bound``;
+                                                 the forward covers use trees of 16 and
+                                                 64 leaves (``SELECT_WIDTH``)
    bands                    1       2, 1         ``a_env_head_bands``
    visit length             4       64           ``VISIT_LEN``, ``a_grant_range`` and
                                                  ``a_env_block_granted``
@@ -1024,10 +1062,8 @@ in simulation.
    LAG_CAP                  24      508          ``a_env_lag_cap``
    start block ahead        8       2,048        ``AHEAD_MAX``, ``a_enable_start_limits``
    position bits            6       13           ``POS_BITS``
-   write-back buffer        4, 2    4            ``WB_DEPTH``, 2 in the shadow proof
-                                                 (see below); one end report waits in
-                                                 the harness, two were seen in the
-                                                 builds
+   write-back buffer        4       4            ``WB_DEPTH``
+   end reports waiting      2       2            ``END_HELD``, ``a_end_held``
    ``THRESHOLD``            1 to 3  1 to 64      ``a_env_threshold``
    TARGET_AHEAD             8       2^31 - 1     ``a_env_commit_target``
    TARGET_PAST              32      2^31         ``a_env_target_past``
@@ -1040,15 +1076,25 @@ covers the design's head of at most one step in 16 cycles. Its core reset
 is asserted only in the first cycle, while the top-level tests also reset
 the core under traffic, where the checker restarts with the design.
 
-The shadow proof keeps the write-back buffer of two entries. In a run of
-its two tasks with ``-G WB_DEPTH=4`` outside any make target, the cover task
-reached every cover and the base case of ``shadow_prove`` passed to depth 6,
-but its induction step failed on the strengthening assertion that a
-buffered dump is its channel's youngest entry. Whether the failing
-state is reachable has not been examined, so the exactly-once apply is
-proven only with two entries. In the same way, ``reach_cover`` with two
-entries left the start behind a stopped visit without a block unreached at
-depth 24, which agrees with the reason given in section 2.2.
+The shadow proof runs with the four write-back entries of the builds. With
+four entries its induction step used to fail on the assertion that a
+buffered dump is its channel's youngest entry. The counterexample to
+induction starts from a channel that is INFLIGHT and stopping while a dump
+of its own is buffered, and its visit then ends behind that dump. The state
+cannot be reached. A dump moves a running channel to APPLY, which it leaves
+only at the landing of that dump or at the loop's done after it, and a
+stopping channel to IDLE, where it is not eligible and retires only with
+nothing buffered. No visit of the channel can therefore start while the
+dump is buffered. The strengthening assertion next to it, that the channel
+of a buffered dump is in APPLY or stopping, was too weak to exclude the
+state and now reads: in APPLY, or IDLE and stopping. The RTL was not
+changed. The same counterexample appears with the previous harness (one
+waiting end report) and with two. For the check-to-store window the shadow
+proof adds strengthening on the positions of buffered ends: a buffered end
+lies at most one visit per younger entry behind its channel's next block,
+a visit that began at a buffered end began at the youngest one, and every
+block in flight or buffered for the held channel lies before the head of
+the check.
 
 2.3 Resets and meeting requests
 -------------------------------
@@ -2096,8 +2142,8 @@ whatever its ``RUN`` bit.
 
 The runs of 6.3 hit 322 of the 326 bins of the covergroups. The
 ``cg_error_unknown`` bin must stay empty, so 322 of the 325 bins that should
-be hit were hit. Of the other three, two cannot be reached and one has not
-been decided. The table below gives the bins hit per
+be hit were hit. Of the other three, two cannot be reached and one is
+reachable but not hit. The table below gives the bins hit per
 group and the reason for every bin not hit.
 
 .. table:: Covergroup bins hit
@@ -2122,9 +2168,9 @@ group and the reason for every bin not hit.
    ``cg_forward``       1 of 2   ``write_back``: no top-level visit read its
                                  state from the write-back buffer in 378,639
                                  visits. The forwarding arm is covered by the
-                                 scheduler's unit tests, and whether the top
-                                 level can reach it has not been decided
-                                 (see below)
+                                 scheduler's unit tests, and the forward
+                                 covers of ``formal_sched`` reach it with the
+                                 selection trees of both builds (see below)
    ``cg_commit_target`` 11 of 11
    ``cg_commit_groups`` 11 of 11
    ``cg_epoch``         8 of 8
@@ -2149,16 +2195,51 @@ group and the reason for every bin not hit.
    ==================== ======== ==============================================
 
 A forward needs the next decision for a channel while the write-back of its
-last visit is still in the buffer. By reading the source, the earliest such
-decision is accepted five cycles after the visit ends in the large build and
-four in the small build (the comparison tree, then the candidate register),
-while the write-back of an empty buffer lands two or three cycles after the
-visit ends. A forward therefore needs older write-backs, a commit merge or a
-visit decision in the cycles before it, with the channel still above its
-threshold after its own visit. Three runs made to look for it on the large
-coverage build, ``shadow_commit``, ``commit_edges`` and ``loop_shadow`` on 64
-channels (``+replicate=8``), passed and hit the bin in none of their 23,851
-visits. No proof was run.
+last visit is still in the buffer. The earliest such decision is accepted
+five cycles after the visit's end report in the large build and four in the
+small build (the comparison tree, then the candidate register), while the
+write-back of an empty buffer lands two cycles after the end report unless a
+state read or the host slot of the bank frame takes that cycle. A forward
+therefore needs the landing held back by older write-backs, state reads of
+other channels or the host slot, and the channel still above its threshold
+after its own visit.
+
+The tasks ``formal_sched_forward_small_cover`` and
+``formal_sched_forward_large_cover`` decide this on the scheduler harness
+with the selection tree of each build (16 and 64 leaves, of which the four
+harness channels use the first), the four write-back entries and two waiting
+end reports. They allow no DISABLE, COMMIT or hold after the enables and
+keep end reports at least two cycles apart, as the engine does. Both reach a
+visit that reads its state from the write-back buffer, at step 19 in the
+small build and at step 23 in the large build. The traces are given in the
+table below, with cycle t the end report of the channel A that is forwarded.
+In both, A is decided in the cycle in which its write-back lands, so the
+forward reads a row that has just been written to the bank.
+
+.. table:: Forward traces of the harness
+
+   ===== ============================================ ============================================
+   Cycle Small build (tree of 2 stages)               Large build (tree of 3 stages)
+   ===== ============================================ ============================================
+   t - 2                                              end report of channel B (a dump), into the
+                                                      empty buffer
+   t     end report of A (1 block, no dump) into the  end report of A (2 blocks, no dump) behind B,
+         empty buffer                                 in the host slot
+   t + 1 channel B decided                            B lands
+   t + 2 B's state read, A cannot land                channel C decided
+   t + 3 host slot                                    C's state read, A cannot land
+   t + 4 A decided from the buffer, A lands           host slot
+   t + 5                                              A decided from the buffer, A lands
+   ===== ============================================ ============================================
+
+The harness engine is freer than the engine before the end report (it
+issues a block two cycles after taking a visit and reports an end at any
+time after it), but from the end report on the cycles are those of the
+RTL. A top-level test must line up the same cycles through channel lags,
+``THRESHOLD`` and the host slot, and none has been written. Three runs made
+to look for the bin on the large coverage build, ``shadow_commit``,
+``commit_edges`` and ``loop_shadow`` on 64 channels (``+replicate=8``),
+passed and hit it in none of their 23,851 visits.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
