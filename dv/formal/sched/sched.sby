@@ -22,9 +22,9 @@ retire_prove: depth 6
 reach_cover: mode cover
 reach_cover: depth 24
 forward_small_cover: mode cover
-forward_small_cover: depth 30
+forward_small_cover: depth 50
 forward_large_cover: mode cover
-forward_large_cover: depth 30
+forward_large_cover: depth 50
 
 [engines]
 blocks_prove: smtbmc bitwuzla

@@ -410,6 +410,7 @@ module wb_sched_formal
   logic                   last_now;
   logic                   end_new;
   logic                   end_fire;
+  logic                   setup_ready;
 
   assign visit.start_ready = rst_n && any_ready && !setup_q;
   assign start_take        = visit.start_valid && visit.start_ready;
@@ -465,7 +466,7 @@ module wb_sched_formal
 
       if (end_new) begin
         busy_q <= 1'b0;
-      end else if (!busy_q && setup_q && !start_take) begin
+      end else if (!busy_q && setup_q && !start_take && setup_ready) begin
         busy_q    <= 1'b1;
         setup_q   <= 1'b0;
         cur_ch_q  <= setup_ch_q;
@@ -802,19 +803,45 @@ module wb_sched_formal
 `endif
 
 `ifdef FORWARD_PLAIN
-  // no host command after the enables, and end reports two cycles apart as
-  // in the engine
-  logic end_fire_q;
+  // No host command after the enables, a fixed THRESHOLD, a head step at
+  // most once in HEAD_GAP cycles, and the engine's own timing: a visit taken
+  // into the setup slot runs four cycles later at the earliest, runs without
+  // a gap, and its end is reported five cycles after its last block.
+  localparam int END_LATENCY = 5;
+  localparam int HEAD_GAP = 16;
+
+  logic [1:0] setup_age_q;
+  logic [2:0] end_age_q   [END_HELD];
+  logic [4:0] head_age_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) end_fire_q <= 1'b0;
-    else end_fire_q <= end_fire;
+    if (!rst_n || head_step) head_age_q <= '0;
+    else if (head_age_q != '1) head_age_q <= head_age_q + 1'b1;
   end
 
-  always_comb begin
-    assume (!any_disable && !any_commit && !any_hold);
-    assume (!(end_fire && end_fire_q));
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_take) setup_age_q <= '0;
+    else if (setup_q && (setup_age_q != '1)) setup_age_q <= setup_age_q + 1'b1;
   end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < END_HELD; k++) begin
+      if (end_new && (k == $countones(end_keep))) end_age_q[k] <= '0;
+      else if (end_fire && (k < END_HELD - 1)) end_age_q[k] <= end_age_q[k+1] + 1'b1;
+      else if (end_age_q[k] != '1) end_age_q[k] <= end_age_q[k] + 1'b1;
+    end
+  end
+
+  assign setup_ready = (setup_age_q >= 2'd2);
+
+  always_comb begin
+    assume (!any_disable && !any_commit && !any_hold && (any_threshold == '0));
+    assume (any_ready && any_issue);
+    assume (!head_step || (head_age_q >= 5'(HEAD_GAP - 1)));
+    if (rst_n) assume (end_fire == (end_q[0] && (end_age_q[0] == 3'(END_LATENCY - 1))));
+  end
+`else
+  assign setup_ready = 1'b1;
 `endif
 
   // ---------------------------------------------------------------------------
