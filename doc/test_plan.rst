@@ -475,23 +475,23 @@ The proofs are listed in the table below.
    formal_epoch_split_prove_smt     smtbmc yices    1,          72 s   pre-epoch and post-epoch partial
                                                     unbounded          sums add up to the whole block
    formal_epoch_split_prove_pdr     abc pdr         unbounded   79 s   the same
-   formal_sched_blocks_prove        smtbmc bitwuzla 6,          9 s    every block of a channel once and
+   formal_sched_blocks_prove        smtbmc bitwuzla 6,          7 s    every block of a channel once and
                                                     unbounded          in order, from its start block
-   formal_sched_bound_prove         abc pdr         unbounded   63 s   the oldest eligible channel is
+   formal_sched_bound_prove         abc pdr         unbounded   39 s   the oldest eligible channel is
                                                                        selected within L + 2 ready cycles,
                                                                        assuming the facts of
                                                                        ``blocks_prove``
-   formal_sched_bound_late_prove    abc pdr         unbounded   68 s   the same with late visit end
+   formal_sched_bound_late_prove    abc pdr         unbounded   37 s   the same with late visit end
                                                                        reports
    formal_sched_retire_prove        smtbmc bitwuzla 6,          8 s    an INACTIVE channel holds no stop
                                                     unbounded          request and no commit
    formal_sched_reach_cover         smtbmc yices    24, cover   4 s    the proof conditions are reachable
-   formal_sched_forward_small_cover smtbmc yices    30, cover   3 s    a visit reads its state from the
+   formal_sched_forward_small_cover smtbmc yices    50, cover   5 s    a visit reads its state from the
                                                                        write-back buffer, with the small
                                                                        build's selection tree
-   formal_sched_forward_large_cover smtbmc yices    30, cover   10 s   the same with the large build's
+   formal_sched_forward_large_cover smtbmc yices    50, cover   12 s   the same with the large build's
                                                                        selection tree
-   formal_shadow_shadow_prove       smtbmc bitwuzla 6,          45 s   a commit applies at exactly one
+   formal_shadow_shadow_prove       smtbmc bitwuzla 6,          37 s   a commit applies at exactly one
                                                     unbounded          dump, and no dump at or after its
                                                                        target lands between the check and
                                                                        the store
@@ -504,13 +504,14 @@ The proofs are listed in the table below.
 
 The times are the solver process times that SymbiYosys reported. The
 ``formal_sched`` rows come from one run of ``taskset -c 3 make formal_sched``
-on commit 9c87a39, which took 476 s of wall time and 169 s of processor time
-on one core of a shared machine (load average about 20). The
-``formal_shadow`` rows come from ``taskset -c 4 make formal_shadow`` on the
-same commit beside it, 216 s of wall time and 51 s of processor time. The
-other rows come from an earlier run of ``taskset -c 0,1 make formal`` on a
-shared machine (load average about 24), which took 730 s of processor time
-and 754 s of wall time.
+on commit d9b3ba2, which took 119 s of wall time and 116 s of processor time
+on one core of a shared machine (load average about 19), and the
+``formal_shadow`` rows from ``taskset -c 4 make formal_shadow`` on the same
+commit, 44 s of wall time and 42 s of processor time. An earlier run of the
+same two targets on commit 9c87a39, beside more jobs on the same cores,
+took 476 s and 216 s of wall time. The other rows come from an earlier run
+of ``taskset -c 0,1 make formal`` on a shared machine (load average about
+24), which took 730 s of processor time and 754 s of wall time.
 
 The shadow proof follows each channel's accepted commit and its target in
 the harness. It asserts that an apply lands only for a pending commit, only
@@ -993,7 +994,10 @@ did not use until then.
   cycle and one run cycle. ``a_end_held`` of ``wb_engine_chk`` asserts the
   number in every test that binds the checkers, and it passed in
   ``multi8``, ``overrun``, ``probe_1114_small``, ``loop_pull_in_small`` and
-  ``unit_engine`` on commit 9c87a39. ``formal_sched_bound_prove`` keeps the prompt end
+  ``unit_engine`` on commit 9c87a39. With the limit set to one in a copy of
+  the checker, ``overrun`` stops on ``a_end_held``, so two reports do wait
+  at once in the large build, while ``multi8``, ``shadow_commit`` and
+  ``future_start`` pass. ``formal_sched_bound_prove`` keeps the prompt end
   report (define ``PROMPT_END``), and ``formal_sched_bound_late_prove``
   proves the same bound with late end reports (section 2).
 * LAG_CAP was HALT_LAG + 4. In ``overrun`` (``adc_clk`` at half the ``clk``
@@ -2208,38 +2212,46 @@ The tasks ``formal_sched_forward_small_cover`` and
 ``formal_sched_forward_large_cover`` decide this on the scheduler harness
 with the selection tree of each build (16 and 64 leaves, of which the four
 harness channels use the first), the four write-back entries and two waiting
-end reports. They allow no DISABLE, COMMIT or hold after the enables and
-keep end reports at least two cycles apart, as the engine does. Both reach a
-visit that reads its state from the write-back buffer, at step 19 in the
-small build and at step 23 in the large build. The traces are given in the
-table below, with cycle t the end report of the channel A that is forwarded.
-In both, A is decided in the cycle in which its write-back lands, so the
-forward reads a row that has just been written to the bank.
+end reports. For these covers the harness engine keeps the engine's own
+timing: a visit taken into the setup slot issues its first block four
+cycles later at the earliest, issues a block in every cycle, and its end is
+reported five cycles after its last block. The covers allow no DISABLE,
+COMMIT or hold after the enables, keep ``THRESHOLD`` at 1 and step the head
+at most once in 16 cycles. Both reach a visit that reads its state from the
+write-back buffer, at step 27 in the small build and at step 31 in the large
+build. The traces are given in the table below, with cycle t the end report
+of the channel A that is forwarded. In the small build A was enabled seven
+blocks behind the head, so it is still eligible after a visit of four
+blocks, the harness's visit length. In both traces A is decided in the cycle
+in which its write-back lands, so the forward reads a row that has just
+been written to the bank.
 
 .. table:: Forward traces of the harness
 
    ===== ============================================ ============================================
    Cycle Small build (tree of 2 stages)               Large build (tree of 3 stages)
    ===== ============================================ ============================================
-   t - 2                                              end report of channel B (a dump), into the
+   t - 3                                              end report of channel B (a dump) into the
                                                       empty buffer
-   t     end report of A (1 block, no dump) into the  end report of A (2 blocks, no dump) behind B,
-         empty buffer                                 in the host slot
+   t - 2                                              channel D decided
+   t - 1                                              D's state read, B cannot land
+   t     end report of A (its four granted blocks,    end report of A (one block, no dump) behind
+         no dump) into the empty buffer               B, in the host slot
    t + 1 channel B decided                            B lands
    t + 2 B's state read, A cannot land                channel C decided
-   t + 3 host slot                                    C's state read, A cannot land
+   t + 3 host slot, end report of C behind A          C's state read, A cannot land
    t + 4 A decided from the buffer, A lands           host slot
    t + 5                                              A decided from the buffer, A lands
    ===== ============================================ ============================================
 
-The harness engine is freer than the engine before the end report (it
-issues a block two cycles after taking a visit and reports an end at any
-time after it), but from the end report on the cycles are those of the
-RTL. A top-level test must line up the same cycles through channel lags,
-``THRESHOLD`` and the host slot, and none has been written. Three runs made
-to look for the bin on the large coverage build, ``shadow_commit``,
-``commit_edges`` and ``loop_shadow`` on 64 channels (``+replicate=8``),
-passed and hit it in none of their 23,851 visits.
+From the end report on, the cycles are those of the RTL. Before it the
+harness engine has the engine's timing but not its datapath, and the host
+is free within the harness assumptions. A top-level test must line up the
+same cycles through the channel lags, the visit lengths and the host slot,
+and none has been written. Three runs made to look for the bin on the large
+coverage build, ``shadow_commit``, ``commit_edges`` and ``loop_shadow`` on
+64 channels (``+replicate=8``), passed and hit it in none of their 23,851
+visits.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
