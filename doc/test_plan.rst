@@ -521,9 +521,9 @@ scheduler writes the rate row only in an apply, and that no apply lands while
 the loop assist still owes the rate write of an earlier dump of the channel.
 A disable or an overrun cancels the commit, and no apply may follow.
 
-The harness holds a channel from its COMMIT check to the store, as the
-channel registers do from the first wait state of the COMMIT write. The
-check takes a target from the head of the check cycle to TARGET_AHEAD
+The channel registers hold a channel from the first wait state of a COMMIT
+write to the store, and the harness holds it from the check, which comes
+later, to the store. The check takes a target from the head of the check cycle to TARGET_AHEAD
 blocks ahead of it, with no commit pending, and the commit is stored in any
 later cycle. The head may step while the channel is held, up to one block
 past the target. No visit of the held channel is decided, and the shadow
