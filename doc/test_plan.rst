@@ -921,10 +921,11 @@ Every assumption of the scheduler and shadow harnesses
 of the scheduler by ``wb_sched_env_chk``, which ``rtl/chk/wb_sched_env_bind.sv``
 binds into ``wb_sched``. It is listed in ``rtl/chk.f``, so every top-level
 test of both builds runs it. Four assumptions were already asserted by
-``wb_sched_chk`` and keep their assertions there, and the number of visit
-end reports waiting at once is asserted by ``wb_engine_chk``, which sees the
-engine's end pipeline. The table below gives each assumption with its
-assertion.
+``wb_sched_chk`` and keep their assertions there. The hold of a channel
+from its COMMIT check to the store is also asserted in ``wb_sched_chk``,
+which sees the channel registers, and the number of visit end reports
+waiting at once in ``wb_engine_chk``, which sees the engine's end pipeline.
+The table below gives each assumption with its assertion.
 
 .. table:: Harness assumptions and their assertions
 
@@ -942,10 +943,12 @@ assertion.
    INACTIVE channel
    an accepted start block at most AHEAD_MAX       ``a_enable_start_limits``
    ahead of the head or at most HALT_LAG behind    (``wb_sched_chk``)
-   a COMMIT only with no commit pending, its       ``a_env_commit_target``, and
-   target from one block behind the head to        ``a_commit_target_ahead``
-   TARGET_AHEAD blocks ahead (``commit_ahead``)    (``wb_sched_chk``) for the pending
-                                                   commit
+   a COMMIT checked with no commit pending and a   ``a_commit_target_ahead``
+   target from the head of the check to            (``wb_sched_chk``) and
+   TARGET_AHEAD blocks ahead (``check_ahead``),    ``a_env_commit_target``
+   and stored with the head at most one block
+   past the target (``commit_ahead``)
+   the channel held from the check to the store    ``a_commit_held`` (``wb_sched_chk``)
    the head passes a pending target by fewer than  ``a_env_target_past``
    TARGET_PAST blocks (``target_may_pass``)
    the shadow row read at an apply holds the       ``a_shadow_target_kept``

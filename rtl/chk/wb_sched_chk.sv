@@ -411,6 +411,7 @@ module wb_sched_chk
   // head may step between the check and the store, so a target equal to the
   // head of the check can be behind the head when it is stored.
   logic [BLK_IDX_W-1:0] check_head_q;
+  logic [     CH_W-1:0] check_ch_q;
   logic                 checked_q;
   logic                 check_band_idx;
   logic                 check_live;
@@ -429,6 +430,7 @@ module wb_sched_chk
     end else if (commit_check) begin
       checked_q    <= 1'b1;
       check_head_q <= head[check_band_idx];
+      check_ch_q   <= hold_ch;
     end else if (commit_valid) begin
       checked_q <= 1'b0;
     end
@@ -446,6 +448,20 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_check && check_live && (check_ahead != '0) && !check_ahead[BLK_IDX_W-1]
       && (check_ahead != {1'b0, {(BLK_IDX_W - 1) {1'b1}}}) |=> hold_valid);
+
+  // The proofs hold the channel from the check to the store, so no visit of
+  // it is decided in that time.
+  logic held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_q <= 1'b0;
+    else if (commit_check) held_q <= hold_valid;
+    else if (!hold_valid || (hold_ch != check_ch_q)) held_q <= 1'b0;
+  end
+
+  a_commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> held_q && (commit_ch == check_ch_q));
 
   a_shadow_target_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
