@@ -1045,6 +1045,11 @@ registers do, and the shadow proof shows that no dump at or after the
 target lands before the commit is stored (section 2).
 ``sched_cx_commit_at_head`` checks the same in simulation, because every
 accepted commit there must apply at the first dump at or after its target.
+``a_commit_held`` asserts the hold that the harness assumes. It passed in
+``unit_sched``, ``shadow_commit``, ``commit_edges``, ``head_age`` and
+``loop_shadow`` on commit f6fe40b, and a copy of the channel registers that
+drops the hold in the cycle in which the mask write is granted stops on it in
+``unit_sched`` (12 channels, seed 1).
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
