@@ -2259,7 +2259,11 @@ same cycles through the channel lags, the visit lengths and the host slot,
 and none has been written. Three runs made to look for the bin on the large
 coverage build, ``shadow_commit``, ``commit_edges`` and ``loop_shadow`` on
 64 channels (``+replicate=8``), passed and hit it in none of their 23,851
-visits.
+visits. Nor did the probe seeds 1000 to 1199 on the small build, or
+``smoke_small``, ``l1_ca`` and ``loop_pull_in`` on the small build with 16
+channels (``+replicate=8 +replicate_stride=2``, ``adc_clk`` half periods of
+4, 5 and 9 core cycles), run on commit f6fe40b with a temporary monitor of
+the forward bound into the scheduler.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
