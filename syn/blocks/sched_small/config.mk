@@ -6,17 +6,14 @@ include $(WB_ROOT)/syn/blocks/block.mk
 export DESIGN_NAME         = wb_sched_block
 export DESIGN_NICKNAME     = wb_sched_block_small
 
-# At 40% the global router could not clear the overflow around the bank
-# macros' read and write data buses.
+# At 40% the global router left overflow on the read data buses of the dyn,
+# cfg and sec bank macros, so the core is larger. At 30% the macro placer
+# left a 3 um channel between two macros that the power grid could not fill,
+# so the macros keep 5 um apart.
 export CORE_UTILIZATION    = 30
 export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 5 5
 
 # Every violating endpoint is repaired, because the 65 start rate and 16 stop
 # mask outputs miss together and the worst 5% would leave most of them.
 export TNS_END_PERCENT     = 100
-
-# A bank macro's write data input needs its own 50 ps of hold plus the
-# margin, so the flop-to-flop margin of 60 ps put two to three buffers on
-# each of them. The engine lost 12 ps of hold slack from the clock tree step
-# to the routed netlist, which 30 ps covers.
-export HOLD_SLACK_MARGIN   = 30
