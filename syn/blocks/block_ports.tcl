@@ -101,15 +101,12 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
-  # The host's address and write data leave its AHB address and data
-  # registers (addr_q, wdata_q), and the block counter leaves the ingest's
-  # head register. Each fans out to several units, so its side gets 200 ps
-  # from the clock. The host block names one output per unit
-  # (regs_<unit>_addr, regs_<unit>_wdata) and every receiving block names its
-  # inputs regs_addr and regs_wdata.
-  foreach port [wb_ports_named {regs_addr regs_wdata csr_head \
-    regs_chan_addr regs_results_addr regs_code_addr regs_meas_addr regs_acq_addr \
-    regs_chan_wdata regs_results_wdata regs_code_wdata regs_meas_wdata regs_acq_wdata}] {
+  # The host's write data leaves its AHB data register (wdata_q), which
+  # fans out to every unit, so its side gets 200 ps from the clock. The host
+  # block names one output per unit (regs_<unit>_wdata) and every receiving
+  # block names its input regs_wdata.
+  foreach port [wb_ports_named {regs_wdata regs_chan_wdata regs_results_wdata \
+    regs_code_wdata regs_meas_wdata regs_acq_wdata}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {
