@@ -351,42 +351,82 @@ paths such as ``dump_data_vals``, timed against the fixed 300 ps insertion
 that the earlier port model assumed (section 3).
 
 The scheduler is laid out at the small build's size
-(``make pnr BLOCK=sched_small``, 37,638 cells and 12 macros after
+(``make pnr BLOCK=sched_small``, 41,807 cells and 12 macros after
 synthesis), because at the large build's size it has 67,236 cells and 13
-macros. It has been started twice and has not passed the clock tree step.
-The first start stopped there on an error in the port script (since fixed).
-In the second start the clock tree had a mean insertion of 488.7 ps at the
-flops, and the hold repair stopped at the cap on inserted buffers
-(``RSZ-0060``) after 9,964 buffers, with 5,562 endpoints short of the
-margin and a hold WNS of -7.0 ps left. Nearly all of them are write data
-inputs of the bank macros, driven straight from a flop. The macros ask for
-50 ps of hold, so with the 60 ps margin each such input needs about 90 ps of
-added delay. The clock tree step's repair now runs with a cap of 40% of the
-cells (``WB_MAX_BUFFER_PERCENT``), which the scheduler has not been run
-with.
+macros. It has not been routed. The start on commit 433195f used the agreed
+budgets of section 3, with ``regs_addr`` and ``csr_head`` at an input delay
+of 400 ps, 40% utilization and a repair of every violating endpoint in the
+clock tree step (``TNS_END_PERCENT = 100``). It stopped in global routing,
+which after 30 extra iterations still had 394 tracks of overflow in 365
+tiles (``GRT-0116``), down from 1,705 after five. The overflow lies on the
+read data of the dyn, cfg and sec bank macros and on the ``visit_end_dyn``
+and ``visit_start_cfg`` ports. The start on commit d458e7c, at 30%
+utilization, stopped in its power grid step (``PDN-0179``), because the macro
+placer left a channel of 3 um between two macros along the core edge. With
+the 5 um macro halo of the configuration as it stands (commit 7518cc1), the
+floorplan alone passes the power grid step. It has not been placed.
 
-The setup paths that missed after placement in the second start are listed
-below, timed with ideal clocks and the port model of section 3. The two
-grant ports are combinational feedthroughs from a request input, which the
-general share of 933 ps on each side cannot carry. The host write data and
-the two register-driven outputs need budgets of their own.
+After the clock tree step of the start on 433195f the block had the figures
+listed below. The timing is from placement parasitics, with propagated
+clocks and the port delays given from a flop clock pin (section 3).
 
-.. table:: Scheduler at the small build's size, setup misses after placement
+.. table:: Scheduler at the small build's size, after the clock tree step
+
+   =============================== ============== ==================
+   Figure                          sched_small    Target
+   =============================== ============== ==================
+   Setup WNS at WC                 -93.1 ps       0 ps or more
+   Setup TNS at WC                 -4,664.4 ps
+   Endpoints failing setup         81
+   Hold WNS at BC                  +60.0 ps       0 ps or more
+   Hold buffers inserted           12,431
+   Mean clock insertion at WC      479.7 ps
+   Cells                           57,956
+   Utilization                     43%
+   Core area (um2)                 49,509.4
+   =============================== ============== ==================
+
+The hold repair of the clock tree step passes with the cap of 40% of the
+cells (``WB_MAX_BUFFER_PERCENT``) and the 60 ps margin. Nearly all of its
+buffers sit on the write data inputs of the bank macros, which are driven
+straight from a flop and ask for 50 ps of hold. A start on commit dc77d8f
+with the same cap passed the step with 11,546 buffers. Whether the margin
+covers the routed hold slack is not known until a start is routed.
+
+Every other port and every register-to-register path met setup after the
+clock tree step. The two outputs listed below did not.
+
+.. table:: Scheduler at the small build's size, setup misses after the clock tree step
 
    ======================================= ========== ==========
    Path                                    WNS (ps)   Endpoints
    ======================================= ========== ==========
-   ``loop_rate_req`` to ``loop_rate_gnt``  -341.4     1
-   ``loop_row_req`` to ``loop_row_gnt``    -293.8     1
-   ``regs_wdata`` into the bank request    -206.6     42
-   registers of ``u_regs``
-   ``regs_wdata`` into ``disable_ch`` and  -22.8      5
-   ``state_q``
-   visit context register to               -111.6     65
+   visit context register to               -82.6      65
    ``visit_start_rate``
-   stopping register to                    -38.4      16
+   stopping register to                    -93.1      16
    ``visit_stop_mask``
    ======================================= ========== ==========
+
+Both outputs leave straight from a register, and their budget gives the
+scheduler 100 ps from the clock. At WC the flip-flop that synthesis maps
+every register to (``DFFHQx4``) takes 103.6 ps from clock to output with a
+1.44 fF load and a 5 ps clock slew, and 109.1 ps with a 20 ps clock slew,
+so no register of the scheduler can meet this side on its own. The start
+rate register (``ctx_rate_q``) already drives only its port and its own load
+enable, so a copy of it would not change the path. In the run the start rate
+took 109.7 ps in its register, 57.1 ps in the port buffer and 31.9 ps of wire
+to a pin far from the register. The stop mask took 118.4 ps in its register,
+whose internal loads add 4.9 fF, and 29.0 ps in the port buffer, and its
+register had its clock 45.7 ps after the flop that the port delays follow.
+The split of these two budgets has to move towards the scheduler, with the
+engine timed again against the later inputs, or the two registers need a
+faster cell.
+
+The earlier starts stopped at the clock tree step, once on an error in the
+port script and once at the former cap on hold buffers (9,964 buffers, hold
+WNS -7.0 ps). Their setup misses after placement, the grant feedthroughs of
+the loop ports (-341.4 and -293.8 ps) and the host's register access
+(-206.6 ps), led to the budgets of section 3.
 
 The acquisition correlators and one replica stream were laid out once each,
 side by side on two cores each (``make pnr BLOCK=acq_corr`` and
@@ -552,8 +592,9 @@ with the flip-flops.
 
 The following has not been run, and this document gives no figure for it:
 
-- the scheduler past its clock tree step, at either size (section 4), and
-  the acquisition unit's registers, code fill and capture, whose ports are
+- the scheduler past its global routing step at the small build's size and
+  any step at the large build's size (section 4), and the acquisition
+  unit's registers, code fill and capture, whose ports are
   interfaces, and the whole unit through its wrapper
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
