@@ -418,9 +418,14 @@ took 109.7 ps in its register, 57.1 ps in the port buffer and 31.9 ps of wire
 to a pin far from the register. The stop mask took 118.4 ps in its register,
 whose internal loads add 4.9 fF, and 29.0 ps in the port buffer, and its
 register had its clock 45.7 ps after the flop that the port delays follow.
-The split of these two budgets has to move towards the scheduler, with the
-engine timed again against the later inputs, or the two registers need a
-faster cell.
+A faster cell alone is not enough in this placement. With the SLVT
+flip-flop of the same size (``DFFHQx4_ASAP7_75t_SL``) swapped into the
+database of the clock tree step for these two registers, the paths still
+missed by 38.7 and 32.9 ps. From the clock at the flop that the port delays
+follow, the stop mask needed 193.1 ps and the start rate 182.6 ps, so a
+200 ps side, as for the register-driven ports of the acquisition unit,
+would have been met. That split needs the engine timed again against an
+input delay of 400 ps on these ports.
 
 The earlier starts stopped at the clock tree step, once on an error in the
 port script and once at the former cap on hold buffers (9,964 buffers, hold
