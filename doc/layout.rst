@@ -394,7 +394,9 @@ with the same cap passed the step with 11,546 buffers. Whether the margin
 covers the routed hold slack is not known until a start is routed.
 
 Every other port and every register-to-register path met setup after the
-clock tree step. The two outputs listed below did not.
+clock tree step, among them ``loop_rate_gnt`` (+183.7 ps), ``loop_row_gnt``
+(+315.9 ps), ``regs_wdata`` (+294.2 ps) and ``regs_addr`` (+223.6 ps). The
+two outputs listed below did not.
 
 .. table:: Scheduler at the small build's size, setup misses after the clock tree step
 
@@ -416,8 +418,8 @@ rate register (``ctx_rate_q``) already drives only its port and its own load
 enable, so a copy of it would not change the path. In the run the start rate
 took 109.7 ps in its register, 57.1 ps in the port buffer and 31.9 ps of wire
 to a pin far from the register. The stop mask took 118.4 ps in its register,
-whose internal loads add 4.9 fF, and 29.0 ps in the port buffer, and its
-register had its clock 45.7 ps after the flop that the port delays follow.
+which drives 4.9 fF, and 29.0 ps in the port buffer, and its register had
+its clock 45.7 ps after the flop that the port delays follow.
 A faster cell alone is not enough in this placement. With the SLVT
 flip-flop of the same size (``DFFHQx4_ASAP7_75t_SL``) swapped into the
 database of the clock tree step for these two registers, the paths still
