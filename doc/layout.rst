@@ -195,10 +195,10 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``data_flags``,         and
    ``data_ctx``,           frequency
    ``stream_mult``         multiples
-   ``loop_rate_req``,      loop             100 ps clock to output and    input 300 ps on the
+   ``loop_rate_req``,      loop             200 ps clock to output and    input 400 ps on the
    ``loop_row_req``,       assist's         200 ps of wire                scheduler and the dump unit,
    ``rec_req``             request                                        output on the loop assist
-                           registers                                      1,567 ps
+                           registers                                      1,467 ps
    ``loop_rate_gnt``,      loop             200 ps of wire and 150 ps to  output 350 ps on the
    ``loop_row_gnt``,       assist's         the register through at most  scheduler and the dump unit,
    ``rec_gnt``             grant            one gate                      input on the loop assist

@@ -83,14 +83,15 @@ proc wb_block_ports {{reference ""}} {
 
   # The loop assist's requests leave its request registers, and its grants
   # end in its grant registers through one gate, so the bank and record
-  # arbiters between them keep the rest of the cycle.
-  #   loop_rate_req, loop_row_req, rec_req : 100 ps clock to output
+  # arbiters between them keep the rest of the cycle. A flop's own clock to
+  # output is over 100 ps at WC, so the requests get 200 ps.
+  #   loop_rate_req, loop_row_req, rec_req : 200 ps clock to output
   #   loop_rate_gnt, loop_row_gnt, rec_gnt : 150 ps to the grant registers
   foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req}] {
     if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 300 $port $reference
+      wb_port_delay set_input_delay -max 400 $port $reference
     } else {
-      wb_port_delay set_output_delay -max [expr {$period - 100}] $port $reference
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
     }
   }
   foreach port [wb_ports_named {loop_rate_gnt loop_row_gnt rec_gnt}] {
