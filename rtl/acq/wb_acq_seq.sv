@@ -64,7 +64,13 @@ module wb_acq_seq
   logic               last_stream;
   logic               start_stream;
 
-  assign last_group      = GROUP_W'((hyp_count - HYP_W'(1)) >> HYP_LOCAL_W);
+  // The last group is taken at the launch, because hyp_count cannot be
+  // written while the unit searches. This keeps hyp_count out of the pass
+  // compare, which feeds pass_new_bin and the next-bin register.
+  always_ff @(posedge clk) begin
+    if (go) last_group <= GROUP_W'((hyp_count - HYP_W'(1)) >> HYP_LOCAL_W);
+  end
+
   assign next_group_last = (next_group == last_group);
   assign next_bin_last   = (next_bin == dopp_count - BIN_W'(1));
 

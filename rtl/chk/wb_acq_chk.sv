@@ -36,6 +36,7 @@ module wb_acq_chk
     input logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_i,
     input logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_q,
     input logic       [          HYP_W-1:0]                                         hyp_count,
+    input logic       [        GROUP_W-1:0]                                         seq_last_group,
     input logic                                                                     cell_valid,
     input logic       [    HYP_LOCAL_W-1:0]                                         cell_hyp,
     input logic       [        GROUP_W-1:0]                                         cell_group,
@@ -124,6 +125,32 @@ module wb_acq_chk
                    state != ACQ_DONE ##1 state == ACQ_DONE |-> $past(
       state == ACQ_SEARCHING
   ));
+
+  // ===========================================================================
+  // Search configuration
+  // ===========================================================================
+  // The sequencer takes its last group from hyp_count at the launch, which
+  // holds only while the configuration cannot be written during a search.
+  localparam int CONFIG_W = HYP_W + COH_LEN_W + NONCOH_W + STEP_W + PERIOD_W + WIN_CODE_W
+                            + WIN_BINS_W;
+
+  logic        [CONFIG_W-1:0] search_config;
+  int unsigned                groups;
+
+  assign search_config = {hyp_count, coh_len, noncoh, hyp_step, period, win_code, win_bins};
+  assign groups        = (32'(hyp_count) + 32'd15) >> HYP_LOCAL_W;
+
+  a_config_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state inside {ACQ_CAPTURING, ACQ_SEARCHING} |=> $stable(
+      search_config
+  ))
+  else $error("search configuration written while busy");
+
+  a_last_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   search_run |-> 32'(seq_last_group) == groups - 1)
+  else $error("sequencer last group %0d for %0d hypotheses", seq_last_group, hyp_count);
 
   // ===========================================================================
   // K N blocks per pass

@@ -695,6 +695,107 @@ module tb_acq
   endtask
 
   // ---------------------------------------------------------------------------
+  // Hypothesis count changed between searches on the snapshot just searched
+  // ---------------------------------------------------------------------------
+  // Runs after a case of 32 hypotheses whose peak lies in the first group. One
+  // group must give that peak in one pass per bin, three groups three passes
+  // per bin, and the case's own count every result of the model again.
+  localparam int HYP_GROUP = 16;
+
+  task automatic search_again(input logic [31:0] hyp_count, input logic [31:0] bin_count,
+                              input string name, ref int mismatches);
+    logic [31:0] value;
+    logic        err;
+    reg_write(ACQ_HYP_COUNT, hyp_count, err);
+    if (err) mismatches++;
+    passes_seen = 0;
+    reg_write(ACQ_CMD, ACQ_START, err);
+    if (err) begin
+      $display("%s: START refused for %0d hypotheses", name, hyp_count);
+      mismatches++;
+      return;
+    end
+    do begin
+      repeat (POLL_GAP) @(posedge clk);
+      #1;
+      reg_read(ACQ_STATUS, value, err);
+    end while (value[2:0] == ACQ_SEARCHING);
+    if (value[2:0] != ACQ_DONE) mismatches++;
+    if (passes_seen != (hyp_count + HYP_GROUP - 1) / HYP_GROUP * bin_count) begin
+      $display("%s: %0d hypotheses in %0d passes, expected %0d", name, hyp_count, passes_seen,
+               (hyp_count + HYP_GROUP - 1) / HYP_GROUP * bin_count);
+      mismatches++;
+    end
+  endtask
+
+  task automatic hyp_change(input string dir, input string name);
+    int unsigned        offsets    [$];
+    logic        [31:0] values     [$];
+    int unsigned        expect_ofs [$];
+    logic        [31:0] expect_val [$];
+    logic        [31:0] value;
+    logic        [31:0] ctrl;
+    logic        [31:0] hyp_count;
+    logic        [31:0] bin_count;
+    logic               err;
+    int                 mismatches;
+
+    mismatches = 0;
+    ctrl       = '0;
+    hyp_count  = '0;
+    bin_count  = '0;
+    if (!read_pairs(
+            {dir, "/regs.txt"}, offsets, values
+        ) || !read_pairs(
+            {dir, "/expect.txt"}, expect_ofs, expect_val
+        )) begin
+      $display("FAIL %s (case files missing or unparsed)", name);
+      errors++;
+      return;
+    end
+    foreach (offsets[i]) begin
+      if (offsets[i] == ACQ_CTRL) ctrl = values[i];
+      if (offsets[i] == ACQ_HYP_COUNT) hyp_count = values[i][15:0];
+      if (offsets[i] == ACQ_DOPP_COUNT) bin_count = values[i][7:0];
+    end
+    if (hyp_count != 2 * HYP_GROUP) begin
+      $display("FAIL %s (case has %0d hypotheses, not %0d)", name, hyp_count, 2 * HYP_GROUP);
+      errors++;
+      return;
+    end
+    reg_write(ACQ_CTRL, ctrl & ~32'h3, err);
+    if (err) mismatches++;
+
+    // one group keeps the peak of the first
+    search_again(HYP_GROUP, bin_count, name, mismatches);
+    foreach (expect_ofs[i]) begin
+      if (expect_ofs[i] inside {ACQ_PEAK_POWER_LO, ACQ_PEAK_POWER_HI, ACQ_PEAK_BIN, ACQ_PEAK_HYP})
+      begin
+        reg_read(expect_ofs[i], value, err);
+        if (err || value !== expect_val[i]) begin
+          $display("%s: one group, register %03x reads %08x, expected %08x", name, expect_ofs[i],
+                   value, expect_val[i]);
+          mismatches++;
+        end
+      end
+    end
+
+    // three groups, then the case's own two
+    search_again(3 * HYP_GROUP, bin_count, name, mismatches);
+    search_again(hyp_count, bin_count, name, mismatches);
+    foreach (expect_ofs[i]) begin
+      reg_read(expect_ofs[i], value, err);
+      if (err || value !== expect_val[i]) begin
+        $display("%s: register %03x reads %08x, expected %08x", name, expect_ofs[i], value,
+                 expect_val[i]);
+        mismatches++;
+      end
+    end
+    $display("%s %s", (mismatches == 0) ? "PASS" : "FAIL", name);
+    if (mismatches != 0) errors++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Case list
   // ---------------------------------------------------------------------------
   initial begin
@@ -727,6 +828,7 @@ module tb_acq
       if (name == "memory_code") memory_dir = dir;
       if (name == "memory_longest") longest_dir = dir;
       if (name == "bounds_step_ahead") step_sweep("step_sweep");
+      if (name == "peak_first_hyp") hyp_change(dir, "hyp_count_change");
       if (count == 0) begin
         first_dir  = dir;
         first_name = name;
