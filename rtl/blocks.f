@@ -3,5 +3,6 @@
 // =============================================================================
 -f rtl/large.f
 rtl/blocks/wb_acq_block.sv
+rtl/blocks/wb_acq_front_block.sv
 rtl/blocks/wb_engine_block.sv
 rtl/blocks/wb_sched_block.sv
