@@ -30,6 +30,34 @@ module wb_acq_capture
   localparam logic [SNAP_BLK_W-1:0] LAST_BLOCK = SNAP_BLK_W'(SNAP_BLOCKS - 1);
 
   // ===========================================================================
+  // Input stage
+  // ===========================================================================
+  // The stream and its events are registered together, so the 32-bit start
+  // compare and the snapshot write decode begin at a register.
+  logic                                       in_valid;
+  logic    [BLK_IDX_W-1:0]                    in_blk;
+  sample_t [NUM_BANDS-1:0][BLOCK_SAMPLES-1:0] in_data;
+  logic    [NUM_BANDS-1:0]                    in_gap;
+  logic    [NUM_BANDS-1:0]                    in_overflow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid    <= 1'b0;
+      in_gap      <= '0;
+      in_overflow <= '0;
+    end else begin
+      in_valid    <= snap.valid;
+      in_gap      <= ev_gap;
+      in_overflow <= ev_overflow;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_blk  <= snap.blk;
+    in_data <= snap.data;
+  end
+
+  // ===========================================================================
   // Capture control
   // ===========================================================================
   logic                  active;
@@ -38,7 +66,7 @@ module wb_acq_capture
   logic                  take;
   logic                  last;
 
-  assign take = active && snap.valid && ((count != '0) || (snap.blk == start_blk));
+  assign take = active && in_valid && ((count != '0) || (in_blk == start_blk));
   assign last = (count == LAST_BLOCK);
 
   always_ff @(posedge clk) begin
@@ -62,10 +90,10 @@ module wb_acq_capture
       end else if (abort) begin
         active <= 1'b0;
       end else if (active) begin
-        if (|(ev_gap & bands) || |(ev_overflow & bands)) begin
+        if (|(in_gap & bands) || |(in_overflow & bands)) begin
           active           <= 1'b0;
-          capture_gap      <= |(ev_gap & bands);
-          capture_overflow <= |(ev_overflow & bands);
+          capture_gap      <= |(in_gap & bands);
+          capture_overflow <= |(in_overflow & bands);
         end else if (take) begin
           count <= count + SNAP_BLK_W'(1);
           if (last) begin
@@ -95,13 +123,13 @@ module wb_acq_capture
   assign ram_addr = wr_en ? SNAP_ADDR_W'(count >> 1) : SNAP_ADDR_W'(rd_block >> 1);
 
   always_ff @(posedge clk) begin
-    if (take && !count[0]) even_q <= snap.data;
+    if (take && !count[0]) even_q <= in_data;
   end
 
   for (genvar band = 0; band < NUM_BANDS; band++) begin : g_band
     logic [2*BLOCK_W-1:0] wdata;
 
-    assign wdata = count[0] ? {snap.data[band], even_q[band]} : {BLOCK_W'(0), snap.data[band]};
+    assign wdata = count[0] ? {in_data[band], even_q[band]} : {BLOCK_W'(0), in_data[band]};
 
     wb_ram_sp #(
         .DEPTH(SNAP_WORDS),

@@ -72,8 +72,7 @@ module wb_acq_front_block
     // snapshot replay
     input  logic                                              data_valid,
     input  logic       [   SNAP_BLK_W-1:0]                    data_block,
-    output sample_t    [BLOCK_SAMPLES-1:0]                    samples,
-    output logic                                              snap_we
+    output sample_t    [BLOCK_SAMPLES-1:0]                    samples
 );
 
   // ===========================================================================
@@ -125,6 +124,8 @@ module wb_acq_front_block
   logic                  capture_done;
   logic                  capture_gap;
   logic                  capture_overflow;
+  // the snapshot write strobe feeds the unit's checker only
+  logic                  snap_we;
 
   wb_acq_regs #(
       .NUM_BANDS (NUM_BANDS),
