@@ -48,6 +48,14 @@ module wb_loop_chk
     input logic            rec_gnt,
     input logic            rec_rvalid,
 
+    // request registers and their sources
+    input logic rate_pending,
+    input logic loop_pending,
+    input logic rec_pending,
+    input logic rate_gnt_q,
+    input logic loop_gnt_q,
+    input logic rec_gnt_q,
+
     // CORDIC
     input logic cordic_start,
     input logic cordic_busy,
@@ -181,6 +189,20 @@ module wb_loop_chk
   a_rec_hold :
   assert property (disable iff (!rst_n) rec_req && !rec_gnt |=> rec_req && $stable(rec_ch))
   else $error("record request changed before its grant");
+
+  // The requests are registers of their own, so they must match the pending
+  // flags and the registered grants they once were decoded from.
+  a_rate_req_register :
+  assert property (disable iff (!rst_n) rate_req == (rate_pending && !rate_gnt_q))
+  else $error("rate row request register out of step");
+
+  a_loop_req_register :
+  assert property (disable iff (!rst_n) loop_req == (loop_pending && !loop_gnt_q))
+  else $error("loop row request register out of step");
+
+  a_rec_req_register :
+  assert property (disable iff (!rst_n) rec_req == (rec_pending && !rec_gnt_q))
+  else $error("record request register out of step");
 
   a_rate_gnt :
   assert property (disable iff (!rst_n) rate_gnt |-> rate_req)

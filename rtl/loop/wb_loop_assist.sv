@@ -96,6 +96,9 @@ module wb_loop_assist
   logic       rate_got_q;
   logic       loop_got_q;
   logic       rec_got_q;
+  logic       rate_req_q;
+  logic       loop_req_q;
+  logic       rec_req_q;
   logic       done_q;
 
   logic       stopping_now;
@@ -107,6 +110,11 @@ module wb_loop_assist
   logic       writes_left;
   logic       core_start;
   logic       core_done;
+  logic       read_start;
+  logic       write_start;
+  logic       rate_pending;
+  logic       loop_pending;
+  logic       rec_pending;
   rate_row_t  rate_new;
   loop_row_t  loop_new;
 
@@ -120,7 +128,15 @@ module wb_loop_assist
   assign core_start   = (state_q == SEQ_READ) && reads_done && hw_mode;
 
   // a request is withdrawn in the cycle after its grant
-  assign writes_left  = (rate_pending_q && !rate_gnt_q) || (loop_pending_q && !loop_gnt_q);
+  assign writes_left  = rate_req_q || loop_req_q;
+
+  // Pending requests
+  // A new request wins over the grant of the one before.
+  assign read_start   = (state_q == SEQ_FETCH) && pop_valid && !stopping_now;
+  assign write_start  = (state_q == SEQ_COMPUTE) && core_done;
+  assign rate_pending = read_start || write_start || (rate_pending_q && !rate_gnt_q);
+  assign loop_pending = read_start || write_start || (loop_pending_q && !loop_gnt_q);
+  assign rec_pending  = read_start || (rec_pending_q && !rec_gnt_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,15 +150,21 @@ module wb_loop_assist
       rate_got_q     <= 1'b0;
       loop_got_q     <= 1'b0;
       rec_got_q      <= 1'b0;
+      rate_req_q     <= 1'b0;
+      loop_req_q     <= 1'b0;
+      rec_req_q      <= 1'b0;
       done_q         <= 1'b0;
     end else begin
-      done_q     <= 1'b0;
-      rate_gnt_q <= rate_port.gnt;
-      loop_gnt_q <= loop_port.gnt;
-      rec_gnt_q  <= rec.gnt;
-      if (rate_gnt_q) rate_pending_q <= 1'b0;
-      if (loop_gnt_q) loop_pending_q <= 1'b0;
-      if (rec_gnt_q) rec_pending_q <= 1'b0;
+      done_q         <= 1'b0;
+      rate_gnt_q     <= rate_port.gnt;
+      loop_gnt_q     <= loop_port.gnt;
+      rec_gnt_q      <= rec.gnt;
+      rate_pending_q <= rate_pending;
+      loop_pending_q <= loop_pending;
+      rec_pending_q  <= rec_pending;
+      rate_req_q     <= rate_pending && !rate_port.gnt;
+      loop_req_q     <= loop_pending && !loop_port.gnt;
+      rec_req_q      <= rec_pending && !rec.gnt;
       if (rate_load) rate_got_q <= 1'b1;
       if (loop_load) loop_got_q <= 1'b1;
       if (record_load) rec_got_q <= 1'b1;
@@ -161,10 +183,7 @@ module wb_loop_assist
               done_q  <= 1'b1;
               state_q <= SEQ_IDLE;
             end else begin
-              rate_pending_q <= 1'b1;
-              loop_pending_q <= 1'b1;
-              rec_pending_q  <= 1'b1;
-              state_q        <= SEQ_READ;
+              state_q <= SEQ_READ;
             end
           end
         end
@@ -182,11 +201,7 @@ module wb_loop_assist
 
         // both rows are requested once the last field is final
         SEQ_COMPUTE: begin
-          if (core_done) begin
-            rate_pending_q <= 1'b1;
-            loop_pending_q <= 1'b1;
-            state_q        <= SEQ_WRITE;
-          end
+          if (core_done) state_q <= SEQ_WRITE;
         end
 
         SEQ_WRITE: begin
@@ -259,17 +274,17 @@ module wb_loop_assist
 
   assign writing         = (state_q == SEQ_WRITE);
 
-  assign rate_port.req   = rate_pending_q && !rate_gnt_q;
+  assign rate_port.req   = rate_req_q;
   assign rate_port.we    = writing;
   assign rate_port.ch    = entry_q.ch;
   assign rate_port.wdata = rate_new;
 
-  assign loop_port.req   = loop_pending_q && !loop_gnt_q;
+  assign loop_port.req   = loop_req_q;
   assign loop_port.we    = writing;
   assign loop_port.ch    = entry_q.ch;
   assign loop_port.wdata = loop_new;
 
-  assign rec.req         = rec_pending_q && !rec_gnt_q;
+  assign rec.req         = rec_req_q;
   assign rec.ch          = entry_q.ch;
 
   assign req.done_valid  = done_q;
