@@ -4,4 +4,7 @@
 -f rtl/large.f
 rtl/blocks/wb_acq_block.sv
 rtl/blocks/wb_engine_block.sv
+rtl/blocks/wb_host_block.sv
+rtl/blocks/wb_loop_block.sv
+rtl/blocks/wb_meas_block.sv
 rtl/blocks/wb_sched_block.sv

@@ -30,6 +30,7 @@ if {[info exists ::env(WB_BLOCK_PORTS)]} {
   # the port delays of the budget file, so a block is signed off against the
   # budgets as they stand and not only as its run applied them
   wb_block_ports $reference
+  wb_chip_ports
 }
 
 # paths with less slack than this before placement are listed one by one

@@ -127,6 +127,24 @@ proc wb_block_ports {{reference ""}} {
   }
 }
 
+# Ports of the chip itself, which only the host block carries, keep the top's
+# own delays of syn/constraint.sdc from the clock port, as the top gives them.
+# They are set after wb_block_ports, each time it runs.
+set ::wb_chip_inputs    {HSEL HADDR HTRANS HWRITE HSIZE HBURST HPROT HWDATA HREADY}
+set ::wb_chip_outputs   {HREADYOUT HRESP HRDATA irq_result irq_meas irq_acq irq_error}
+set ::wb_chip_max_delay 500
+set ::wb_chip_min_delay 50
+
+proc wb_chip_ports {} {
+  global wb_chip_inputs wb_chip_outputs wb_chip_max_delay wb_chip_min_delay
+  set inputs  [wb_ports_named $wb_chip_inputs]
+  set outputs [wb_ports_named $wb_chip_outputs]
+  wb_port_delay set_input_delay  -max $wb_chip_max_delay $inputs  ""
+  wb_port_delay set_input_delay  -min $wb_chip_min_delay $inputs  ""
+  wb_port_delay set_output_delay -max $wb_chip_max_delay $outputs ""
+  wb_port_delay set_output_delay -min $wb_chip_min_delay $outputs ""
+}
+
 # Mean clock arrival at the flops of the block, and the flop clock pin whose
 # arrival is nearest to it, from the propagated clock.
 proc wb_clock_insertion {} {

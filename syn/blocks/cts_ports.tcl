@@ -14,6 +14,7 @@ proc repair_timing_helper {args} {
   lassign [wb_clock_insertion] mean reference
   puts "wb: mean clock insertion $mean ps, ports timed from [get_full_name $reference]"
   wb_block_ports $reference
+  wb_chip_ports
   # Hold repair of a block with many flop-to-flop and flop-to-macro paths
   # needs more buffers than the repair's default cap of 20% of the cells.
   uplevel 1 [list wb_flow_repair_timing_helper {*}$args \
