@@ -1260,7 +1260,14 @@ record RAM is split into even and odd channels, and the scan visits one
 record of each per cycle, so it takes NUM_CHANNELS / 2 + 1 cycles. An ARM
 while the scan runs is refused, so the scan of every accepted ARM completes.
 Missed records of channels that become INACTIVE later are written one per
-cycle, lowest channel first.
+cycle, lowest channel first. Such a record is written in the cycle after its
+channel becomes INACTIVE, unless the scan, an engine record or the missed
+record of a lower channel takes the write port in that cycle. The port also
+takes no missed record in the cycle after the scan's last write. A channel
+that becomes INACTIVE after the scan has read its row and no later than that
+last write therefore gets its missed record in the second cycle after the
+last write, which is two cycles after INACTIVE for a channel that stops in
+the cycle of the last write.
 
 A host record read takes the read ports of the record RAM in the cycle after
 its request. It has priority over the scan, and the scan then waits one

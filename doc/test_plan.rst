@@ -1187,7 +1187,10 @@ that check it.
    host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
    host record read and a measurement record    10      ``unit_meas``
    write                                                (``meas_read_meets_write``,
-                                                        ``meas_read_meets_scan``)
+                                                        ``meas_read_meets_scan``,
+                                                        ``meas_record_after_scan``)
+   a stop at the end of the scan                13.1    ``unit_meas``
+                                                        (``meas_stop_at_scan_end``)
    START or a configuration write while busy    14.4    ``acq_gap``
    ============================================ ======= ======================================
 
@@ -1266,10 +1269,29 @@ of the interface specification. The cases are listed in the table below.
                                                   read must complete within the wait-state bound
                                                   of ``MEAS_REC``, and scan meetings and such
                                                   stops must both occur
+   ``meas_record_after_scan``          unit_meas  Eight ARMs, each with an engine record in the
+                                                  cycle after the scan's last write and a read
+                                                  of a random word of its row. In the first
+                                                  four the read takes its turn in that cycle,
+                                                  and in the last four it meets the scan's last
+                                                  write first, so the record moves it a second
+                                                  time. The read must return the engine record
+                                                  within the wait-state bound of ``MEAS_REC``,
+                                                  and both kinds of meeting must occur. The
+                                                  case runs alone, because the checker stops
+                                                  the run at ``a_read_moved_once``
+   ``meas_stop_at_scan_end``           unit_meas  Six ARMs. One channel whose row the scan has
+                                                  read stops two cycles before the scan's last
+                                                  write, one before, in it, one after or two
+                                                  after, and three channels stop in it. Each
+                                                  missed record must be written in the cycle
+                                                  of section 13.1 of the interface
+                                                  specification, seen on the RAM write port
    =================================== ========== ==============================================
 
 In the last runs of ``make unit_host``, ``make unit_dump`` and
-``make unit_meas`` (both builds, seeds 1 and 2) every case passed. Per run,
+``make unit_meas`` (both builds, seeds 1 and 2) every case passed except
+``meas_record_after_scan``. Per run,
 ``w1c_meet`` met 146 to 168 ``IRQ_STATUS`` bits, 80 to 163 ``BAND_STATUS``
 bits and 92 to 111 lag samples. ``ready_meet`` met 100 clears, ``record_meet``
 40 word-0 reads, 76 to 85 later words into the other half and 72 to 83 into
@@ -1279,7 +1301,16 @@ build and 19 in the small build. Every word-0 read that met a record took the
 old record. ``meas_read_meets_scan`` met 65 to 66 scan writes and 4 to 6 stops
 at the last one in the large build, where the longest read took 8 wait
 states, and 30 to 31 scan writes and 5 stops in the small build, where it
-took 6. In the last run of ``make unit_sched``
+took 6. ``meas_stop_at_scan_end`` found every one of its eight missed
+records in its cycle. ``meas_record_after_scan`` fails in every run at its
+fifth ARM, the first read moved by the scan's last write and then by the
+engine record, where ``a_read_moved_once`` stops the simulation. Run with the
+checker's stop lifted (``+verilator+error+limit+1000``), it met eight records
+and four second moves, every read returned the engine record, and the
+assertion failed four times. The unit relies on the engine, which cannot send
+a record until the head has passed ``MEAS_BLK`` (interface specification,
+section 13.1), and not on its own logic, to move a read at most once. In the
+last run of ``make unit_sched``
 ``sched_worst_lag_clear_meets_lag`` passed in all twelve runs and met 29 to
 374 new lags per run, fewer with more channels.
 

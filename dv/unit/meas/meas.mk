@@ -39,4 +39,9 @@ unit_meas: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)
 	  timeout 120 $(MEAS_BUILD)/$$build/Vtb_meas +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +seed=$$seed | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
+	  echo "== tb_meas $$build seed $$seed, engine record after the scan"; \
+	  timeout 120 $(MEAS_BUILD)/$$build/Vtb_meas +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed +record_after_scan | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] \
+	    || { echo "FAIL $$build.$$seed.meas_record_after_scan.exit"; status=1; }; \
 	done; done; exit $$status

@@ -789,6 +789,168 @@ module tb_meas;
     end_case("meas_read_meets_scan");
   endtask
 
+  // ===========================================================================
+  // Around the scan's last write
+  // ===========================================================================
+  // Cycles of the scan's last write and of each missed record write, sampled
+  // late in the cycle, after the testbench has driven its inputs.
+  localparam int PAIRS = NUM_CHANNELS / 2;
+
+  int last_scan_cycle;
+  int missed_write_cycle[NUM_CHANNELS];
+
+  always @(negedge clk) begin
+    #0.8;
+    if (rst_n && dut.s1_valid_q && !dut.scan_run_q) last_scan_cycle = cycle;
+    for (int h = 0; h < 2; h++) begin
+      if (rst_n && dut.wr_en[h] && !dut.s1_valid_q && dut.wr_data[h].valid
+          && dut.wr_data[h].missed) begin
+        missed_write_cycle[2*int'(dut.wr_addr[h])+h] = cycle;
+      end
+    end
+  end
+
+  // waits for the falling edge in the cycle ahead of the scan step of a pair
+  task automatic wait_scan_pair(input int pair);
+    do @(negedge clk); while (dut.scan_busy && !(dut.scan_run_q && int'(dut.scan_pair_q) == pair));
+    if (!dut.scan_run_q) fail($sformatf("scan ended before pair %0d", pair));
+  endtask
+
+  // Channels whose rows the scan has read stop in the cycles around its last
+  // write. The write port stays shut in the cycle after that write, so each
+  // missed record is written in the cycle after its channel becomes INACTIVE,
+  // but not before the second cycle after the scan's last write, and one row
+  // at a time, lowest channel first.
+  task automatic case_stop_at_scan_end();
+    int checked;
+    begin_case();
+    checked = 0;
+    for (int round = 0; round < 6; round++) begin
+      int offset;
+      int stops;
+      int stop_cycle;
+      offset = (round < 5) ? round : 2;
+      stops  = (round < 5) ? 1 : 3;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+        missed_write_cycle[ch] = -1;
+      end
+      set_head(head + 70);
+      last_scan_cycle = -1;
+      arm(head + 20, 3'($urandom_range(7)), NUM_CHANNELS, 0);
+
+      // offset 2 stops the channels in the cycle of the scan's last write
+      wait_scan_pair(PAIRS - 2);
+      wait_cycles(offset);
+      stop_cycle = cycle;
+      for (int ch = 0; ch < stops; ch++) begin
+        set_channel(ch, 1'b0, 1'b0, '0);
+        expected[ch] = missed_record(MISS_DISABLE);
+      end
+      wait_cycles(stops + 4);
+      if (last_scan_cycle < 0) fail("no scan write seen");
+      expect_eq($sformatf("round %0d scan's last write, cycles after the stop", round),
+                last_scan_cycle - stop_cycle, 2 - offset);
+      for (int ch = 0; ch < stops; ch++) begin
+        int due;
+        due = (stop_cycle + 1 > last_scan_cycle + 2) ? stop_cycle + 1 : last_scan_cycle + 2;
+        expect_eq($sformatf("round %0d ch %0d missed record, cycles after INACTIVE", round, ch),
+                  missed_write_cycle[ch] - stop_cycle, due + ch - stop_cycle);
+        checked++;
+      end
+
+      for (int ch = stops; ch < NUM_CHANNELS; ch++) begin
+        set_channel(ch, 1'b0, 1'b0, '0);
+        expected[ch] = missed_record(MISS_DISABLE);
+      end
+      written_cnt = NUM_CHANNELS;
+      wait_cycles(NUM_CHANNELS + 4);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end
+    $display("   missed records of channels stopping at the scan's end: %0d checked", checked);
+    end_case("meas_stop_at_scan_end");
+  endtask
+
+  // Engine records in the cycle after the scan's last write, each met by a
+  // record read of its row. In the first rounds the read takes its turn with
+  // the record. In the later ones the read is moved by the scan's last write
+  // first, so the record meets a read that has been moved once already, the
+  // case that a_read_moved_once rules out.
+  int   after_scan_meetings;
+  int   second_moves;
+  logic after_scan_q;
+  logic moved_q;
+
+  always @(posedge clk) begin
+    if (rst_n && after_scan_q && dut.host_turn && meas.rec_valid && (meas.rec_ch[$clog2(
+            NUM_CHANNELS
+        )-1:0] == dut.req_row)) begin
+      after_scan_meetings++;
+      if (moved_q) second_moves++;
+    end
+    after_scan_q <= rst_n && dut.s1_valid_q && !dut.scan_run_q;
+    moved_q      <= rst_n && dut.host_turn && !dut.host_read;
+  end
+
+  localparam int AFTER_SCAN_ROUNDS = 4;
+
+  task automatic case_record_after_scan();
+    begin_case();
+    after_scan_meetings = 0;
+    second_moves        = 0;
+    for (int round = 0; round < 2 * AFTER_SCAN_ROUNDS; round++) begin
+      bit          moved_first;
+      int          ch;
+      int          word;
+      logic [31:0] value;
+      logic        err;
+      int          cycles;
+      rec_t        new_rec;
+      moved_first = (round >= AFTER_SCAN_ROUNDS);
+      ch = moved_first ? 2 * (PAIRS - 1) + $urandom_range(1) : $urandom_range(NUM_CHANNELS - 1);
+      word = $urandom_range(7);
+      for (int c = 0; c < NUM_CHANNELS; c++) set_channel(c, 1'b1, 1'b0, POS_W'(head));
+      set_head(head + 70);
+      arm(head + 20, 3'($urandom_range(7)), NUM_CHANNELS, 0);
+
+      // the record arrives two cycles after this falling edge, in the cycle
+      // after the scan's last write
+      wait_scan_pair(PAIRS - 1);
+      fork
+        engine_record(ch, new_rec);
+        begin
+          if (!moved_first) @(negedge clk);
+          access_now(1'b0, rec_ofs(ch, word), '0, value, err, cycles);
+        end
+      join
+      expected[ch] = new_rec;
+      written_cnt++;
+      expect_eq($sformatf("round %0d error of read of ch %0d", round, ch), err, 0);
+      expect_eq($sformatf("round %0d ch %0d word %0d", round, ch, word), value, rec_word(
+                new_rec, word));
+      if (cycles > REC_WAIT_MAX) begin
+        fail($sformatf("round %0d read of ch %0d took %0d wait states", round, ch, cycles));
+      end
+
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (c == ch) continue;
+        set_channel(c, 1'b0, 1'b0, '0);
+        expected[c] = missed_record(MISS_DISABLE);
+      end
+      written_cnt = NUM_CHANNELS;
+      wait_cycles(NUM_CHANNELS + 4);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      for (int c = 0; c < NUM_CHANNELS; c++) check_record(c);
+    end
+    $display("   engine records after the scan's last write met by a read: %0d (%0d moved twice)",
+             after_scan_meetings, second_moves);
+    expect_eq("reads meeting an engine record after the scan", after_scan_meetings,
+              2 * AFTER_SCAN_ROUNDS);
+    expect_eq("reads moved by the scan and then by the record", second_moves, AFTER_SCAN_ROUNDS);
+    end_case("meas_record_after_scan");
+  endtask
+
   // a core reset clears the status and keeps the records
   task automatic case_reset();
     logic [31:0] word;
@@ -830,17 +992,24 @@ module tb_meas;
     wait_cycles(4);
     rst_n = 1'b1;
 
-    case_refusals();
-    case_no_channel();
-    case_records();
-    case_burst();
-    case_read_during_scan();
-    case_all_start();
-    case_far();
-    case_start_edges();
-    case_read_meets_write();
-    case_read_meets_scan();
-    case_reset();
+    // The checker stops the run at its first failure, so the case that
+    // breaks the timing the unit relies on runs alone.
+    if ($test$plusargs("record_after_scan")) begin
+      case_record_after_scan();
+    end else begin
+      case_refusals();
+      case_no_channel();
+      case_records();
+      case_burst();
+      case_read_during_scan();
+      case_all_start();
+      case_far();
+      case_start_edges();
+      case_read_meets_write();
+      case_read_meets_scan();
+      case_stop_at_scan_end();
+      case_reset();
+    end
 
     $display("%0d errors", errors);
     if (errors != 0) $fatal(1, "unit_meas failed");
