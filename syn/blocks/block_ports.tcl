@@ -83,14 +83,16 @@ proc wb_block_ports {{reference ""}} {
 
   # The loop assist's requests leave its request registers, and its grants
   # end in its grant registers through one gate, so the bank and record
-  # arbiters between them keep the rest of the cycle.
-  #   loop_rate_req, loop_row_req, rec_req : 100 ps clock to output
+  # arbiters between them keep the rest of the cycle. A request register
+  # alone takes about 107 ps from its clock to its Q at WC, so the requests
+  # get 150 ps and not the 100 ps of the other register-driven ports.
+  #   loop_rate_req, loop_row_req, rec_req : 150 ps clock to output
   #   loop_rate_gnt, loop_row_gnt, rec_gnt : 150 ps to the grant registers
   foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req}] {
     if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 300 $port $reference
+      wb_port_delay set_input_delay -max 350 $port $reference
     } else {
-      wb_port_delay set_output_delay -max [expr {$period - 100}] $port $reference
+      wb_port_delay set_output_delay -max [expr {$period - 150}] $port $reference
     }
   }
   foreach port [wb_ports_named {loop_rate_gnt loop_row_gnt rec_gnt}] {
@@ -107,6 +109,37 @@ proc wb_block_ports {{reference ""}} {
   # block names its input regs_wdata.
   foreach port [wb_ports_named {regs_wdata regs_chan_wdata regs_results_wdata \
     regs_code_wdata regs_meas_wdata regs_acq_wdata}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
+  # The IF words leave the host's IF word registers (if_word_q) and feed the
+  # loop assist's carrier sum and multiplier operands, about 800 ps of logic
+  # after placement, so the host keeps 200 ps from the clock.
+  foreach port [wb_ports_named {csr_if_word}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
+  # Inputs of the measurement unit that come straight from registers of
+  # other units and feed its start compare, its record RAM write ports and
+  # its counts, about 760 to 960 ps of logic, so the far side keeps 200 ps
+  # from the clock.
+  #   meas_rec_*         : the engine's measurement latch output registers
+  #   meas_pos           : the scheduler's position registers (pos_q)
+  #   csr_head           : the ingest's head register
+  #   regs_addr, regs_we : the host's address and direction registers
+  foreach port [wb_ports_named {meas_rec_valid meas_rec_ch meas_rec_code_valid \
+    meas_rec_chip meas_rec_frac meas_rec_sec_idx meas_rec_prim_cnt meas_rec_cycles \
+    meas_rec_phase meas_pos csr_head regs_addr regs_we regs_chan_addr regs_chan_we \
+    regs_results_addr regs_results_we regs_code_addr regs_code_we regs_meas_addr \
+    regs_meas_we regs_acq_addr regs_acq_we}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {
