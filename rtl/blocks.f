@@ -5,4 +5,7 @@
 rtl/blocks/wb_acq_block.sv
 rtl/blocks/wb_acq_front_block.sv
 rtl/blocks/wb_engine_block.sv
+rtl/blocks/wb_host_block.sv
+rtl/blocks/wb_loop_block.sv
+rtl/blocks/wb_meas_block.sv
 rtl/blocks/wb_sched_block.sv

@@ -115,6 +115,37 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
+  # The IF words leave the host's IF word registers (if_word_q) and feed the
+  # loop assist's carrier sum and multiplier operands, about 800 ps of logic
+  # after placement, so the host keeps 200 ps from the clock.
+  foreach port [wb_ports_named {csr_if_word}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
+  # Inputs of the measurement unit that come straight from registers of
+  # other units and feed its start compare, its record RAM write ports and
+  # its counts, about 760 to 960 ps of logic, so the far side keeps 200 ps
+  # from the clock.
+  #   meas_rec_*         : the engine's measurement latch output registers
+  #   meas_pos           : the scheduler's position registers (pos_q)
+  #   csr_head           : the ingest's head register
+  #   regs_addr, regs_we : the host's address and direction registers
+  foreach port [wb_ports_named {meas_rec_valid meas_rec_ch meas_rec_code_valid \
+    meas_rec_chip meas_rec_frac meas_rec_sec_idx meas_rec_prim_cnt meas_rec_cycles \
+    meas_rec_phase meas_pos csr_head regs_addr regs_we regs_chan_addr regs_chan_we \
+    regs_results_addr regs_results_we regs_code_addr regs_code_we regs_meas_addr \
+    regs_meas_we regs_acq_addr regs_acq_we}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
   # The sample ring read and the code RAM port reach a RAM macro through the
   # top's select logic: 200 ps of wire, 150 ps of select and 50 ps of setup.
   # The block that holds the macro keeps the select and the setup.
@@ -126,6 +157,24 @@ proc wb_block_ports {{reference ""}} {
       wb_port_delay set_output_delay -max 400 $port $reference
     }
   }
+}
+
+# Ports of the chip itself, which only the host block carries, keep the top's
+# own delays of syn/constraint.sdc from the clock port, as the top gives them.
+# They are set after wb_block_ports, each time it runs.
+set ::wb_chip_inputs    {HSEL HADDR HTRANS HWRITE HSIZE HBURST HPROT HWDATA HREADY}
+set ::wb_chip_outputs   {HREADYOUT HRESP HRDATA irq_result irq_meas irq_acq irq_error}
+set ::wb_chip_max_delay 500
+set ::wb_chip_min_delay 50
+
+proc wb_chip_ports {} {
+  global wb_chip_inputs wb_chip_outputs wb_chip_max_delay wb_chip_min_delay
+  set inputs  [wb_ports_named $wb_chip_inputs]
+  set outputs [wb_ports_named $wb_chip_outputs]
+  wb_port_delay set_input_delay  -max $wb_chip_max_delay $inputs  ""
+  wb_port_delay set_input_delay  -min $wb_chip_min_delay $inputs  ""
+  wb_port_delay set_output_delay -max $wb_chip_max_delay $outputs ""
+  wb_port_delay set_output_delay -min $wb_chip_min_delay $outputs ""
 }
 
 # Mean clock arrival at the flops of the block, and the flop clock pin whose
