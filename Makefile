@@ -72,7 +72,8 @@ pnr:
 
 # A wrapper carries one side of each interface and a block uses only part of
 # the shared packages, so unused signals and parameters are not reported here.
-BLOCK_TOPS := wb_acq_block wb_engine_block wb_sched_block
+BLOCK_TOPS := wb_acq_block wb_code_ram_block wb_dump_block wb_engine_block wb_ingest_block \
+              wb_sched_block
 lint-blocks:
 	@for top in $(BLOCK_TOPS); do \
 	  echo "== lint $$top"; \

@@ -3,5 +3,8 @@
 // =============================================================================
 -f rtl/large.f
 rtl/blocks/wb_acq_block.sv
+rtl/blocks/wb_code_ram_block.sv
+rtl/blocks/wb_dump_block.sv
 rtl/blocks/wb_engine_block.sv
+rtl/blocks/wb_ingest_block.sv
 rtl/blocks/wb_sched_block.sv

@@ -111,6 +111,18 @@ def block_figures(work):
     ])
     hold = read_summary(work / "sta_BC" / "summary.txt",
                         ["worst_hold_slack_ps", "total_negative_hold_slack_ps"])
+    # a block with the ADC clock is signed off on its domain and both crossings
+    clocks = read_summary(work / "sta_WC" / "summary.txt", ["clock_count"])["clock_count"]
+    if clocks not in (1, 2):
+        raise ReportError(f"{work.name}: {clocks:.0f} clocks, the flow times clk and adc_clk")
+    if clocks == 2:
+        crossings = read_summary(work / "sta_WC" / "summary.txt", [
+            "adc_domain_slack_ps",
+            "crossing_into_core_slack_ps",
+            "crossing_out_of_core_slack_ps",
+        ])
+        adc_hold = read_summary(work / "sta_BC" / "summary.txt",
+                                ["adc_domain_hold_slack_ps"])
     final = read_metrics(logs / "6_report.json", [
         "finish__clock__skew__setup",
         "finish__design__instance__count",
@@ -138,6 +150,15 @@ def block_figures(work):
         ("  to outputs (ps)", setup["worst_slack_to_outputs_ps"], None),
         ("Hold WNS at BC (ps)", hold["worst_hold_slack_ps"], ">= 0"),
         ("Hold TNS at BC (ps)", hold["total_negative_hold_slack_ps"], None),
+    ]
+    if clocks == 2:
+        figures += [
+            ("ADC setup WNS at WC (ps)", crossings["adc_domain_slack_ps"], ">= 0"),
+            ("ADC to core at WC (ps)", crossings["crossing_into_core_slack_ps"], ">= 0"),
+            ("Core to ADC at WC (ps)", crossings["crossing_out_of_core_slack_ps"], ">= 0"),
+            ("ADC hold WNS at BC (ps)", adc_hold["adc_domain_hold_slack_ps"], ">= 0"),
+        ]
+    figures += [
         ("Clock skew (ps)", final["finish__clock__skew__setup"], None),
         ("Clock insertion at WC (ps)", setup["clock_insertion_ps"], None),
         ("Cells", final["finish__design__instance__count"], None),

@@ -132,21 +132,24 @@ write_paths $out/near_paths.tsv $near_ends
 set near_count [llength $near_ends]
 
 # the two clock crossings and the ADC domain, where the design has one
-proc clock_pair_slack {from to} {
-  return [first_slack [find_timing_paths -path_delay max -from [get_clocks $from] \
+proc clock_pair_slack {from to delay} {
+  return [first_slack [find_timing_paths -path_delay $delay -from [get_clocks $from] \
     -to [get_clocks $to] -group_path_count 1 -endpoint_path_count 1]]
 }
 set crossing_in none
 set crossing_out none
 set adc_domain none
+set adc_domain_hold none
 if {[llength [get_clocks -quiet adc_clk]] > 0} {
-  set crossing_in [clock_pair_slack adc_clk clk]
-  set crossing_out [clock_pair_slack clk adc_clk]
-  set adc_domain [clock_pair_slack adc_clk adc_clk]
+  set crossing_in [clock_pair_slack adc_clk clk max]
+  set crossing_out [clock_pair_slack clk adc_clk max]
+  set adc_domain [clock_pair_slack adc_clk adc_clk max]
+  set adc_domain_hold [clock_pair_slack adc_clk adc_clk min]
 }
 
 set channel [open $out/summary.txt w]
 puts $channel "clock_period_ps [get_property [get_clocks clk] period]"
+puts $channel "clock_count [llength [all_clocks]]"
 puts $channel "worst_setup_slack_ps $worst"
 puts $channel "worst_setup_slack_all_clocks_ps [format %.1f [worst_slack -max]]"
 puts $channel "total_negative_slack_ps [format %.1f [total_negative_slack -max]]"
@@ -157,6 +160,7 @@ puts $channel "worst_slack_to_outputs_ps $to_outputs"
 puts $channel "crossing_into_core_slack_ps $crossing_in"
 puts $channel "crossing_out_of_core_slack_ps $crossing_out"
 puts $channel "adc_domain_slack_ps $adc_domain"
+puts $channel "adc_domain_hold_slack_ps $adc_domain_hold"
 puts $channel "worst_hold_slack_ps [format %.1f [worst_slack -min]]"
 puts $channel "total_negative_hold_slack_ps [format %.1f [total_negative_slack -min]]"
 puts $channel "clock_insertion_ps $clock_insertion"

@@ -28,6 +28,18 @@ proc wb_ports_named {names} {
   return $ports
 }
 
+# Ports named adc_* belong to the ADC clock and are constrained against it by
+# the block's own SDC, so the core budget leaves them alone.
+proc wb_core_ports {ports} {
+  set core {}
+  foreach port $ports {
+    if {![string match adc_* [get_full_name $port]]} {
+      lappend core $port
+    }
+  }
+  return $core
+}
+
 proc wb_port_delay {command limit delay ports reference} {
   if {[llength $ports] == 0} {
     return
@@ -44,8 +56,8 @@ proc wb_block_ports {{reference ""}} {
   set period     [get_property [get_clocks clk] period]
   set port_delay [expr {$wb_wire_budget + $wb_block_budget}]
 
-  set inputs  [delete_from_list [all_inputs] [get_ports clk]]
-  set outputs [all_outputs]
+  set inputs  [wb_core_ports [delete_from_list [all_inputs] [get_ports clk]]]
+  set outputs [wb_core_ports [all_outputs]]
   wb_port_delay set_input_delay  -max $port_delay    $inputs  $reference
   wb_port_delay set_input_delay  -min $wb_hold_delay $inputs  $reference
   wb_port_delay set_output_delay -max $port_delay    $outputs $reference
@@ -127,11 +139,11 @@ proc wb_block_ports {{reference ""}} {
   }
 }
 
-# Mean clock arrival at the flops of the block, and the flop clock pin whose
-# arrival is nearest to it, from the propagated clock.
+# Mean core clock arrival at the flops of the block, and the flop clock pin
+# whose arrival is nearest to it, from the propagated clock.
 proc wb_clock_insertion {} {
   set arrivals {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
+  foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
     set arrival [get_property $pin arrival_max_rise]
     if {[string is double -strict $arrival]} {
       lappend arrivals [list $pin $arrival]
