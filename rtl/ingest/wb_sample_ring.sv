@@ -59,8 +59,10 @@ module wb_sample_ring
   // ---------------------------------------------------------------------------
   // Read
   // ---------------------------------------------------------------------------
+  // The macro is read for the open row as well, and the flops answer. This
+  // keeps the row compare off the read enable, whose budget is 150 ps.
   assign bypass    = (rd_row == head_row);
-  assign ram_rd_en = rd_en && !bypass;
+  assign ram_rd_en = rd_en;
 
   wb_ram_1r1w #(
       .DEPTH(ROWS),
