@@ -904,8 +904,8 @@ other fields of the row behave as in the large build.
                                   uses is not refused, and the engine may fetch
                                   the old or the new word
    code fill and engine or host   the fill goes last, except that a fill read that
-   on the code RAM                has waited 16 cycles takes the next cycle in
-                                  which no host access is pending, and the
+   on the code RAM                has waited 16 cycles takes the next cycle that
+                                  no forced host access takes, and the
                                   engine's request waits (section 14.1). A host
                                   write to a slot that a fill is reading is not
                                   refused, and the fill may take the old or the
@@ -1406,13 +1406,20 @@ the 15 s samples that separate hypothesis 0 from hypothesis 15, and it is
 filled at eight samples per cycle.
 
 The code RAM serves the engine first, then the host, then the code fill. A
-fill read that has waited 16 cycles takes the next cycle in which no host
-access is pending, and the engine's request waits for that cycle. A host
-access is granted within three cycles of its request, so a fill read is
-granted within 20 cycles. The 320 words of a 10,240-chip memory code are
-therefore granted within 6,400 cycles under any engine and host load, and an
-LFSR code is generated at two chips per cycle. The fill ends within the
-10,240 cycles of section 14.5.
+fill read that has waited 16 cycles takes the next cycle that no forced host
+access takes, and the engine's request waits for that cycle. Forced host
+cycles are at least five cycles apart, so the read is taken within 18
+cycles of its request. Its grant follows in the next cycle, together with
+the read data, and the fill presents its next word a cycle later. The 320
+words of a 10,240-chip memory code are therefore granted within 6,080
+cycles under any engine and host load, and an LFSR code is generated at two
+chips per cycle. The fill ends within the 10,240 cycles of section 14.5.
+
+Neither grant of the code RAM depends on a request of the same cycle. The
+engine's grant offers the cycle from the forced host and fill waits alone,
+and the engine takes it when its request is set. The engine's request
+reaches only the macro pins, because it arrives from the engine's block at
+the end of the cycle (layout results, section 3).
 
 The engine takes the forced host and fill cycles from the slack of its code
 windows. A running window requests a word at least 15 blocks before the
@@ -1446,7 +1453,7 @@ back-to-back visits keep their single idle cycle. In the last run a running
 window's read waited at most 9 cycles. ``make unit_acq``
 (``memory_code_full_load`` and ``memory_longest_full_load``) measures the
 fill while the engine requests in every cycle and the host reads at random.
-In the last run the 10,240-chip code filled in 5,856 cycles.
+In the last run the 10,240-chip code filled in 5,824 cycles.
 
 The START checks of section 14.4 use the head of two cycles before the
 response.

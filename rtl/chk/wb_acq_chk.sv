@@ -81,8 +81,9 @@ module wb_acq_chk
       code_addr
   ));
 
+  // the grant follows the read by a cycle and comes with its data
   a_code_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) code_rvalid |-> $past(code_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) code_rvalid |-> code_gnt);
 
   // ===========================================================================
   // Snapshot writes and state

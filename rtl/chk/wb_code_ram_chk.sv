@@ -5,13 +5,15 @@ module wb_code_ram_chk (
     input logic clk,
     input logic rst_n,
 
-    // engine and acquisition ports
+    // engine and acquisition ports, and the cycles they take
     input logic engine_req,
     input logic engine_we,
+    input logic engine_port_gnt,
     input logic engine_gnt,
     input logic engine_rvalid,
     input logic acq_req,
     input logic acq_we,
+    input logic acq_port_gnt,
     input logic acq_gnt,
     input logic acq_rvalid,
     input logic acq_forced,
@@ -54,11 +56,23 @@ module wb_code_ram_chk (
 
   a_engine_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_req && !engine_gnt |-> host_forced || (acq_forced && !host_pending));
+    engine_req && !engine_gnt |-> host_forced || acq_forced);
 
   a_acq_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    acq_gnt |-> !host_pending && (!engine_req || acq_forced));
+    acq_gnt |-> acq_forced ? !host_forced : !host_pending && !engine_req);
+
+  // ===========================================================================
+  // Port grants
+  // ===========================================================================
+  // The engine takes the cycle when its grant meets its request, and the fill
+  // sees its grant one cycle after the cycle it took.
+  a_engine_port_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_gnt == (engine_req && engine_port_gnt));
+
+  a_acq_port_gnt :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_port_gnt == $past(acq_gnt));
 
   // ===========================================================================
   // Forced slots: bounded fill wait, spacing of engine refusals

@@ -64,11 +64,12 @@ module wb_code_ram
   logic                          host_gnt;
   logic                          host_read_q;
 
-  // no port is granted at a clock edge that resets the unit
+  // No port is granted at a clock edge that resets the unit. A waiting host
+  // access holds its request until done, so its forced cycle is known from
+  // the wait count alone.
   assign host_pending = rst_n && host.req && host_word_ok
                         && ((host_state == HOST_IDLE) || (host_state == HOST_WAIT));
-  assign host_forced = host_pending && (host_waited == HOST_WAIT_MAX);
-  assign host_gnt = host_pending && (!engine.req || host_forced);
+  assign host_forced = (host_state == HOST_WAIT) && (host_waited == HOST_WAIT_MAX);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,14 +108,22 @@ module wb_code_ram
   // Fill wait
   // ===========================================================================
   logic [FILL_WAIT_W-1:0] acq_waited;
+  logic                   acq_fresh;
   logic                   acq_forced;
   logic                   acq_gnt;
+  logic                   acq_gnt_q;
 
-  // A forced fill read still yields to a host access, so the host bound holds.
-  assign acq_forced = acq.req && (acq_waited == FILL_WAIT_MAX);
+  // The fill still shows the word it was granted in the cycle of its grant,
+  // one cycle after the read, so that request is not served again.
+  assign acq_fresh  = acq.req && !acq_gnt_q;
+
+  // A fill read holds its request until granted, so its forced cycle is known
+  // from the wait count alone. A forced fill read yields only to a forced
+  // host access, so the host bound and the spacing of host refusals hold.
+  assign acq_forced = (acq_waited == FILL_WAIT_MAX);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !acq.req || acq_gnt) begin
+    if (!rst_n || !acq_fresh || acq_gnt) begin
       acq_waited <= '0;
     end else if (!acq_forced) begin
       acq_waited <= acq_waited + 1'b1;
@@ -124,6 +133,7 @@ module wb_code_ram
   // ===========================================================================
   // Port arbitration: engine, then host, then acquisition
   // ===========================================================================
+  logic                   engine_open;
   logic                   engine_gnt;
   logic                   ram_en;
   logic                   ram_we;
@@ -131,8 +141,12 @@ module wb_code_ram
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  assign engine_gnt = rst_n && engine.req && !host_forced && !(acq_forced && !host_pending);
-  assign acq_gnt    = rst_n && acq.req && !host_pending && (!engine.req || acq_forced);
+  // The engine's request arrives late in the cycle from its own block, so it
+  // reaches only the macro pins and no grant that leaves this unit.
+  assign engine_open = !host_forced && !acq_forced;
+  assign engine_gnt = rst_n && engine.req && engine_open;
+  assign host_gnt = host_pending && !engine_gnt && (host_forced || !acq_forced);
+  assign acq_gnt = rst_n && acq_fresh && !engine_gnt && !host_gnt && (acq_forced || !host_pending);
 
   always_comb begin
     ram_en    = engine_gnt || host_gnt || acq_gnt;
@@ -154,16 +168,20 @@ module wb_code_ram
     end
   end
 
-  assign engine.gnt = engine_gnt;
-  assign acq.gnt    = acq_gnt;
+  // The engine's grant offers the cycle to its request, if any. The fill's
+  // grant comes from a register, one cycle after its read and with its data.
+  assign engine.gnt = engine_open;
+  assign acq.gnt    = acq_gnt_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       engine.rvalid <= 1'b0;
       acq.rvalid    <= 1'b0;
+      acq_gnt_q     <= 1'b0;
     end else begin
       engine.rvalid <= engine_gnt && !engine.we;
       acq.rvalid    <= acq_gnt && !acq.we;
+      acq_gnt_q     <= acq_gnt;
     end
   end
 

@@ -6,6 +6,9 @@ interface wb_coderam_if #(
 );
   import wb_pkg::*;
 
+  // A word is taken when req and gnt are set together. On the engine port
+  // gnt offers the cycle, and on the fill port it follows the read by one
+  // cycle and comes with rvalid.
   logic                   req;
   logic                   we;
   logic [     ADDR_W-1:0] addr;

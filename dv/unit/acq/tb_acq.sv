@@ -79,23 +79,25 @@ module tb_acq
   );
 
   wb_code_ram_chk u_code_ram_chk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .engine_req   (engine_code.req),
-      .engine_we    (engine_code.we),
-      .engine_gnt   (engine_code.gnt),
-      .engine_rvalid(engine_code.rvalid),
-      .acq_req      (code.req),
-      .acq_we       (code.we),
-      .acq_gnt      (code.gnt),
-      .acq_rvalid   (code.rvalid),
-      .acq_forced   (u_code_ram.acq_forced),
-      .host_req     (code_host.req),
-      .host_done    (code_host.done),
-      .host_err     (code_host.err),
-      .host_pending (u_code_ram.host_pending),
-      .host_gnt     (u_code_ram.host_gnt),
-      .host_forced  (u_code_ram.host_forced)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .engine_req     (engine_code.req),
+      .engine_we      (engine_code.we),
+      .engine_port_gnt(engine_code.gnt),
+      .engine_gnt     (u_code_ram.engine_gnt),
+      .engine_rvalid  (engine_code.rvalid),
+      .acq_req        (code.req),
+      .acq_we         (code.we),
+      .acq_port_gnt   (code.gnt),
+      .acq_gnt        (u_code_ram.acq_gnt),
+      .acq_rvalid     (code.rvalid),
+      .acq_forced     (u_code_ram.acq_forced),
+      .host_req       (code_host.req),
+      .host_done      (code_host.done),
+      .host_err       (code_host.err),
+      .host_pending   (u_code_ram.host_pending),
+      .host_gnt       (u_code_ram.host_gnt),
+      .host_forced    (u_code_ram.host_forced)
   );
 
   int                 engine_percent = 100;

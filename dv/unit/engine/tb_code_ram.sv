@@ -79,17 +79,17 @@ module tb_code_ram;
   longint fill_last;
   int fill_spacing_min;
 
-  // handshakes sampled at the clock edge
+  // Engine handshakes are sampled at the clock edge. The fill's grant comes
+  // one cycle after the cycle it took, with the read data, so it is sampled
+  // in the cycle it is seen.
   bit engine_took;
-  bit acq_took;
   bit engine_refused;
+  bit acq_took;
   bit acq_refused;
 
   always @(posedge clk) begin
-    engine_took    <= engine.req && engine.gnt;
-    acq_took       <= acq.req && acq.gnt;
+    engine_took    <= rst_n && engine.req && engine.gnt;
     engine_refused <= rst_n && engine.req && !engine.gnt;
-    acq_refused    <= rst_n && acq.req && !acq.gnt;
   end
 
   // ===========================================================================
@@ -150,12 +150,17 @@ module tb_code_ram;
     @(negedge clk);
     cycle++;
 
-    // no grant, completion or read data while in reset
+    // No grant, completion or read data while in reset. The engine's grant
+    // only offers the cycle, and the unit takes none in reset.
     if (in_reset || !rst_n) begin
-      check(!engine.gnt && !acq.gnt && !host.done, "grant or completion in reset");
+      check(!acq.gnt && !host.done && !engine.rvalid && !acq.rvalid,
+            "grant or completion in reset");
     end
 
-    // read data of the grants at the last edge
+    // read data of the engine's grant at the last edge, and of the fill's
+    // grant now
+    acq_took      = rst_n && acq.req && acq.gnt;
+    acq_refused   = rst_n && acq.req && !acq.gnt;
     engine_expect = engine_took;
     acq_expect    = acq_took;
     check(engine.rvalid == engine_expect, "engine rvalid one cycle after its grant");
@@ -163,7 +168,7 @@ module tb_code_ram;
       check(engine.rdata == ref_mem[engine_last], $sformatf("engine word %0d", engine_last));
       engine_reads++;
     end
-    check(acq.rvalid == acq_expect, "acquisition rvalid one cycle after its grant");
+    check(acq.rvalid == acq_expect, "acquisition rvalid with its grant");
     if (acq.rvalid && acq_expect) begin
       check(acq.rdata == ref_mem[acq_last], $sformatf("acquisition word %0d", acq_last));
       acq_reads++;
@@ -190,8 +195,8 @@ module tb_code_ram;
     end
 
     // The engine may be refused for a host access that has waited two cycles,
-    // or for a fill read that has waited FILL_WAIT cycles and meets no host
-    // access.
+    // or for a fill read that has waited FILL_WAIT cycles and meets no forced
+    // host access.
     if (engine_refused) begin
       engine_denied++;
       if (host_waiting < 2) begin
