@@ -80,7 +80,10 @@ module wb_dump_stream
   // record can fall on the row being written, and the macro leaves such a
   // read undefined, so it moves to the next cycle. The next record of that
   // channel goes to the other half, so it moves once at most.
-  assign rd_collide = wr_valid && (wr_ch == rd_ch) && (wr_half == rd_half);
+  // The write of the same channel goes to the half not visible now, so the
+  // halves are compared at the read channel. The write channel then meets
+  // only the channel compare on its way to the loop assist's grant.
+  assign rd_collide = wr_valid && (wr_ch == rd_ch) && (rd_half != visible_all[rd_ch]);
   assign rd_grant   = rd_req && !rd_collide;
 
   // The host goes first. It is never granted in two cycles running, so the
