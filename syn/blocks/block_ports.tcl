@@ -113,16 +113,49 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
-  # The host's write data leaves its AHB data register (wdata_q), which
-  # fans out to every unit, so its side gets 200 ps from the clock. The host
-  # block names one output per unit (regs_<unit>_wdata) and every receiving
-  # block names its input regs_wdata.
-  foreach port [wb_ports_named {regs_wdata regs_chan_wdata regs_results_wdata \
-    regs_code_wdata regs_meas_wdata regs_acq_wdata}] {
+  # The host's write data, address and write enable leave its AHB registers
+  # (wdata_q, addr_q, we_q), which fan out to every unit, so its side gets
+  # 200 ps from the clock. The host block names one output per unit
+  # (regs_<unit>_wdata and so on) and every receiving block names its inputs
+  # regs_wdata, regs_addr and regs_we.
+  set host_ports {}
+  foreach field {wdata addr we} {
+    lappend host_ports regs_$field
+    foreach unit {chan results code meas acq} {
+      lappend host_ports regs_${unit}_$field
+    }
+  }
+  foreach port [wb_ports_named $host_ports] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {
       wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
+  # The register bus completes an access in the cycle of its request. The
+  # host's request leaves its request register (req_q) through the target
+  # decode of its address register, 300 ps from the clock, and the answer
+  # ends in its state and read data registers (state_q, hrdata_q) through
+  # the target select, 150 ps. The top adds 200 ps of wire each way.
+  set request_ports {regs_req}
+  set answer_ports {regs_done regs_err regs_rdata}
+  foreach unit {chan results code meas acq} {
+    lappend request_ports regs_${unit}_req
+    lappend answer_ports regs_${unit}_done regs_${unit}_err regs_${unit}_rdata
+  }
+  foreach port [wb_ports_named $request_ports] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 500 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 300}] $port $reference
+    }
+  }
+  foreach port [wb_ports_named $answer_ports] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max [expr {$period - 150}] $port $reference
+    } else {
+      wb_port_delay set_output_delay -max 350 $port $reference
     }
   }
 
