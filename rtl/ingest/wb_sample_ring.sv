@@ -36,9 +36,10 @@ module wb_sample_ring
   logic [     ROW_W-1:0]              ram_rd_data;
 
   logic                               rd_valid_q;
-  logic                               bypass_q;
+  logic [ROW_ADDR_W-1:0]              rd_row_q;
+  logic [ROW_ADDR_W-1:0]              head_row_q;
   logic [    LANE_W-1:0]              rd_lane_q;
-  logic [   BLOCK_W-1:0]              open_data_q;
+  logic [   BLOCK_W-1:0]              open_data;
   logic [   BLOCK_W-1:0]              ram_lane;
 
   assign {head_row, head_lane} = head_addr;
@@ -59,10 +60,11 @@ module wb_sample_ring
   // ---------------------------------------------------------------------------
   // Read
   // ---------------------------------------------------------------------------
-  // The macro is read for the open row as well, and the flops answer. This
-  // keeps the row compare off the read enable, whose budget is 150 ps.
-  assign bypass    = (rd_row == head_row);
-  assign ram_rd_en = rd_en;
+  // The read address arrives late from the engine's block, with 150 ps left
+  // for the macro pins. The macro is therefore read for the open row as well,
+  // and the row compare and the open-row lane select are made in the next
+  // cycle, from the registered address and head.
+  assign ram_rd_en   = rd_en;
 
   wb_ram_1r1w #(
       .DEPTH(ROWS),
@@ -83,18 +85,23 @@ module wb_sample_ring
     else rd_valid_q <= rd_en;
   end
 
-  // Lane 3 of the open row is never readable, so any value serves there.
   always_ff @(posedge clk) begin
-    bypass_q    <= bypass;
-    rd_lane_q   <= rd_lane;
-    open_data_q <= (rd_lane == LAST_LANE) ? open_row[0] : open_row[rd_lane];
+    rd_row_q   <= rd_row;
+    rd_lane_q  <= rd_lane;
+    head_row_q <= head_row;
   end
 
-  assign ram_lane = ram_rd_data[rd_lane_q*BLOCK_W+:BLOCK_W];
+  // A readable lane of the open row lies below the head lane, and the write
+  // at the read edge goes to the head lane, so the lane still holds the block
+  // in the next cycle. Lane 3 of the open row is never readable, so any value
+  // serves there.
+  assign bypass    = (rd_row_q == head_row_q);
+  assign open_data = (rd_lane_q == LAST_LANE) ? open_row[0] : open_row[rd_lane_q];
+  assign ram_lane  = ram_rd_data[rd_lane_q*BLOCK_W+:BLOCK_W];
 
   always_comb begin
     if (!rd_valid_q) rd_data = '0;
-    else if (bypass_q) rd_data = open_data_q;
+    else if (bypass) rd_data = open_data;
     else rd_data = ram_lane;
   end
 
