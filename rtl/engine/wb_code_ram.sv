@@ -63,6 +63,10 @@ module wb_code_ram
   logic                          host_forced;
   logic                          host_gnt;
   logic                          host_read_q;
+  host_state_e                   host_state_next;
+  logic        [HOST_WAIT_W-1:0] host_waited_next;
+  logic                          host_done_next;
+  logic                          host_err_next;
 
   // No port is granted at a clock edge that resets the unit. A waiting host
   // access holds its request until done, so its forced cycle is known from
@@ -70,6 +74,30 @@ module wb_code_ram
   assign host_pending = rst_n && host.req && host_word_ok
                         && ((host_state == HOST_IDLE) || (host_state == HOST_WAIT));
   assign host_forced = (host_state == HOST_WAIT) && (host_waited == HOST_WAIT_MAX);
+
+  // Next state without a grant. The grant depends on the engine's late
+  // request, so it selects last, in front of the registers.
+  always_comb begin
+    host_state_next  = host_state;
+    host_waited_next = host_waited;
+    host_done_next   = 1'b0;
+    host_err_next    = 1'b0;
+    case (host_state)
+      HOST_IDLE, HOST_WAIT: begin
+        if (host.req && !host_word_ok) begin
+          host_state_next = HOST_DONE;
+          host_done_next  = 1'b1;
+          host_err_next   = 1'b1;
+        end else if (host_pending) begin
+          host_state_next  = HOST_WAIT;
+          host_waited_next = host_waited + 1'b1;
+        end
+      end
+      default: begin
+        host_state_next = HOST_IDLE;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,28 +107,11 @@ module wb_code_ram
       host.err    <= 1'b0;
       host_read_q <= 1'b0;
     end else begin
-      host.done   <= 1'b0;
-      host.err    <= 1'b0;
+      host_state  <= host_gnt ? HOST_DONE : host_state_next;
+      host_waited <= host_gnt ? '0 : host_waited_next;
+      host.done   <= host_gnt || host_done_next;
+      host.err    <= host_err_next;
       host_read_q <= host_gnt && !host.we;
-      case (host_state)
-        HOST_IDLE, HOST_WAIT: begin
-          if (host.req && !host_word_ok) begin
-            host_state <= HOST_DONE;
-            host.done  <= 1'b1;
-            host.err   <= 1'b1;
-          end else if (host_gnt) begin
-            host_state  <= HOST_DONE;
-            host_waited <= '0;
-            host.done   <= 1'b1;
-          end else if (host_pending) begin
-            host_state  <= HOST_WAIT;
-            host_waited <= host_waited + 1'b1;
-          end
-        end
-        default: begin
-          host_state <= HOST_IDLE;
-        end
-      endcase
     end
   end
 
@@ -135,38 +146,45 @@ module wb_code_ram
   // ===========================================================================
   logic                   engine_open;
   logic                   engine_gnt;
+  logic                   host_first;
+  logic                   acq_first;
+  logic                   other_en;
+  logic                   other_we;
+  logic [ RAM_ADDR_W-1:0] other_addr;
+  logic [CODE_WORD_W-1:0] other_wdata;
   logic                   ram_en;
   logic                   ram_we;
   logic [ RAM_ADDR_W-1:0] ram_addr;
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  // The engine's request arrives late in the cycle from its own block, so it
-  // reaches only the macro pins and no grant that leaves this unit.
+  // The engine's request arrives from its own block with 150 ps left for
+  // the macro pins. It therefore reaches no grant that leaves this unit, and
+  // it selects last between its own access and the one chosen without it.
   assign engine_open = !host_forced && !acq_forced;
-  assign engine_gnt = rst_n && engine.req && engine_open;
-  assign host_gnt = host_pending && !engine_gnt && (host_forced || !acq_forced);
-  assign acq_gnt = rst_n && acq_fresh && !engine_gnt && !host_gnt && (acq_forced || !host_pending);
+  assign engine_gnt  = rst_n && engine.req && engine_open;
+
+  assign host_first  = host_pending && (host_forced || !acq_forced);
+  assign acq_first   = rst_n && acq_fresh && !host_first && (acq_forced || !host_pending);
+  assign host_gnt    = host_first && !engine_gnt;
+  assign acq_gnt     = acq_first && !engine_gnt;
 
   always_comb begin
-    ram_en    = engine_gnt || host_gnt || acq_gnt;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (engine_gnt) begin
-      ram_we    = engine.we;
-      ram_addr  = RAM_ADDR_W'(engine.addr);
-      ram_wdata = engine.wdata;
-    end else if (host_gnt) begin
-      ram_we    = host.we;
-      ram_addr  = host_word;
-      ram_wdata = host.wdata;
-    end else if (acq_gnt) begin
-      ram_we    = acq.we;
-      ram_addr  = RAM_ADDR_W'(acq.addr);
-      ram_wdata = acq.wdata;
+    other_en    = host_first || acq_first;
+    other_we    = acq_first && acq.we;
+    other_addr  = RAM_ADDR_W'(acq.addr);
+    other_wdata = acq.wdata;
+    if (host_first) begin
+      other_we    = host.we;
+      other_addr  = host_word;
+      other_wdata = host.wdata;
     end
   end
+
+  assign ram_en    = engine_gnt || other_en;
+  assign ram_we    = engine_gnt ? engine.we : other_we;
+  assign ram_addr  = engine_gnt ? RAM_ADDR_W'(engine.addr) : other_addr;
+  assign ram_wdata = engine_gnt ? engine.wdata : other_wdata;
 
   // The engine's grant offers the cycle to its request, if any. The fill's
   // grant comes from a register, one cycle after its read and with its data.
