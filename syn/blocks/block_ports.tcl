@@ -95,10 +95,11 @@ proc wb_block_ports {{reference ""}} {
 
   # The loop assist's requests leave its request registers, and its grants
   # end in its grant registers through one gate, so the bank and record
-  # arbiters between them keep the rest of the cycle.
-  #   loop_rate_req, loop_row_req, rec_req : 100 ps clock to output
-  #   loop_rate_gnt, loop_row_gnt, rec_gnt : 150 ps to the grant registers
-  foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req}] {
+  # arbiters between them keep the rest of the cycle. The record channel
+  # leaves its queue entry register (entry_q) with the record request.
+  #   loop_rate_req, loop_row_req, rec_req, rec_ch : 100 ps clock to output
+  #   loop_rate_gnt, loop_row_gnt, rec_gnt         : 150 ps to the grant registers
+  foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req rec_ch}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 300 $port $reference
     } else {
