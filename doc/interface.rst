@@ -898,18 +898,17 @@ other fields of the row behave as in the large build.
    ============================== =================================================
    host and engine on one bank    the engine goes first; the host's access waits
                                   and completes within the bound of section 11
-   host and engine on the code    the engine goes first, except that a host access
-   RAM                            that has waited two cycles takes the next cycle.
+   host and engine on the code    a host access waits two cycles and takes the
+   RAM                            next one, and the engine's request waits there.
                                   A host write to a slot that an active channel
                                   uses is not refused, and the engine may fetch
                                   the old or the new word
-   code fill and engine or host   the fill goes last, except that a fill read that
-   on the code RAM                has waited 16 cycles takes the next cycle that
-                                  no forced host access takes, and the
-                                  engine's request waits (section 14.1). A host
-                                  write to a slot that a fill is reading is not
-                                  refused, and the fill may take the old or the
-                                  new word
+   code fill and engine or host   a fill read waits 16 cycles and takes the next
+   on the code RAM                cycle that no host access takes, and the
+                                  engine's request waits there (section 14.1).
+                                  A host write to a slot that a fill is reading
+                                  is not refused, and the fill may take the old
+                                  or the new word
    commit and dump                decided by the target block alone (section 5.5)
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
@@ -1405,21 +1404,21 @@ one of them the other fills its delay line for the next pass. The line holds
 the 15 s samples that separate hypothesis 0 from hypothesis 15, and it is
 filled at eight samples per cycle.
 
-The code RAM serves the engine first, then the host, then the code fill. A
-fill read that has waited 16 cycles takes the next cycle that no forced host
-access takes, and the engine's request waits for that cycle. Forced host
-cycles are at least five cycles apart, so the read is taken within 18
-cycles of its request. Its grant follows in the next cycle, together with
-the read data, and the fill presents its next word a cycle later. The 320
-words of a 10,240-chip memory code are therefore granted within 6,080
-cycles under any engine and host load, and an LFSR code is generated at two
-chips per cycle. The fill ends within the 10,240 cycles of section 14.5.
+The code RAM serves the engine in every cycle that the host and the code
+fill leave open. A host access waits two cycles and takes the next one. A
+fill read waits 16 cycles and takes the next cycle that no host access
+takes. Host accesses are at least five cycles apart, so the read is taken
+within 18 cycles of its request. Its grant follows in the next cycle,
+together with the read data, and the fill presents its next word a cycle
+later. The 320 words of a 10,240-chip memory code are therefore granted
+within 6,080 cycles, and an LFSR code is generated at two chips per cycle.
+The fill ends within the 10,240 cycles of section 14.5.
 
-Neither grant of the code RAM depends on a request of the same cycle. The
-engine's grant offers the cycle from the forced host and fill waits alone,
-and the engine takes it when its request is set. The engine's request
-reaches only the macro pins, because it arrives from the engine's block at
-the end of the cycle (layout results, section 3).
+The cycles of the host and the fill are decided from registers one cycle
+ahead, and the engine's grant offers every other cycle. The engine takes a
+cycle when its request is set with the grant. Its request reaches only the
+macro enable, because it arrives from the engine's block late in the cycle
+(layout results, section 3).
 
 The engine takes the forced host and fill cycles from the slack of its code
 windows. A running window requests a word at least 15 blocks before the
@@ -1453,7 +1452,7 @@ back-to-back visits keep their single idle cycle. In the last run a running
 window's read waited at most 9 cycles. ``make unit_acq``
 (``memory_code_full_load`` and ``memory_longest_full_load``) measures the
 fill while the engine requests in every cycle and the host reads at random.
-In the last run the 10,240-chip code filled in 5,824 cycles.
+In the last run the 10,240-chip code filled in 5,820 cycles.
 
 The START checks of section 14.4 use the head of two cycles before the
 response.

@@ -59,8 +59,7 @@ module wb_code_ram_chk (
     engine_req && !engine_gnt |-> host_forced || acq_forced);
 
   a_acq_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    acq_gnt |-> acq_forced ? !host_forced : !host_pending && !engine_req);
+  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_forced && !host_forced);
 
   // ===========================================================================
   // Port grants

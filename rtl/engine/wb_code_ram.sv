@@ -16,14 +16,14 @@ module wb_code_ram
   localparam int DEPTH = CODE_SLOTS * SLOT_WORDS;
   localparam int RAM_ADDR_W = $clog2(DEPTH);
   localparam int WINDOW_W = 15;
-  localparam int HOST_WAIT_W = 2;
   localparam int FILL_WAIT_W = 5;
 
-  // The engine has priority. A host access that has waited HOST_WAIT_MAX
-  // cycles, or a fill read that has waited FILL_WAIT_MAX cycles, takes the
-  // next cycle and the engine's request waits instead. The engine's code
-  // window absorbs both forced slots, and the host and the fill need a bound.
-  localparam logic [HOST_WAIT_W-1:0] HOST_WAIT_MAX = 2'd2;
+  // The engine reads in every cycle that is not taken by the host or the
+  // fill. A host access takes the second cycle after it is seen, and a fill
+  // read takes a cycle once it has waited FILL_WAIT_MAX cycles. Both are decided
+  // from registers, because the engine's request arrives from its own block
+  // with 150 ps left for the macro pins. The engine's code window absorbs
+  // both kinds of taken cycle.
   localparam logic [FILL_WAIT_W-1:0] FILL_WAIT_MAX = 5'd16;
 
   typedef enum logic [1:0] {
@@ -57,61 +57,49 @@ module wb_code_ram
   // ===========================================================================
   // Host access control
   // ===========================================================================
-  host_state_e                   host_state;
-  logic        [HOST_WAIT_W-1:0] host_waited;
-  logic                          host_pending;
-  logic                          host_forced;
-  logic                          host_gnt;
-  logic                          host_read_q;
-  host_state_e                   host_state_next;
-  logic        [HOST_WAIT_W-1:0] host_waited_next;
-  logic                          host_done_next;
-  logic                          host_err_next;
+  host_state_e host_state;
+  logic        host_pending;
+  logic        host_forced;
+  logic        host_gnt;
+  logic        host_read_q;
 
-  // No port is granted at a clock edge that resets the unit. A waiting host
-  // access holds its request until done, so its forced cycle is known from
-  // the wait count alone.
+  // No port is granted at a clock edge that resets the unit. A host access
+  // holds its request until done, and its second cycle is reserved for it.
+  // Host accesses then take cycles at least five apart, the pace of the AHB
+  // slave, as the engine's code windows assume.
   assign host_pending = rst_n && host.req && host_word_ok
                         && ((host_state == HOST_IDLE) || (host_state == HOST_WAIT));
-  assign host_forced = (host_state == HOST_WAIT) && (host_waited == HOST_WAIT_MAX);
-
-  // Next state without a grant. The grant depends on the engine's late
-  // request, so it selects last, in front of the registers.
-  always_comb begin
-    host_state_next  = host_state;
-    host_waited_next = host_waited;
-    host_done_next   = 1'b0;
-    host_err_next    = 1'b0;
-    case (host_state)
-      HOST_IDLE, HOST_WAIT: begin
-        if (host.req && !host_word_ok) begin
-          host_state_next = HOST_DONE;
-          host_done_next  = 1'b1;
-          host_err_next   = 1'b1;
-        end else if (host_pending) begin
-          host_state_next  = HOST_WAIT;
-          host_waited_next = host_waited + 1'b1;
-        end
-      end
-      default: begin
-        host_state_next = HOST_IDLE;
-      end
-    endcase
-  end
+  assign host_gnt = host_forced && host_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_state  <= HOST_IDLE;
-      host_waited <= '0;
+      host_forced <= 1'b0;
       host.done   <= 1'b0;
       host.err    <= 1'b0;
       host_read_q <= 1'b0;
     end else begin
-      host_state  <= host_gnt ? HOST_DONE : host_state_next;
-      host_waited <= host_gnt ? '0 : host_waited_next;
-      host.done   <= host_gnt || host_done_next;
-      host.err    <= host_err_next;
+      host.done   <= 1'b0;
+      host.err    <= 1'b0;
+      host_forced <= host_pending && !host_gnt && (host_state == HOST_WAIT);
       host_read_q <= host_gnt && !host.we;
+      case (host_state)
+        HOST_IDLE, HOST_WAIT: begin
+          if (host.req && !host_word_ok) begin
+            host_state <= HOST_DONE;
+            host.done  <= 1'b1;
+            host.err   <= 1'b1;
+          end else if (host_gnt) begin
+            host_state <= HOST_DONE;
+            host.done  <= 1'b1;
+          end else if (host_pending) begin
+            host_state <= HOST_WAIT;
+          end
+        end
+        default: begin
+          host_state <= HOST_IDLE;
+        end
+      endcase
     end
   end
 
@@ -128,10 +116,10 @@ module wb_code_ram
   // one cycle after the read, so that request is not served again.
   assign acq_fresh  = acq.req && !acq_gnt_q;
 
-  // A fill read holds its request until granted, so its forced cycle is known
-  // from the wait count alone. A forced fill read yields only to a forced
-  // host access, so the host bound and the spacing of host refusals hold.
+  // A fill read holds its request until granted, so its cycle is known from
+  // the wait count alone. It yields to a host access in that cycle.
   assign acq_forced = (acq_waited == FILL_WAIT_MAX);
+  assign acq_gnt    = rst_n && acq_fresh && acq_forced && !host_forced;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !acq_fresh || acq_gnt) begin
@@ -142,49 +130,36 @@ module wb_code_ram
   end
 
   // ===========================================================================
-  // Port arbitration: engine, then host, then acquisition
+  // Port arbitration: the engine in every cycle left open
   // ===========================================================================
   logic                   engine_open;
   logic                   engine_gnt;
-  logic                   host_first;
-  logic                   acq_first;
-  logic                   other_en;
-  logic                   other_we;
-  logic [ RAM_ADDR_W-1:0] other_addr;
-  logic [CODE_WORD_W-1:0] other_wdata;
   logic                   ram_en;
   logic                   ram_we;
   logic [ RAM_ADDR_W-1:0] ram_addr;
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  // The engine's request arrives from its own block with 150 ps left for
-  // the macro pins. It therefore reaches no grant that leaves this unit, and
-  // it selects last between its own access and the one chosen without it.
+  // The open cycle selects the engine's port from registers, so its late
+  // request reaches only the macro enable.
   assign engine_open = !host_forced && !acq_forced;
   assign engine_gnt  = rst_n && engine.req && engine_open;
 
-  assign host_first  = host_pending && (host_forced || !acq_forced);
-  assign acq_first   = rst_n && acq_fresh && !host_first && (acq_forced || !host_pending);
-  assign host_gnt    = host_first && !engine_gnt;
-  assign acq_gnt     = acq_first && !engine_gnt;
-
   always_comb begin
-    other_en    = host_first || acq_first;
-    other_we    = acq_first && acq.we;
-    other_addr  = RAM_ADDR_W'(acq.addr);
-    other_wdata = acq.wdata;
-    if (host_first) begin
-      other_we    = host.we;
-      other_addr  = host_word;
-      other_wdata = host.wdata;
+    ram_en    = engine_gnt || host_gnt || acq_gnt;
+    ram_we    = engine.we;
+    ram_addr  = RAM_ADDR_W'(engine.addr);
+    ram_wdata = engine.wdata;
+    if (host_forced) begin
+      ram_we    = host.we;
+      ram_addr  = host_word;
+      ram_wdata = host.wdata;
+    end else if (acq_forced) begin
+      ram_we    = acq.we;
+      ram_addr  = RAM_ADDR_W'(acq.addr);
+      ram_wdata = acq.wdata;
     end
   end
-
-  assign ram_en    = engine_gnt || other_en;
-  assign ram_we    = engine_gnt ? engine.we : other_we;
-  assign ram_addr  = engine_gnt ? RAM_ADDR_W'(engine.addr) : other_addr;
-  assign ram_wdata = engine_gnt ? engine.wdata : other_wdata;
 
   // The engine's grant offers the cycle to its request, if any. The fill's
   // grant comes from a register, one cycle after its read and with its data.

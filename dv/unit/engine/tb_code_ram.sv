@@ -86,6 +86,7 @@ module tb_code_ram;
   bit engine_refused;
   bit acq_took;
   bit acq_refused;
+  bit host_took;
 
   always @(posedge clk) begin
     engine_took    <= rst_n && engine.req && engine.gnt;
@@ -174,7 +175,8 @@ module tb_code_ram;
       acq_reads++;
     end
 
-    // host completion
+    // host completion, one cycle after the cycle the access took
+    host_took = 1'b0;
     if (host_phase == H_BUSY && host.done) begin
       int waited;
       waited = int'(cycle - host_start);
@@ -186,6 +188,7 @@ module tb_code_ram;
         check(host.rdata == ref_mem[host_word], $sformatf("host read of word %0d", host_word));
       end
       if (host.err) host_errs++;
+      host_took = !host.err;
       host_accesses++;
       host.req   = 1'b0;
       host_phase = H_IDLE;
@@ -195,11 +198,14 @@ module tb_code_ram;
     end
 
     // The engine may be refused for a host access that has waited two cycles,
-    // or for a fill read that has waited FILL_WAIT cycles and meets no forced
-    // host access.
+    // or for a fill read that has waited FILL_WAIT cycles and meets no host
+    // access.
     if (engine_refused) begin
       engine_denied++;
-      if (host_waiting < 2) begin
+      if (host_took) begin
+        check(host_waiting == 2, $sformatf(
+              "engine refused for a host access that waited %0d cycles", host_waiting));
+      end else begin
         fill_refusals++;
         check(acq_took && acq_streak >= FILL_WAIT, $sformatf(
               "engine refused for a fill read that waited %0d cycles", acq_streak));
