@@ -58,6 +58,9 @@ module wb_code_ram_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     engine_req && !engine_gnt |-> host_forced || acq_forced);
 
+  a_host_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) host_gnt |-> host_pending && host_forced);
+
   a_acq_last :
   assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_forced && !host_forced);
 
