@@ -4,8 +4,11 @@
 -f rtl/large.f
 rtl/blocks/wb_acq_block.sv
 rtl/blocks/wb_acq_front_block.sv
+rtl/blocks/wb_code_ram_block.sv
+rtl/blocks/wb_dump_block.sv
 rtl/blocks/wb_engine_block.sv
 rtl/blocks/wb_host_block.sv
+rtl/blocks/wb_ingest_block.sv
 rtl/blocks/wb_loop_block.sv
 rtl/blocks/wb_meas_block.sv
 rtl/blocks/wb_sched_block.sv

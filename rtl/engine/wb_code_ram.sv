@@ -16,14 +16,14 @@ module wb_code_ram
   localparam int DEPTH = CODE_SLOTS * SLOT_WORDS;
   localparam int RAM_ADDR_W = $clog2(DEPTH);
   localparam int WINDOW_W = 15;
-  localparam int HOST_WAIT_W = 2;
   localparam int FILL_WAIT_W = 5;
 
-  // The engine has priority. A host access that has waited HOST_WAIT_MAX
-  // cycles, or a fill read that has waited FILL_WAIT_MAX cycles, takes the
-  // next cycle and the engine's request waits instead. The engine's code
-  // window absorbs both forced slots, and the host and the fill need a bound.
-  localparam logic [HOST_WAIT_W-1:0] HOST_WAIT_MAX = 2'd2;
+  // The engine reads in every cycle that is not taken by the host or the
+  // fill. A host access takes the second cycle after it is seen, and a fill
+  // read takes a cycle once it has waited FILL_WAIT_MAX cycles. Both are decided
+  // from registers, because the engine's request arrives from its own block
+  // with 150 ps left for the macro pins. The engine's code window absorbs
+  // both kinds of taken cycle.
   localparam logic [FILL_WAIT_W-1:0] FILL_WAIT_MAX = 5'd16;
 
   typedef enum logic [1:0] {
@@ -57,29 +57,31 @@ module wb_code_ram
   // ===========================================================================
   // Host access control
   // ===========================================================================
-  host_state_e                   host_state;
-  logic        [HOST_WAIT_W-1:0] host_waited;
-  logic                          host_pending;
-  logic                          host_forced;
-  logic                          host_gnt;
-  logic                          host_read_q;
+  host_state_e host_state;
+  logic        host_pending;
+  logic        host_forced;
+  logic        host_gnt;
+  logic        host_read_q;
 
-  // no port is granted at a clock edge that resets the unit
+  // No port is granted at a clock edge that resets the unit. A host access
+  // holds its request until done, and its second cycle is reserved for it.
+  // Host accesses then take cycles at least five apart, the pace of the AHB
+  // slave, as the engine's code windows assume.
   assign host_pending = rst_n && host.req && host_word_ok
                         && ((host_state == HOST_IDLE) || (host_state == HOST_WAIT));
-  assign host_forced = host_pending && (host_waited == HOST_WAIT_MAX);
-  assign host_gnt = host_pending && (!engine.req || host_forced);
+  assign host_gnt = host_forced && host_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_state  <= HOST_IDLE;
-      host_waited <= '0;
+      host_forced <= 1'b0;
       host.done   <= 1'b0;
       host.err    <= 1'b0;
       host_read_q <= 1'b0;
     end else begin
       host.done   <= 1'b0;
       host.err    <= 1'b0;
+      host_forced <= host_pending && !host_gnt && (host_state == HOST_WAIT);
       host_read_q <= host_gnt && !host.we;
       case (host_state)
         HOST_IDLE, HOST_WAIT: begin
@@ -88,12 +90,10 @@ module wb_code_ram
             host.done  <= 1'b1;
             host.err   <= 1'b1;
           end else if (host_gnt) begin
-            host_state  <= HOST_DONE;
-            host_waited <= '0;
-            host.done   <= 1'b1;
+            host_state <= HOST_DONE;
+            host.done  <= 1'b1;
           end else if (host_pending) begin
-            host_state  <= HOST_WAIT;
-            host_waited <= host_waited + 1'b1;
+            host_state <= HOST_WAIT;
           end
         end
         default: begin
@@ -107,14 +107,22 @@ module wb_code_ram
   // Fill wait
   // ===========================================================================
   logic [FILL_WAIT_W-1:0] acq_waited;
+  logic                   acq_fresh;
   logic                   acq_forced;
   logic                   acq_gnt;
+  logic                   acq_gnt_q;
 
-  // A forced fill read still yields to a host access, so the host bound holds.
-  assign acq_forced = acq.req && (acq_waited == FILL_WAIT_MAX);
+  // The fill still shows the word it was granted in the cycle of its grant,
+  // one cycle after the read, so that request is not served again.
+  assign acq_fresh  = acq.req && !acq_gnt_q;
+
+  // A fill read holds its request until granted, so its cycle is known from
+  // the wait count alone. It yields to a host access in that cycle.
+  assign acq_forced = (acq_waited == FILL_WAIT_MAX);
+  assign acq_gnt    = rst_n && acq_fresh && acq_forced && !host_forced;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !acq.req || acq_gnt) begin
+    if (!rst_n || !acq_fresh || acq_gnt) begin
       acq_waited <= '0;
     end else if (!acq_forced) begin
       acq_waited <= acq_waited + 1'b1;
@@ -122,8 +130,9 @@ module wb_code_ram
   end
 
   // ===========================================================================
-  // Port arbitration: engine, then host, then acquisition
+  // Port arbitration: the engine in every cycle left open
   // ===========================================================================
+  logic                   engine_open;
   logic                   engine_gnt;
   logic                   ram_en;
   logic                   ram_we;
@@ -131,39 +140,41 @@ module wb_code_ram
   logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  assign engine_gnt = rst_n && engine.req && !host_forced && !(acq_forced && !host_pending);
-  assign acq_gnt    = rst_n && acq.req && !host_pending && (!engine.req || acq_forced);
+  // The open cycle selects the engine's port from registers, so its late
+  // request reaches only the macro enable.
+  assign engine_open = !host_forced && !acq_forced;
+  assign engine_gnt  = rst_n && engine.req && engine_open;
 
   always_comb begin
     ram_en    = engine_gnt || host_gnt || acq_gnt;
-    ram_we    = 1'b0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (engine_gnt) begin
-      ram_we    = engine.we;
-      ram_addr  = RAM_ADDR_W'(engine.addr);
-      ram_wdata = engine.wdata;
-    end else if (host_gnt) begin
+    ram_we    = engine.we;
+    ram_addr  = RAM_ADDR_W'(engine.addr);
+    ram_wdata = engine.wdata;
+    if (host_forced) begin
       ram_we    = host.we;
       ram_addr  = host_word;
       ram_wdata = host.wdata;
-    end else if (acq_gnt) begin
+    end else if (acq_forced) begin
       ram_we    = acq.we;
       ram_addr  = RAM_ADDR_W'(acq.addr);
       ram_wdata = acq.wdata;
     end
   end
 
-  assign engine.gnt = engine_gnt;
-  assign acq.gnt    = acq_gnt;
+  // The engine's grant offers the cycle to its request, if any. The fill's
+  // grant comes from a register, one cycle after its read and with its data.
+  assign engine.gnt = engine_open;
+  assign acq.gnt    = acq_gnt_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       engine.rvalid <= 1'b0;
       acq.rvalid    <= 1'b0;
+      acq_gnt_q     <= 1'b0;
     end else begin
       engine.rvalid <= engine_gnt && !engine.we;
       acq.rvalid    <= acq_gnt && !acq.we;
+      acq_gnt_q     <= acq_gnt;
     end
   end
 

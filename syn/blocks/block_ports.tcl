@@ -28,6 +28,18 @@ proc wb_ports_named {names} {
   return $ports
 }
 
+# Ports named adc_* belong to the ADC clock and are constrained against it by
+# the block's own SDC, so the core budget leaves them alone.
+proc wb_core_ports {ports} {
+  set core {}
+  foreach port $ports {
+    if {![string match adc_* [get_full_name $port]]} {
+      lappend core $port
+    }
+  }
+  return $core
+}
+
 proc wb_port_delay {command limit delay ports reference} {
   if {[llength $ports] == 0} {
     return
@@ -44,8 +56,8 @@ proc wb_block_ports {{reference ""}} {
   set period     [get_property [get_clocks clk] period]
   set port_delay [expr {$wb_wire_budget + $wb_block_budget}]
 
-  set inputs  [delete_from_list [all_inputs] [get_ports clk]]
-  set outputs [all_outputs]
+  set inputs  [wb_core_ports [delete_from_list [all_inputs] [get_ports clk]]]
+  set outputs [wb_core_ports [all_outputs]]
   wb_port_delay set_input_delay  -max $port_delay    $inputs  $reference
   wb_port_delay set_input_delay  -min $wb_hold_delay $inputs  $reference
   wb_port_delay set_output_delay -max $port_delay    $outputs $reference
@@ -84,10 +96,11 @@ proc wb_block_ports {{reference ""}} {
   # The loop assist's requests leave its request registers, and its grants
   # end in its grant registers through one gate, so the bank and record
   # arbiters between them keep the rest of the cycle. A flop's own clock to
-  # output is over 100 ps at WC, so the requests get 200 ps.
-  #   loop_rate_req, loop_row_req, rec_req : 200 ps clock to output
-  #   loop_rate_gnt, loop_row_gnt, rec_gnt : 150 ps to the grant registers
-  foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req}] {
+  # output is over 100 ps at WC, so the requests get 200 ps. The record
+  # channel leaves its queue entry register (entry_q) with the request.
+  #   loop_rate_req, loop_row_req, rec_req, rec_ch : 200 ps clock to output
+  #   loop_rate_gnt, loop_row_gnt, rec_gnt         : 150 ps to the grant registers
+  foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req rec_ch}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {
@@ -102,12 +115,19 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
-  # The host's write data leaves its AHB data register (wdata_q), which
-  # fans out to every unit, so its side gets 200 ps from the clock. The host
-  # block names one output per unit (regs_<unit>_wdata) and every receiving
-  # block names its input regs_wdata.
-  foreach port [wb_ports_named {regs_wdata regs_chan_wdata regs_results_wdata \
-    regs_code_wdata regs_meas_wdata regs_acq_wdata}] {
+  # The host's write data, address and write enable leave its AHB registers
+  # (wdata_q, addr_q, we_q), which fan out to every unit, so its side gets
+  # 200 ps from the clock. The host block names one output per unit
+  # (regs_<unit>_wdata and so on) and every receiving block names its inputs
+  # regs_wdata, regs_addr and regs_we.
+  set host_ports {}
+  foreach field {wdata addr we} {
+    lappend host_ports regs_$field
+    foreach unit {chan results code meas acq} {
+      lappend host_ports regs_${unit}_$field
+    }
+  }
+  foreach port [wb_ports_named $host_ports] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {
@@ -133,16 +153,39 @@ proc wb_block_ports {{reference ""}} {
   #   meas_rec_*         : the engine's measurement latch output registers
   #   meas_pos           : the scheduler's position registers (pos_q)
   #   csr_head           : the ingest's head register
-  #   regs_addr, regs_we : the host's address and direction registers
   foreach port [wb_ports_named {meas_rec_valid meas_rec_ch meas_rec_code_valid \
     meas_rec_chip meas_rec_frac meas_rec_sec_idx meas_rec_prim_cnt meas_rec_cycles \
-    meas_rec_phase meas_pos csr_head regs_addr regs_we regs_chan_addr regs_chan_we \
-    regs_results_addr regs_results_we regs_code_addr regs_code_we regs_meas_addr \
-    regs_meas_we regs_acq_addr regs_acq_we}] {
+    meas_rec_phase meas_pos csr_head}] {
     if {[get_property $port direction] eq "input"} {
       wb_port_delay set_input_delay -max 400 $port $reference
     } else {
       wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
+  # The register bus completes an access in the cycle of its request. The
+  # host's request leaves its request register (req_q) through the target
+  # decode of its address register, 300 ps from the clock, and the answer
+  # ends in its state and read data registers (state_q, hrdata_q) through
+  # the target select, 150 ps. The top adds 200 ps of wire each way.
+  set request_ports {regs_req}
+  set answer_ports {regs_done regs_err regs_rdata}
+  foreach unit {chan results code meas acq} {
+    lappend request_ports regs_${unit}_req
+    lappend answer_ports regs_${unit}_done regs_${unit}_err regs_${unit}_rdata
+  }
+  foreach port [wb_ports_named $request_ports] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 500 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 300}] $port $reference
+    }
+  }
+  foreach port [wb_ports_named $answer_ports] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max [expr {$period - 150}] $port $reference
+    } else {
+      wb_port_delay set_output_delay -max 350 $port $reference
     }
   }
 
@@ -177,11 +220,11 @@ proc wb_chip_ports {} {
   wb_port_delay set_output_delay -min $wb_chip_min_delay $outputs ""
 }
 
-# Mean clock arrival at the flops of the block, and the flop clock pin whose
-# arrival is nearest to it, from the propagated clock.
+# Mean core clock arrival at the flops of the block, and the flop clock pin
+# whose arrival is nearest to it, from the propagated clock.
 proc wb_clock_insertion {} {
   set arrivals {}
-  foreach pin [all_registers -edge_triggered -clock_pins] {
+  foreach pin [all_registers -clock clk -edge_triggered -clock_pins] {
     set arrival [get_property $pin arrival_max_rise]
     if {[string is double -strict $arrival]} {
       lappend arrivals [list $pin $arrival]

@@ -79,17 +79,18 @@ module tb_code_ram;
   longint fill_last;
   int fill_spacing_min;
 
-  // handshakes sampled at the clock edge
+  // Engine handshakes are sampled at the clock edge. The fill's grant comes
+  // one cycle after the cycle it took, with the read data, so it is sampled
+  // in the cycle it is seen.
   bit engine_took;
-  bit acq_took;
   bit engine_refused;
+  bit acq_took;
   bit acq_refused;
+  bit host_took;
 
   always @(posedge clk) begin
-    engine_took    <= engine.req && engine.gnt;
-    acq_took       <= acq.req && acq.gnt;
+    engine_took    <= rst_n && engine.req && engine.gnt;
     engine_refused <= rst_n && engine.req && !engine.gnt;
-    acq_refused    <= rst_n && acq.req && !acq.gnt;
   end
 
   // ===========================================================================
@@ -150,12 +151,17 @@ module tb_code_ram;
     @(negedge clk);
     cycle++;
 
-    // no grant, completion or read data while in reset
+    // No grant, completion or read data while in reset. The engine's grant
+    // only offers the cycle, and the unit takes none in reset.
     if (in_reset || !rst_n) begin
-      check(!engine.gnt && !acq.gnt && !host.done, "grant or completion in reset");
+      check(!acq.gnt && !host.done && !engine.rvalid && !acq.rvalid,
+            "grant or completion in reset");
     end
 
-    // read data of the grants at the last edge
+    // read data of the engine's grant at the last edge, and of the fill's
+    // grant now
+    acq_took      = rst_n && acq.req && acq.gnt;
+    acq_refused   = rst_n && acq.req && !acq.gnt;
     engine_expect = engine_took;
     acq_expect    = acq_took;
     check(engine.rvalid == engine_expect, "engine rvalid one cycle after its grant");
@@ -163,13 +169,14 @@ module tb_code_ram;
       check(engine.rdata == ref_mem[engine_last], $sformatf("engine word %0d", engine_last));
       engine_reads++;
     end
-    check(acq.rvalid == acq_expect, "acquisition rvalid one cycle after its grant");
+    check(acq.rvalid == acq_expect, "acquisition rvalid with its grant");
     if (acq.rvalid && acq_expect) begin
       check(acq.rdata == ref_mem[acq_last], $sformatf("acquisition word %0d", acq_last));
       acq_reads++;
     end
 
-    // host completion
+    // host completion, one cycle after the cycle the access took
+    host_took = 1'b0;
     if (host_phase == H_BUSY && host.done) begin
       int waited;
       waited = int'(cycle - host_start);
@@ -181,6 +188,7 @@ module tb_code_ram;
         check(host.rdata == ref_mem[host_word], $sformatf("host read of word %0d", host_word));
       end
       if (host.err) host_errs++;
+      host_took = !host.err;
       host_accesses++;
       host.req   = 1'b0;
       host_phase = H_IDLE;
@@ -194,7 +202,10 @@ module tb_code_ram;
     // access.
     if (engine_refused) begin
       engine_denied++;
-      if (host_waiting < 2) begin
+      if (host_took) begin
+        check(host_waiting == 2, $sformatf(
+              "engine refused for a host access that waited %0d cycles", host_waiting));
+      end else begin
         fill_refusals++;
         check(acq_took && acq_streak >= FILL_WAIT, $sformatf(
               "engine refused for a fill read that waited %0d cycles", acq_streak));
