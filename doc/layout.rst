@@ -29,23 +29,26 @@ The blocks are listed below.
 
 .. table:: Hardened blocks
 
-   ============ =================== =============================================
-   Block        Top module          Content
-   ============ =================== =============================================
-   engine       ``wb_engine_block`` correlator engine, through its wrapper
-   sched        ``wb_sched_block``  channel scheduler and state banks, through
-                                    its wrapper
-   acq          ``wb_acq_block``    acquisition unit, through its wrapper
-   acq_corr     ``wb_acq_corr``     acquisition correlators alone
-   acq_lead     ``wb_acq_lead``     one acquisition replica stream alone (two
-                                    are instantiated)
-   acq_power    ``wb_acq_power``    acquisition power sums alone
-   acq_seq      ``wb_acq_seq``      acquisition sequencer alone
-   acq_phase    ``wb_acq_phase``    acquisition code phase steps alone
-   acq_peak     ``wb_acq_peak``     acquisition peak search alone
-   acq_mix      ``wb_acq_mix``      acquisition carrier NCO and mixer alone
-   sched_small  ``wb_sched_block``  the scheduler at the small build's size
-   ============ =================== =============================================
+   ============ ======================== ========================================
+   Block        Top module               Content
+   ============ ======================== ========================================
+   engine       ``wb_engine_block``      correlator engine, through its wrapper
+   sched        ``wb_sched_block``       channel scheduler and state banks,
+                                         through its wrapper
+   acq          ``wb_acq_block``         acquisition unit, through its wrapper
+   acq_corr     ``wb_acq_corr``          acquisition correlators alone
+   acq_lead     ``wb_acq_lead``          one acquisition replica stream alone
+                                         (two are instantiated)
+   acq_power    ``wb_acq_power``         acquisition power sums alone
+   acq_seq      ``wb_acq_seq``           acquisition sequencer alone
+   acq_phase    ``wb_acq_phase``         acquisition code phase steps alone
+   acq_peak     ``wb_acq_peak``          acquisition peak search alone
+   acq_mix      ``wb_acq_mix``           acquisition carrier NCO and mixer alone
+   acq_front    ``wb_acq_front_block``   acquisition registers, code fill and
+                                         capture with its four snapshot macros,
+                                         through their wrapper
+   sched_small  ``wb_sched_block``       the scheduler at the small build's size
+   ============ ======================== ========================================
 
 The acquisition unit synthesizes to 72,221 cells on its own (section 5),
 more than the engine, whose detailed routing alone peaked at 17.3 GB. It is
@@ -54,16 +57,18 @@ Every sub-unit with flat ports is a block of its own: the correlators
 (``acq_corr``), one replica stream (``acq_lead``, the same module as the
 second stream), the power sums, the sequencer, the code phase steps, the
 peak search and the mixer. Together they hold 87% of the unit's cells. The
-registers, the code fill and the capture with its snapshot macros have
-interfaces for ports and have not been laid out. The ``acq`` configuration,
-the whole unit through its wrapper, has not been run.
+registers, the code fill and the capture have interfaces for ports, so they
+are laid out together through one wrapper (``acq_front``), with the
+capture's four snapshot macros. The ``acq`` configuration, the whole unit
+through its wrapper, has not been run.
 The scheduler is laid out at the small build's size (``sched_small``) for
 the same reason.
 
 ``make pnr`` lays out the engine, ``sched_small`` and the seven
 acquisition sub-units one after the other on four cores and
-times each routed block at both corners. For every block it prints to
-``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
+times each routed block at both corners. ``acq_front`` is not in that list
+and is laid out with ``make pnr BLOCK=acq_front``. For every block it prints
+to ``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
 BC, the clock skew, the cells, macros, utilization and core area, the DRC and
 antenna violations after routing, and the time and peak memory of every
 step. The top is not assembled yet, so the report covers the blocks only. ``make pnr BLOCK=engine`` runs one block, and
@@ -447,30 +452,88 @@ The second start missed by 10.8 ps from the sequencer's ``data_flags`` and
 driven from registers of the sequencer, which meets its 200 ps side of them
 by 55.7 ps or more, so they got the budget of section 3, and the figures
 below come from ``bash syn/run_pnr.sh --report`` on that layout with the
-budget file as it stands. The sequencer misses setup by 693.0 ps on a path
-from its ``hyp_count`` input through the last-group compare to its
-``pass_new_bin`` output, which crosses the block in one cycle and so cannot
-fit two general shares, and by up to 39.1 ps from ``hyp_count`` into its
-next-bin register. ``hyp_count`` is a configuration register that does not
-change during a search, so a registered copy of the last group inside the
-sequencer would remove both paths. That change has not been made, and the
-sequencer was not started a second time.
+budget file as it stands.
+
+The first start of the sequencer missed setup by 693.0 ps on a path from its
+``hyp_count`` input through the last-group compare to its ``pass_new_bin``
+output, which crosses the block in one cycle and so cannot fit two general
+shares, and by 39.1 ps from ``hyp_count`` into its next-bin register. The
+sequencer now takes its last group into a register when a search is
+launched. A configuration register cannot be written while the unit is
+capturing or searching (interface specification, section 14.5), and the
+unit's checker asserts that, and that the registered last group matches
+``hyp_count`` throughout every search. ``pass_new_bin`` now comes from a compare of two
+registers, with 329.2 ps of slack, and every other output of the sequencer
+leaves a register. The second start (``make pnr BLOCK=acq_seq`` at commit
+08830c1, on one core) meets every target, and its column below comes from
+that run. Its worst paths run from ``coh_len`` and ``dopp_step`` at the
+general share into the pass length product, the segment counter and the bin
+frequency, with 21.1 ps to spare.
 
 .. table:: Other acquisition sub-units, routed
 
    ========================== ========== ========== ========== ========== ==========
    Figure                     Power sums Sequencer  Code phase Peak       Mixer
    ========================== ========== ========== ========== ========== ==========
-   Setup WNS at WC            +106.5 ps  -693.0 ps  +53.3 ps   +68.8 ps   +62.1 ps
-   Setup WNS from registers   +593.5 ps  +55.7 ps   +582.3 ps  +580.3 ps  +62.1 ps
-   Hold WNS at BC             +55.7 ps   +59.0 ps   +56.6 ps   +57.8 ps   +58.2 ps
-   Mean clock insertion at WC 136.8 ps   140.1 ps   149.4 ps   143.7 ps   123.0 ps
-   Cells                      9,076      4,512      3,844      3,326      2,389
-   Utilization                46.4%      45.3%      43.5%      45.0%      52.1%
+   Setup WNS at WC            +106.5 ps  +21.1 ps   +53.3 ps   +68.8 ps   +62.1 ps
+   Setup WNS from registers   +593.5 ps  +56.2 ps   +582.3 ps  +580.3 ps  +62.1 ps
+   Hold WNS at BC             +55.7 ps   +58.0 ps   +56.6 ps   +57.8 ps   +58.2 ps
+   Mean clock insertion at WC 136.8 ps   142.5 ps   149.4 ps   143.7 ps   123.0 ps
+   Cells                      9,076      4,577      3,844      3,326      2,389
+   Utilization                46.4%      45.2%      43.5%      45.0%      52.1%
    DRC violations             0          0          0          0          0
    Antenna violations         0          0          0          0          0
-   Run time                   45 min     19 min     15 min     15 min     9 min
+   Run time                   45 min     24 min     15 min     15 min     9 min
    ========================== ========== ========== ========== ========== ==========
+
+The registers, the code fill and the capture were laid out as one block
+(``acq_front``) with the four snapshot macros. The macros, 20.3 by 166.6 um
+each, take nine tenths of the block's area, so the block keeps a core
+utilization of 40%. The core is then about 191 um square, and each macro fits
+upright with its halo. The first start (commit a8ea8f8) reached its clock tree
+step with a setup WNS of -714.2 ps, because the wrapper brought out the
+capture's snapshot write strobe, which follows ``snap_blk`` through the start
+compare in the same cycle. The strobe is read only by the unit's checker, so
+it was removed from the ports. Timed on that step's database with placement
+parasitics, the 32-bit start compare and the write address decode after it
+also missed the address and enable pins of the snapshot macros by up to
+22.7 ps from ``snap_blk``. That start was stopped in detailed routing. The
+capture now registers the sample stream with its gap and overflow events at
+its input, which delays the capture by one cycle and leaves the snapshot as
+it was. The second start (``make pnr BLOCK=acq_front`` at commit d8d248c, on
+two cores) meets every target, as listed below.
+
+.. table:: Acquisition registers, code fill and capture, routed
+
+   =============================== ============== ==================
+   Figure                          ``acq_front``  Target
+   =============================== ============== ==================
+   Setup WNS at WC                 +24.8 ps       0 ps or more
+   Setup TNS at WC                 0 ps
+   Setup WNS from registers        +119.2 ps
+   Setup WNS from inputs           +24.8 ps
+   Setup WNS to outputs            +119.2 ps
+   Hold WNS at BC                  +45.5 ps       0 ps or more
+   Hold TNS at BC                  0 ps
+   Clock skew                      46.1 ps
+   Mean clock insertion at WC      244.1 ps
+   Cells                           12,510
+   Macros                          4
+   Utilization                     40.7%
+   Core area (um2)                 36,573.1
+   DRC violations                  0              0
+   Antenna violations              0              0
+   Run time                        46 min
+   Peak memory                     8.9 GB
+   =============================== ============== ==================
+
+The worst setup paths run from ``csr_head`` at the general share into the
+low half of the START check's block difference, and the worst register paths
+from the read data of the snapshot macros to ``samples``. ``regs_wdata``
+has the 400 ps budget of section 3 and goes straight into the bus's write
+data register, with 1,134.2 ps to spare. The clock tree step inserted 950
+hold buffers (240 in the first start). Detailed routing took 35 minutes and
+peaked at 8.9 GB.
 
 5. Acquisition area by sub-unit
 ===============================
@@ -553,8 +616,7 @@ with the flip-flops.
 The following has not been run, and this document gives no figure for it:
 
 - the scheduler past its clock tree step, at either size (section 4), and
-  the acquisition unit's registers, code fill and capture, whose ports are
-  interfaces, and the whole unit through its wrapper
+  the whole acquisition unit through its wrapper
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
   hardened (loop assist, measurement, host, ingest, dump and code RAM), so
