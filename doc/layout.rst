@@ -45,6 +45,11 @@ The blocks are listed below.
    acq_peak     ``wb_acq_peak``     acquisition peak search alone
    acq_mix      ``wb_acq_mix``      acquisition carrier NCO and mixer alone
    sched_small  ``wb_sched_block``  the scheduler at the small build's size
+   host         ``wb_host_block``   host interface with the AHB slave, through
+                                    its wrapper
+   loop         ``wb_loop_block``   loop assist, through its wrapper
+   meas         ``wb_meas_block``   measurement unit with its record RAM macros,
+                                    through its wrapper
    ============ =================== =============================================
 
 The acquisition unit synthesizes to 72,221 cells on its own (section 5),
@@ -68,6 +73,8 @@ BC, the clock skew, the cells, macros, utilization and core area, the DRC and
 antenna violations after routing, and the time and peak memory of every
 step. The top is not assembled yet, so the report covers the blocks only. ``make pnr BLOCK=engine`` runs one block, and
 ``bash syn/run_pnr.sh --report engine`` reads a finished layout again. The
+host, the loop assist and the measurement unit are not in the default list
+and are laid out one at a time (``make pnr BLOCK=host`` and so on). The
 target fails when a step fails, when a report or a section of one is missing
 or cannot be parsed, and when a figure misses its target.
 
@@ -159,6 +166,11 @@ engine run's tree had 367.5 ps of insertion at WC and less at BC, so that
 model held register-to-output paths at BC to a hold time the neighbour does
 not need, and they failed it by 45 ps.
 
+The host block's AHB ports and interrupt outputs are ports of the chip, so
+its own SDC (``syn/blocks/host/host.sdc``) gives them the top's delays of
+500 ps maximum and 50 ps minimum from the clock port, and the clock tree step
+and the sign-off timing set them again after the block share.
+
 Some ports have a known far side, so they get that side's own delay in place
 of the 933 ps share, as listed below. These budgets are set in
 ``syn/blocks/block_ports.tcl`` and apply to every block that has such a port.
@@ -195,10 +207,10 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``data_flags``,         and
    ``data_ctx``,           frequency
    ``stream_mult``         multiples
-   ``loop_rate_req``,      loop             100 ps clock to output and    input 300 ps on the
+   ``loop_rate_req``,      loop             150 ps clock to output and    input 350 ps on the
    ``loop_row_req``,       assist's         200 ps of wire                scheduler and the dump unit,
    ``rec_req``             request                                        output on the loop assist
-                           registers                                      1,567 ps
+                           registers                                      1,517 ps
    ``loop_rate_gnt``,      loop             200 ps of wire and 150 ps to  output 350 ps on the
    ``loop_row_gnt``,       assist's         the register through at most  scheduler and the dump unit,
    ``rec_gnt``             grant            one gate                      input on the loop assist
@@ -207,6 +219,25 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``regs_*_wdata``        write data       200 ps of wire                receiving block, output on
                            register                                       the host 1,467 ps
                            (``wdata_q``)
+   ``csr_if_word``         host's IF word   200 ps clock to output and    input 400 ps on the loop
+                           registers        200 ps of wire                assist, output on the host
+                           (``if_word_q``)                                1,467 ps
+   ``meas_rec_*``          engine's         200 ps clock to output and    input 400 ps on the
+                           measurement      200 ps of wire                measurement unit, output on
+                           latch output                                   the engine 1,467 ps
+                           registers
+   ``meas_pos``            scheduler's      as above                      input 400 ps on the
+                           position                                       measurement unit, output on
+                           registers                                      the scheduler 1,467 ps
+                           (``pos_q``)
+   ``csr_head``            ingest's head    as above                      input 400 ps on every
+                           register                                       receiving block, output on
+                                                                          the ingest 1,467 ps
+   ``regs_addr``,          host's address   as above                      input 400 ps on every
+   ``regs_we``,            and direction                                  receiving block, output on
+   ``regs_*_addr``,        registers                                      the host 1,467 ps
+   ``regs_*_we``           (``addr_q``,
+                           ``we_q``)
    ``ring_rd_en``,         RAM macro        200 ps of wire, 150 ps of     400 ps
    ``ring_rd_band``,                        select and 50 ps of setup
    ``ring_rd_addr``,
@@ -228,15 +259,31 @@ would add a cycle to each of its bank and record accesses. The host's write
 data leaves the AHB slave's data register and reaches every unit, so it has
 a budget of its own. A register in the scheduler's input path would add a
 cycle to ``CMD`` DISABLE, whose wait is at its bound of the wait-state table.
+The IF words leave the host's IF word registers and pass through the loop
+assist's carrier sum into a multiplier operand register, which missed the
+general share by 71.6 ps in the routed loop assist, so they have a budget of
+the same kind. The measurement unit's inputs from the engine's record, the
+scheduler's positions, the ingest's head and the host's address reach its
+record RAM write ports, its start compare and its counts, and missed the
+general share by up to 228 ps after its clock tree step. Each comes straight
+from a register of its sender, so each has the same 200 ps side.
+
+A register of the library takes about 107 ps from its clock to its Q at WC
+(DFFHQx4 at the loop assist's request ports), and the output buffer of the
+port adds 30 to 36 ps, so a side of 100 ps cannot be met by a register alone.
+The loop assist's requests therefore have 150 ps, which leaves the
+scheduler's and the dump unit's arbiters 967 ps. The 100 ps sides of
+``visit_stop_mask``, ``visit_start_rate`` and ``meas_sample`` have the same
+problem but are unchanged, because the engine has been laid out against
+them.
 
 The stop mask and the start rate leave the scheduler straight from their
 registers, and the sample and code RAM ports of the engine reach a RAM macro
-through one level of the top's select logic. The measurement unit is not
-hardened, so its side of ``meas_sample`` is shown only when the top is
-assembled. The top must keep these far sides as they are: a register or a
-second level of logic between one of these registers and the engine, or
-between the engine and the sample ring or code RAM macros, breaks the
-budget.
+through one level of the top's select logic. The measurement unit misses
+its side of ``meas_sample`` (section 4). The top must keep these far sides
+as they are: a register or a second level of logic between one of these
+registers and the engine, or between the engine and the sample ring or code
+RAM macros, breaks the budget.
 
 With the general share, the second engine run needed 784 ps from
 ``visit_stop_mask`` to the tracking code window, 914 ps to ``code_addr`` and
@@ -472,6 +519,95 @@ sequencer was not started a second time.
    Run time                   45 min     19 min     15 min     15 min     9 min
    ========================== ========== ========== ========== ========== ==========
 
+The host, the loop assist and the measurement unit were laid out once each
+from their wrappers at commit 32fd4da (``make pnr BLOCK=host``, ``loop`` and
+``meas``), the host on one core and the others on two, at most two of them
+at a time and beside a layout of the scheduler on the same machine. The runs
+used the budgets of section 3 as they stood before commit 0d74364, with the
+loop assist's requests at 100 ps and the general share on the IF words and on
+the measurement unit's inputs. The figures below come from
+``bash syn/run_pnr.sh --report host loop meas`` on these layouts with the
+budget file of commit 0d74364.
+
+.. table:: Host, loop assist and measurement unit, routed
+
+   =============================== ============== ============== ============== ==========
+   Figure                          Host           Loop assist    Measurement    Target
+   =============================== ============== ============== ============== ==========
+   Setup WNS at WC                 +23.8 ps       +9.2 ps        -540.6 ps      0 or more
+   Setup TNS at WC                 0 ps           0 ps           -18,766.5 ps
+   Setup WNS from registers        +23.8 ps       +9.2 ps        -44.4 ps
+   Setup WNS from inputs           +157.0 ps      +14.7 ps       -540.6 ps
+   Setup WNS to outputs            +23.8 ps       +9.2 ps        -540.6 ps
+   Endpoints failing setup         0              0              43
+   Hold WNS at BC                  +59.7 ps       +52.2 ps       +60.5 ps       0 or more
+   Hold TNS at BC                  0 ps           0 ps           0 ps
+   Clock skew                      10.9 ps        31.1 ps        32.1 ps
+   Mean clock insertion at WC      119.0 ps       201.0 ps       155.0 ps
+   Cells                           2,594          16,695         12,953
+   Macros                          0              1              8
+   Utilization                     53.0%          44.2%          45.3%
+   Core area (um2)                 519.3          5,134.9        4,721.7
+   DRC violations                  0              0              0              0
+   Antenna violations              0              0              0              0
+   Run time                        15 min         63 min         50 min
+   Peak memory                     1.2 GB         4.9 GB         4.0 GB
+   =============================== ============== ============== ============== ==========
+
+The host meets every target. Its tightest paths run from the AHB slave's
+address and write data registers to the ``regs_*_addr`` and
+``regs_*_wdata`` outputs, which keep 200 ps. With the top's delays, its AHB
+inputs have +510.4 ps of setup and +62.1 ps of hold slack, and ``HRDATA``,
+``HREADYOUT`` and ``HRESP`` have +906.3 ps of setup slack. These delays are
+given from the clock port, as in the top's own SDC, so the insertion that the
+parent adds at the block's clock pin is not in them. It adds to the setup
+slack of the inputs and takes from their hold slack and from the setup slack
+of the outputs.
+
+The loop assist meets every target with the 150 ps of section 3 on its
+requests. Against the 100 ps it had in the run, its three request registers
+missed by 35.4 to 40.8 ps. Each drives its port through the output buffer
+alone, with 106.9 to 108.9 ps from its clock to its Q. Each grant reaches its
+request register through its input buffer, a hold buffer, an inverter and an
+AND3 that also holds the synchronous reset, with +14.7 ps against the 150 ps
+of its side, and its grant register with +44.6 ps or more. ``csr_if_word`` has +461.4 ps against its
+400 ps input delay. The clock tree step inserted 1,235 hold buffers. The
+macro is the request queue (fakeregfile_64x64), and the record RAM of the
+measurement unit takes eight fakeregfile_32x46.
+
+The measurement unit misses setup on 43 endpoints in three groups, as listed
+below. It was not started a second time, because none of them can be closed
+by a flow setting or by a budget whose far side is a register.
+
+.. table:: Measurement unit, setup misses after routing
+
+   ================================================ ========== ==========
+   Path                                             WNS (ps)   Endpoints
+   ================================================ ========== ==========
+   ``regs_req``, ``regs_addr``, ``regs_we`` and     -540.6     34
+   ``regs_wdata`` to ``regs_done``, ``regs_err``
+   and ``regs_rdata``
+   ``meas_active`` into the record count            -177.9     6
+   (``written_q``)
+   ``arm_sample_q`` to ``meas_sample``              -44.4      3
+   ================================================ ========== ==========
+
+The unit answers a register access in the cycle of its request, because a
+measurement register read has a bound of one wait state. Across the block
+boundary that answer is a round trip from the host's registers to the host's
+registers. From the address register it takes 176 ps in the host, 689 ps in
+the unit and 443 ps in the host's data phase, and from the request register,
+whose target decode takes 533 ps, 342 ps in the unit. With 400 ps of wire
+that is 1,708 and 1,718 ps against 1,667 ps, before any budget is split. The
+host's parts had slack in its own layout and were not shortened by its
+repair. Closing the path needs an RTL change, for example a target decode
+registered in the host's address phase and a shorter answer decode in the
+unit, and it has not been made. The active flags come from a compare after
+the scheduler's channel state registers, so they keep the general share, and
+the record count would need its late missed-record term moved to the end of
+its adder. ``meas_sample`` misses its 100 ps side by the clock-to-Q of its
+register (section 3).
+
 5. Acquisition area by sub-unit
 ===============================
 
@@ -557,9 +693,14 @@ The following has not been run, and this document gives no figure for it:
   interfaces, and the whole unit through its wrapper
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
-  hardened (loop assist, measurement, host, ingest, dump and code RAM), so
-  the agreed budgets and the crossing constraints are shown before
-  placement only
+  hardened (ingest, dump and code RAM), so the agreed budgets and the
+  crossing constraints are shown before placement only
+- the far sides of the budgets of section 3 in their own blocks: the engine
+  against 1,467 ps on ``meas_rec_*``, the scheduler against 1,467 ps on
+  ``meas_pos`` and 350 ps on the loop requests, the dump unit against 350 ps
+  on the loop requests and the ingest against 1,467 ps on ``csr_head``
+- a second start of the measurement unit, which misses setup after its
+  first (section 4)
 - the gate-level runs of a routed netlist (``make gls`` with
   ``GLS_NETLIST``). The synthesized netlist of the large build passes them,
   as section 6 of the synthesis results describes.
