@@ -1187,8 +1187,9 @@ that check it.
    host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
    host record read and a measurement record    10      ``unit_meas``
    write                                                (``meas_read_meets_write``,
-                                                        ``meas_read_meets_scan``,
-                                                        ``meas_record_after_scan``)
+                                                        ``meas_read_meets_scan``),
+                                                        ``unit_meas_after_scan``
+                                                        (``meas_record_after_scan``)
    a stop at the end of the scan                13.1    ``unit_meas``
                                                         (``meas_stop_at_scan_end``)
    START or a configuration write while busy    14.4    ``acq_gap``
@@ -1278,8 +1279,9 @@ of the interface specification. The cases are listed in the table below.
                                                   time. The read must return the engine record
                                                   within the wait-state bound of ``MEAS_REC``,
                                                   and both kinds of meeting must occur. The
-                                                  case runs alone, because the checker stops
-                                                  the run at ``a_read_moved_once``
+                                                  case runs alone in ``make
+                                                  unit_meas_after_scan``, because the checker
+                                                  stops the run at ``a_read_moved_once``
    ``meas_stop_at_scan_end``           unit_meas  Six ARMs. One channel whose row the scan has
                                                   read stops two cycles before the scan's last
                                                   write, one before, in it, one after or two
@@ -1290,8 +1292,8 @@ of the interface specification. The cases are listed in the table below.
    =================================== ========== ==============================================
 
 In the last runs of ``make unit_host``, ``make unit_dump`` and
-``make unit_meas`` (both builds, seeds 1 and 2) every case passed except
-``meas_record_after_scan``. Per run,
+``make unit_meas`` (both builds, seeds 1 and 2) every case passed, and
+``make unit_meas_after_scan`` failed in all four runs. Per run,
 ``w1c_meet`` met 146 to 168 ``IRQ_STATUS`` bits, 80 to 163 ``BAND_STATUS``
 bits and 92 to 111 lag samples. ``ready_meet`` met 100 clears, ``record_meet``
 40 word-0 reads, 76 to 85 later words into the other half and 72 to 83 into

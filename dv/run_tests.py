@@ -36,6 +36,7 @@ TARGETS = [
     ("unit_dump", 900),
     ("unit_loop", 900),
     ("unit_meas", 900),
+    ("unit_meas_after_scan", 900),
     ("unit_acq", 900),
     ("unit_model", 900),
     ("test_top", 3600),

@@ -39,6 +39,15 @@ unit_meas: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)
 	  timeout 120 $(MEAS_BUILD)/$$build/Vtb_meas +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +seed=$$seed | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
+	done; done; exit $$status
+
+# An engine record in the cycle after the scan's last write, which the checker
+# stops at its first failure, so it is a target of its own and the mutant
+# runs of unit_meas do not depend on it.
+.PHONY: unit_meas_after_scan
+
+unit_meas_after_scan: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)
+	@status=0; for build in $(MEAS_BUILDS); do for seed in $(MEAS_SEEDS); do \
 	  echo "== tb_meas $$build seed $$seed, engine record after the scan"; \
 	  timeout 120 $(MEAS_BUILD)/$$build/Vtb_meas +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +seed=$$seed +record_after_scan | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
