@@ -162,6 +162,8 @@ module wb_loop_assist
       rate_pending_q <= rate_pending;
       loop_pending_q <= loop_pending;
       rec_pending_q  <= rec_pending;
+      // Each request is a flop of its own, so it leaves the block from a
+      // register and a grant reaches it through a single gate.
       rate_req_q     <= rate_pending && !rate_port.gnt;
       loop_req_q     <= loop_pending && !loop_port.gnt;
       rec_req_q      <= rec_pending && !rec.gnt;
