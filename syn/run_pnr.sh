@@ -13,7 +13,8 @@ if [ "${1:-}" = "--report" ]; then
 fi
 blocks=("$@")
 if [ ${#blocks[@]} -eq 0 ]; then
-  blocks=(engine sched_small acq_corr acq_lead acq_power acq_seq acq_phase acq_peak acq_mix)
+  blocks=(engine sched_small acq_corr acq_lead acq_power acq_seq acq_phase acq_peak acq_mix
+    acq_front ingest code_ram dump host loop meas)
 fi
 
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
@@ -42,22 +43,50 @@ block_env() {
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
-for block in "${blocks[@]}"; do
+layout_block() {
+  local block=$1
+  local config="$root/syn/blocks/$block/config.mk"
+  local work="$root/build/pnr_$block"
   block_env "$block"
-  config="$root/syn/blocks/$block/config.mk"
-  [ -f "$config" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
-  [ "$layout" -eq 1 ] || continue
-  work="$root/build/pnr_$block"
   rm -rf "$work"
   mkdir -p "$work"
 
-  echo "== pnr $block ($(date -u +%H:%M) UTC)"
+  echo "== pnr $block on $cores cores ($(date -u +%H:%M) UTC)"
   if ! flow "$work" "$config" finish generate_abstract > "$work/flow.log" 2>&1; then
     tail -n 30 "$work/flow.log" >&2
     echo "run_pnr: layout of $block failed" >&2
-    exit 1
+    return 1
   fi
+}
+
+for block in "${blocks[@]}"; do
+  [ -f "$root/syn/blocks/$block/config.mk" ] || { echo "run_pnr: no block $block" >&2; exit 1; }
 done
+
+# A block over 40,000 cells is routed alone, because its detailed routing
+# takes most of the memory. The others run two at a time on two cores each.
+if [ "$layout" -eq 1 ]; then
+  small=()
+  for block in "${blocks[@]}"; do
+    case "$block" in
+      engine | sched | sched_small | acq) layout_block "$block" || exit 1 ;;
+      *) small+=("$block") ;;
+    esac
+  done
+
+  status=0
+  for ((first = 0; first < ${#small[@]}; first += 2)); do
+    pids=()
+    for block in "${small[@]:first:2}"; do
+      (cores=$(( cores > 2 ? 2 : cores )); layout_block "$block") &
+      pids+=($!)
+    done
+    for pid in "${pids[@]}"; do
+      wait "$pid" || status=1
+    done
+  done
+  [ "$status" -eq 0 ] || exit 1
+fi
 
 # -----------------------------------------------------------------------------
 # Timing, setup at WC and hold at BC
