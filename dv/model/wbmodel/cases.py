@@ -732,3 +732,8 @@ CASES.update(cases_accept.CASES)
 from . import cases_head  # noqa: E402
 
 CASES.update(cases_head.CASES)
+
+# revisits that read their state from the write-back buffer
+from . import cases_forward  # noqa: E402
+
+CASES.update(cases_forward.CASES)
