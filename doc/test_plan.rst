@@ -171,6 +171,14 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              the write (``WORST_LAG`` with no channel active,
                              so its clear loads zero)
    write_read_small    small the same in the small build                           pass
+   forward_small       small three channels at ``THRESHOLD`` 1 with a dump every   pass
+                             code period, at ``halfclk=4``: at least one visit
+                             reads its state from the write-back buffer
+                             (``cg_forward`` write_back), and every record and
+                             final row against the model
+   forward_large       large the same with five channels, dumps every one to       pass
+                             four code periods and 30,000 blocks at
+                             ``halfclk=5``
    =================== ===== ==================================================== ===========
 
 The large-32 build has one top-level case of its own, listed in the table
@@ -2320,12 +2328,12 @@ group and the reason for every bin not hit.
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23
    ``cg_band_change``   2 of 2
-   ``cg_forward``       1 of 2   ``write_back``: no top-level visit read its
-                                 state from the write-back buffer in 378,639
-                                 visits. The forwarding arm is covered by the
-                                 scheduler's unit tests, and the forward
-                                 covers of ``formal_sched`` reach it with the
-                                 selection trees of both builds (see below)
+   ``cg_forward``       1 of 2   ``write_back``: no top-level visit of these
+                                 runs read its state from the write-back
+                                 buffer in 378,639 visits. The runs came
+                                 before ``forward_small`` and
+                                 ``forward_large``, which hit the bin in both
+                                 builds (see below)
    ``cg_commit_target`` 11 of 11
    ``cg_commit_groups`` 11 of 11
    ``cg_epoch``         8 of 8
@@ -2397,16 +2405,59 @@ been written to the bank.
 
 From the end report on, the cycles are those of the RTL. Before it the
 harness engine has the engine's timing but not its datapath, and the host
-is free within the harness assumptions. A top-level test must line up the
-same cycles through the channel lags, the visit lengths and the host slot,
-and none has been written. Three runs made to look for the bin on the large
-coverage build, ``shadow_commit``, ``commit_edges`` and ``loop_shadow`` on
-64 channels (``+replicate=8``), passed and hit it in none of their 23,851
-visits. Nor did the probe seeds 1000 to 1199 on the small build, or
+is free within the harness assumptions. Three runs made to look for the bin
+on the large coverage build, ``shadow_commit``, ``commit_edges`` and
+``loop_shadow`` on 64 channels (``+replicate=8``), passed and hit it in none
+of their 23,851 visits. Nor did the probe seeds 1000 to 1199 on the small build, or
 ``smoke_small``, ``l1_ca`` and ``loop_pull_in`` on the small build with 16
 channels (``+replicate=8 +replicate_stride=2``, ``adc_clk`` half periods of
 4, 5 and 9 core cycles), run on commit f6fe40b with a temporary monitor of
 the forward bound into the scheduler.
+
+The top-level tests ``forward_small`` and ``forward_large`` line up these
+cycles from the bus and ADC ports. Their channels play one 127-chip LFSR
+signal on L1 with ``THRESHOLD`` at 1 from the start, so visits are a few
+blocks long and a head step during a visit leaves the channel eligible at
+its end report. The test counts the visits that the issue step of the
+scheduler takes from the write-back buffer, the event that ``cg_forward``
+samples, and fails if there are none. Records and final rows are checked
+against the model by the scoreboard, as in every model case. The table below
+gives the last run, made with the runner of ``make test_top``
+(``TB_ONLY=forward_``) on commit 2e2ede7. The coverage build of the testbench, run on the same two
+cases, counted the same numbers in the ``write_back`` bin (66 and 15).
+
+.. table:: Forward tests
+
+   ============= ===== ======== ======== ======= ======= ======== =========
+   Test          Build Channels halfclk  Blocks  Visits  Forwards Processor
+   ============= ===== ======== ======== ======= ======= ======== =========
+   forward_small small 3        4         2,000   5,930       66    0.4 s
+   forward_large large 5        5        30,000 100,144       15   14.4 s
+   ============= ===== ======== ======== ======= ======= ======== =========
+
+In the first forward of a traced small-build run, B was decided one cycle
+after A's end report and A four cycles after it, as in the harness trace,
+with the end report taken five cycles after A's last block. The large
+build's forwards were not compared with its harness trace.
+
+Both cases were picked by sweeping the channel count, the dump periods, the
+start blocks, a delay before ``RUN`` and the ``adc_clk`` ratio. The small
+build forwards readily with three channels at ``halfclk=4``. In the large
+build 6 of 808 sweep runs of 2,000 to 4,000 blocks forwarded, once or twice
+each, and 5 of those 6 ran at ``halfclk=5``. The runs that did not forward
+had two to eighteen channels, catch-up channels up to 450 blocks behind the
+head, ``THRESHOLD`` 1 to 3 and ``halfclk`` 4 to 9.
+
+Whether a case forwards depends on the cycle of the ``RUN`` write. With the
+plan of ``forward_large``, a delay of 1, 2, 4, 5 or 6 cycles before it gave
+no forward in 10,000 blocks, where no delay gave five. This is read as the
+phase of the head steps against the four-cycle bank frame. The bus master draws random idle cycles, so the outcome also
+changes with the simulation seed. With six other seeds (11 to 16)
+``forward_small`` forwarded 66 times in each run and ``forward_large`` 12 to
+16 times in three runs and not at all in the other three. The seed of
+``make test_top`` is fixed per test name. A change to the bus timing before
+``RUN`` can therefore make ``forward_large`` fail without any change to the
+scheduler.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
