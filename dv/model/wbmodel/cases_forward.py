@@ -16,6 +16,7 @@ class Plan:
     track_lens: tuple
     starts: tuple
     run_delay: int
+    shift_every: int = 0
 
 
 def forward_case(name, description, plan, seed):
@@ -63,6 +64,14 @@ def forward_script(plan, case, directory, model_channels, records, final, levels
     if plan.run_delay:
         script.command("WAIT_CLK", plan.run_delay)
     script.write(regs.CTRL, cases.ctrl_word(case, True))
+
+    # The testbench holds adc_clk around every CTRL write, so a rewrite of the
+    # same value moves the head steps against the core clock. The case then
+    # meets several phases of the bank frame in one run.
+    if plan.shift_every:
+        for block in range(plan.shift_every, case.blocks - plan.shift_every, plan.shift_every):
+            script.command("WAIT_BLOCK", block)
+            script.write(regs.CTRL, cases.ctrl_word(case, True))
     script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF, head_timeout)
 
     script.comment("drain, stop and check the final state")
@@ -96,7 +105,9 @@ def forward_script(plan, case, directory, model_channels, records, final, levels
 # Both plans were picked by sweeping the channel count, dump periods, start
 # blocks, RUN delay and adc_clk ratio. Their forwards hang on the phase of the
 # head steps against the bank frame, which the bus timing up to RUN sets, so a
-# change to that timing can lose them and the test then fails.
+# change to that timing can lose them and the test then fails. The large case
+# moves the phase every 2,500 blocks because a single phase forwarded at only
+# half of the seeds tried.
 def forward_small():
     plan = Plan(tlm.SMALL, 2000, track_lens=(1, 1, 1), starts=(0, 0, 0), run_delay=2)
     # the small-build writer adds the suffix to the name
@@ -105,8 +116,8 @@ def forward_small():
 
 
 def forward_large():
-    plan = Plan(tlm.LARGE, 30000, track_lens=(1, 2, 1, 4, 4), starts=(3, 5, 6, 6, 11),
-                run_delay=0)
+    plan = Plan(tlm.LARGE, 50000, track_lens=(1, 2, 1, 4, 4), starts=(3, 5, 6, 6, 11),
+                run_delay=0, shift_every=2500)
     return forward_case("forward_large", "five channels at the head with mixed dump periods",
                         plan, 175)
 
