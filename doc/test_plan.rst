@@ -177,8 +177,9 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              (``cg_forward`` write_back), and every record and
                              final row against the model
    forward_large       large the same with five channels, dumps every one to       pass
-                             four code periods and 30,000 blocks at
-                             ``halfclk=5``
+                             four code periods and 50,000 blocks at
+                             ``halfclk=5``, ``CTRL`` rewritten with the same
+                             value every 2,500 blocks
    =================== ===== ==================================================== ===========
 
 The large-32 build has one top-level case of its own, listed in the table
@@ -2423,8 +2424,9 @@ scheduler takes from the write-back buffer, the event that ``cg_forward``
 samples, and fails if there are none. Records and final rows are checked
 against the model by the scoreboard, as in every model case. The table below
 gives the last run, made with the runner of ``make test_top``
-(``TB_ONLY=forward_``) on commit 2e2ede7. The coverage build of the testbench, run on the same two
-cases, counted the same numbers in the ``write_back`` bin (66 and 15).
+(``TB_ONLY=forward_``) on commit 82114e3. The coverage build of the
+testbench, run on the same two cases, counted the same numbers in the
+``write_back`` bin (66 and 3).
 
 .. table:: Forward tests
 
@@ -2432,7 +2434,7 @@ cases, counted the same numbers in the ``write_back`` bin (66 and 15).
    Test          Build Channels halfclk  Blocks  Visits  Forwards Processor
    ============= ===== ======== ======== ======= ======= ======== =========
    forward_small small 3        4         2,000   5,930       66    0.4 s
-   forward_large large 5        5        30,000 100,144       15   14.4 s
+   forward_large large 5        5        50,000 167,252        3   24.0 s
    ============= ===== ======== ======== ======= ======= ======== =========
 
 In the first forward of a traced small-build run, B was decided one cycle
@@ -2449,15 +2451,25 @@ had two to eighteen channels, catch-up channels up to 450 blocks behind the
 head, ``THRESHOLD`` 1 to 3 and ``halfclk`` 4 to 9.
 
 Whether a case forwards depends on the cycle of the ``RUN`` write. With the
-plan of ``forward_large``, a delay of 1, 2, 4, 5 or 6 cycles before it gave
-no forward in 10,000 blocks, where no delay gave five. This is read as the
-phase of the head steps against the four-cycle bank frame. The bus master draws random idle cycles, so the outcome also
-changes with the simulation seed. With six other seeds (11 to 16)
-``forward_small`` forwarded 66 times in each run and ``forward_large`` 12 to
-16 times in three runs and not at all in the other three. The seed of
-``make test_top`` is fixed per test name. A change to the bus timing before
-``RUN`` can therefore make ``forward_large`` fail without any change to the
-scheduler.
+channels of ``forward_large``, a delay of 1, 2, 4, 5 or 6 cycles before it
+gave no forward in 10,000 blocks, where no delay gave five. This is read as
+the phase of the head steps against the four-cycle bank frame. The bus
+master draws random idle cycles, so the outcome also changes with the
+simulation seed. With six other seeds (11 to 16) ``forward_small`` forwarded
+66 times in each run. Run for 30,000 blocks at one phase, the channels of
+``forward_large`` forwarded 12 to 16 times at three of these seeds and not
+at all at the other three.
+
+The testbench holds ``adc_clk`` around every ``CTRL`` write, so a rewrite of
+``CTRL`` with its own value moves the head steps against the core clock.
+``forward_large`` does this every 2,500 blocks to meet several phases in one
+run. Over 30,000 blocks this forwarded 2 to 8 times at 13 of 14 seeds and
+not at all at one. Over the 50,000 blocks of the case it forwarded 2 to 9
+times at the four seeds tried (11, 13, 14 and 26, the last being the seed
+without a forward in 30,000 blocks) and 3 times at the seed of ``make
+test_top``, which is fixed per test name. The forward count of either case
+can still fall to zero after a change to the bus timing, and the test then
+fails without any change to the scheduler.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
