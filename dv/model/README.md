@@ -23,6 +23,7 @@ The modules are listed in the table below.
 | `jitter.py` | closed-loop PLL jitter against the thermal-noise figure |
 | `cases_meas.py` | top-level measurement cases and their host scripts |
 | `cases_acq.py` | top-level acquisition cases |
+| `cases_forward.py` | top-level cases whose revisits read the write-back buffer |
 | `acq.py` | acquisition search, peak rule and START checks |
 | `acqvec.py` | acquisition unit test vectors and their command line |
 | `gen.py` | command line |
@@ -190,6 +191,8 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `acq_busy_fill` | no | eight E1 channels on memory codes with `THRESHOLD` 1, a capture and search of the E1 pilot, then a search of a 10,240-chip memory code during 1,800 host reads and 600 host writes of the code RAM, with `ACQ_CYCLES` bounded |
 | `accept_short` | no | 4 ms: eight hardware-loop channels of C/A and L5 with their tracking dumps on one block, the C/A carriers started 5/32 cycle behind the lock point, run as 64 by the testbench, a search during tracking and measurements at 1, 2 and 3 ms |
 | `accept_100ms` | no | the same mix over 100 ms with searches throughout and a measurement every 10 ms, written and run by `make accept` outside CI |
+| `forward_small` | no | three L1 channels of a short LFSR code at `THRESHOLD` 1 with a dump every code period, small build |
+| `forward_large` | no | five such channels with dumps every one to four code periods over 50,000 blocks, `CTRL` written again with its own value every 2,500 blocks |
 
 A loop case writes `IF_L1` and `IF_L5` before the channels are enabled and reads every field of the final loop row. Its integrators are seeded from the initial rate words. A channel disabled in APPLY has its records checked up to the dump, and its rate and loop rows read after the stop word by word against both the rows before and after that dump's update, because whether the loop request had started when the disable landed depends on the schedule.
 
