@@ -160,6 +160,19 @@ proc wb_block_ports {{reference ""}} {
     }
   }
 
+  # The engine's dump records leave its dump registers in the accumulator
+  # (wb_accum), so its side gets 200 ps from the clock. The dump unit keeps
+  # the rest for the record write and the collision check of a host read,
+  # which ends in the loop assist's grant.
+  foreach port [wb_ports_named {dump_ch_valid dump_ch dump_track_valid dump_track_hdr \
+    dump_track_vals dump_data_valid dump_data_hdr dump_data_vals}] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max 400 $port $reference
+    } else {
+      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
+    }
+  }
+
   # The sample ring read and the code RAM port reach a RAM macro through the
   # top's select logic: 200 ps of wire, 150 ps of select and 50 ps of setup.
   # The block that holds the macro keeps the select and the setup.
