@@ -29,23 +29,28 @@ The blocks are listed below.
 
 .. table:: Hardened blocks
 
-   ============ =================== =============================================
-   Block        Top module          Content
-   ============ =================== =============================================
-   engine       ``wb_engine_block`` correlator engine, through its wrapper
-   sched        ``wb_sched_block``  channel scheduler and state banks, through
-                                    its wrapper
-   acq          ``wb_acq_block``    acquisition unit, through its wrapper
-   acq_corr     ``wb_acq_corr``     acquisition correlators alone
-   acq_lead     ``wb_acq_lead``     one acquisition replica stream alone (two
-                                    are instantiated)
-   acq_power    ``wb_acq_power``    acquisition power sums alone
-   acq_seq      ``wb_acq_seq``      acquisition sequencer alone
-   acq_phase    ``wb_acq_phase``    acquisition code phase steps alone
-   acq_peak     ``wb_acq_peak``     acquisition peak search alone
-   acq_mix      ``wb_acq_mix``      acquisition carrier NCO and mixer alone
-   sched_small  ``wb_sched_block``  the scheduler at the small build's size
-   ============ =================== =============================================
+   ============ ====================== =============================================
+   Block        Top module             Content
+   ============ ====================== =============================================
+   engine       ``wb_engine_block``    correlator engine, through its wrapper
+   sched        ``wb_sched_block``     channel scheduler and state banks, through
+                                       its wrapper
+   acq          ``wb_acq_block``       acquisition unit, through its wrapper
+   acq_corr     ``wb_acq_corr``        acquisition correlators alone
+   acq_lead     ``wb_acq_lead``        one acquisition replica stream alone (two
+                                       are instantiated)
+   acq_power    ``wb_acq_power``       acquisition power sums alone
+   acq_seq      ``wb_acq_seq``         acquisition sequencer alone
+   acq_phase    ``wb_acq_phase``       acquisition code phase steps alone
+   acq_peak     ``wb_acq_peak``        acquisition peak search alone
+   acq_mix      ``wb_acq_mix``         acquisition carrier NCO and mixer alone
+   sched_small  ``wb_sched_block``     the scheduler at the small build's size
+   ingest       ``wb_ingest_block``    sample ingest with both clocks, its FIFOs
+                                       and its ring macros, through its wrapper
+   code_ram     ``wb_code_ram_block``  code RAM and its macro, through its wrapper
+   dump         ``wb_dump_block``      dump and results unit with its record
+                                       macros, through its wrapper
+   ============ ====================== =============================================
 
 The acquisition unit synthesizes to 72,221 cells on its own (section 5),
 more than the engine, whose detailed routing alone peaked at 17.3 GB. It is
@@ -197,16 +202,37 @@ so the scheduler is held to its side of the budget when it is laid out.
    ``stream_mult``         multiples
    ``loop_rate_req``,      loop             100 ps clock to output and    input 300 ps on the
    ``loop_row_req``,       assist's         200 ps of wire                scheduler and the dump unit,
-   ``rec_req``             request                                        output on the loop assist
-                           registers                                      1,567 ps
+   ``rec_req``,            request                                        output on the loop assist
+   ``rec_ch``              registers and                                  1,567 ps
+                           its queue entry
+                           register
+                           (``entry_q``)
    ``loop_rate_gnt``,      loop             200 ps of wire and 150 ps to  output 350 ps on the
    ``loop_row_gnt``,       assist's         the register through at most  scheduler and the dump unit,
    ``rec_gnt``             grant            one gate                      input on the loop assist
                            registers                                      1,517 ps
    ``regs_wdata``,         host's           200 ps clock to output and    input 400 ps on every
-   ``regs_*_wdata``        write data       200 ps of wire                receiving block, output on
-                           register                                       the host 1,467 ps
-                           (``wdata_q``)
+   ``regs_addr``,          write data,      200 ps of wire                receiving block, output on
+   ``regs_we``,            address and                                    the host 1,467 ps
+   ``regs_*_wdata``,       write enable
+   ``regs_*_addr``,        registers
+   ``regs_*_we``           (``wdata_q``,
+                           ``addr_q``,
+                           ``we_q``)
+   ``regs_req``,           host's           300 ps clock to output        input 500 ps on every
+   ``regs_*_req``          request          through the target decode     receiving block, output on
+                           register         and 200 ps of wire            the host 1,367 ps
+                           (``req_q``)
+   ``regs_done``,          host's state     200 ps of wire and 150 ps to  output 350 ps on every
+   ``regs_err``,           and read data    the registers through the     answering block, input on
+   ``regs_rdata``,         registers        target select                 the host 1,517 ps
+   ``regs_*_done``,        (``state_q``,
+   ``regs_*_err``,         ``hrdata_q``)
+   ``regs_*_rdata``
+   ``dump_ch_valid``,      engine's dump    200 ps clock to output and    input 400 ps on the dump
+   ``dump_ch``,            registers        200 ps of wire                unit, output on the engine
+   ``dump_track_*``,       (``wb_accum``)                                 1,467 ps
+   ``dump_data_*``
    ``ring_rd_en``,         RAM macro        200 ps of wire, 150 ps of     400 ps
    ``ring_rd_band``,                        select and 50 ps of setup
    ``ring_rd_addr``,
@@ -229,11 +255,33 @@ data leaves the AHB slave's data register and reaches every unit, so it has
 a budget of its own. A register in the scheduler's input path would add a
 cycle to ``CMD`` DISABLE, whose wait is at its bound of the wait-state table.
 
+The register bus answers an access in the cycle of its request, so a path
+runs from the host's request and address registers through the decode of
+the answering unit and back into the host's state and read data registers.
+A ready register read of the dump unit is answered that way, at its bound of
+one wait state, and a register on either side would add a second. These
+paths therefore have agreed budgets on both sides. The host must keep its
+side within them when it is laid out, 300 ps from the clock to its request
+ports and 150 ps from its answer ports to its registers.
+
+The ingest block has the ADC clock as well as the core clock. Its SDC
+(``syn/blocks/ingest/ingest.sdc``) sources ``block.sdc`` and adds the ADC
+clock, the ADC input delays and the crossing constraints of the top exactly
+as the top has them: one core period without clock latency in each direction
+(``set_max_delay -ignore_clock_latency``) and no hold check across the
+crossing. The ports named ``adc_*`` keep the top's ADC delays, and every
+other port gets the core budget of this section from a flop of the core
+clock's tree. The sign-off timing lists the setup slack of the ADC domain and
+of each crossing and the hold slack of the ADC domain, and ``make pnr`` fails
+when one of them is missing or negative.
+
 The stop mask and the start rate leave the scheduler straight from their
 registers, and the sample and code RAM ports of the engine reach a RAM macro
-through one level of the top's select logic. The measurement unit is not
-hardened, so its side of ``meas_sample`` is shown only when the top is
-assembled. The top must keep these far sides as they are: a register or a
+through one level of select logic in the ingest and code RAM blocks. In
+those blocks these inputs reach the macro pins and a few input registers
+only, and the port select of the code RAM comes from registers (section 4).
+The measurement unit is not hardened, so its side of ``meas_sample`` is
+shown only when the top is assembled. The top must keep these far sides as they are: a register or a
 second level of logic between one of these registers and the engine, or
 between the engine and the sample ring or code RAM macros, breaks the
 budget.
@@ -472,6 +520,87 @@ sequencer was not started a second time.
    Run time                   45 min     19 min     15 min     15 min     9 min
    ========================== ========== ========== ========== ========== ==========
 
+The sample ingest, the code RAM and the dump unit are laid out through their
+wrappers, one block at a time on one or two cores (``make pnr BLOCK=ingest``
+and so on). Their figures are listed below. Each was re-timed at commit
+16be58a with ``bash syn/run_pnr.sh --report ingest code_ram dump``, that is
+against the budget file as it stands. The ingest and the dump were laid out
+from commit 9133a94 and the code RAM from commit 3551dcf, whose block sources
+are those of 16be58a. The ingest's ADC rows are the setup slack of the ADC
+domain and of the two crossings at WC and the ADC domain's hold slack at BC.
+
+.. table:: Sample ingest, code RAM and dump unit, routed
+
+   ============================ ============ ============ ============ ==========
+   Figure                       ``ingest``   ``code_ram`` ``dump``     Target
+   ============================ ============ ============ ============ ==========
+   Setup WNS at WC              +23.2 ps     -48.6 ps     +166.0 ps    0 or more
+   Setup TNS at WC              0 ps         -919.7 ps    0 ps
+   Setup WNS from registers     +124.4 ps    +229.4 ps    +166.0 ps
+   Setup WNS from inputs        +23.2 ps     -48.6 ps     +212.6 ps
+   Setup WNS to outputs         +124.4 ps    +229.4 ps    +166.0 ps
+   Endpoints failing setup      0            66           0
+   Hold WNS at BC               +16.5 ps     +19.4 ps     +51.9 ps     0 or more
+   Hold TNS at BC               0 ps         0 ps         0 ps
+   ADC domain setup at WC       +1,925.8 ps                            0 or more
+   ADC to core at WC            +1,333.7 ps                            0 or more
+   Core to ADC at WC            +531.7 ps                              0 or more
+   ADC domain hold at BC        +59.0 ps                               0 or more
+   Clock skew                   13.0 ps      41.8 ps      44.6 ps
+   Mean clock insertion at WC   133.4 ps     116.0 ps     191.9 ps
+   Cells                        4,467        3,039        9,528
+   Macros                       2            3            14
+   Utilization                  43.6%        40.5%        43.7%
+   Core area (um2)              2,535.6      25,471.4     9,306.6
+   DRC violations               0            0            0            0
+   Antenna violations           0            0            0            0
+   Cores                        1            1            2
+   Run time                     19 min       28 min       49 min
+   Peak memory                  3.1 GB       4.9 GB       4.4 GB
+   ============================ ============ ============ ============ ==========
+
+The ingest meets every target at its second start. Its first start missed
+setup by 115.8 ps on 35 endpoints, all from the ring read ports. The read
+address, which arrives 1,467 ps after the clock (section 3), passed through
+the ring's open-row compare into the macro's read enable, and through the
+open-row lane select into flops. The ring now reads the macro on every read
+and makes the compare and the lane select in the next cycle from registered
+copies of the address and the head, so these inputs reach only the macro
+pins and three input registers.
+
+The code RAM's core is 1.5 times as tall as it is wide
+(``CORE_ASPECT_RATIO``), because its macros are 166.6 um tall. The code RAM
+misses setup by 48.6 ps at its second start. Every failing path
+starts at ``code_req`` or ``code_wdata``, which arrive 1,467 ps after the
+clock. The request reaches the macro enables through the enable of the RAM
+wrapper and its row compare, and the row register of the wrapper's read
+multiplexer. The write data reaches the three macros through the port
+multiplexer. The first start showed -206 ps at its
+clock tree step, when the engine's request also selected between the ports
+and fed the host and fill registers, and it was stopped by the machine in
+detailed routing, out of memory at 5.4 GB on two cores beside other layouts.
+The code RAM now reserves the host's and the fill's cycles from registers a
+cycle ahead (interface specification, section 14.1), so the port select and
+both grants come from registers. The block needs about 250 ps of its own
+after the port, against the 200 ps of the agreed budget. Reading all three
+macros for an engine read would take the row compare off the enable, and the
+rest needs either the split to move towards the code RAM, with the engine's
+side re-timed, or the port and its macros placed together.
+
+The dump unit meets every target with the budgets of section 3. Its first
+start was stopped in detailed routing to make room for the second. At its
+clock tree step it showed -603 ps from ``regs_addr`` to ``regs_rdata`` with
+the general share on both sides, and -59.5 ps from ``dump_ch`` through the
+collision check of a host record read to ``rec_gnt`` with the register bus
+budgets. The collision check now compares the two halves at the read
+channel, which takes the visible-half multiplexer of the write channel off
+that path. The second start still missed by 76.0 ps from ``dump_ch`` to
+``rec_gnt`` and by 10.6 ps from ``dump_ch`` into the record macros at the
+general share. The dump records and the record channel leave registers of
+the engine and of the loop assist, so they got the budgets of section 3,
+and the figures above are timed with them. The flow's own repair ran with
+the general share on these ports.
+
 5. Acquisition area by sub-unit
 ===============================
 
@@ -557,9 +686,15 @@ The following has not been run, and this document gives no figure for it:
   interfaces, and the whole unit through its wrapper
 - the assembly of the top from the block abstracts, which needs a top file
   that instantiates the wrappers and a run of the units that are not
-  hardened (loop assist, measurement, host, ingest, dump and code RAM), so
-  the agreed budgets and the crossing constraints are shown before
-  placement only
+  hardened (loop assist, measurement and host), so the agreed budgets are
+  shown on each laid-out block alone and the crossing constraints on the
+  ingest block alone
+- the far sides of the budgets added for the ingest, code RAM and dump
+  blocks: the engine's routed netlist has not been re-timed against the
+  200 ps of its dump registers, the host has not been laid out against the
+  register bus budgets, and the loop assist has not been re-timed against
+  the 100 ps of its record channel
+- a third start of the code RAM, which misses setup by 48.6 ps (section 4)
 - the gate-level runs of a routed netlist (``make gls`` with
   ``GLS_NETLIST``). The synthesized netlist of the large build passes them,
   as section 6 of the synthesis results describes.
