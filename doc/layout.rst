@@ -590,9 +590,9 @@ side re-timed, or the port and its macros placed together.
 The dump unit meets every target with the budgets of section 3. Its first
 start was stopped in detailed routing to make room for the second. At its
 clock tree step it showed -603 ps from ``regs_addr`` to ``regs_rdata`` with
-the general share on both sides, and -59.5 ps from ``dump_ch`` through the
-collision check of a host record read to ``rec_gnt`` with the register bus
-budgets. The collision check now compares the two halves at the read
+the general share on both sides. Timed again with the register bus budgets,
+its worst path ran from ``dump_ch`` through the collision check of a host
+record read to ``rec_gnt``. The collision check now compares the two halves at the read
 channel, which takes the visible-half multiplexer of the write channel off
 that path. The second start still missed by 76.0 ps from ``dump_ch`` to
 ``rec_gnt`` and by 10.6 ps from ``dump_ch`` into the record macros at the
