@@ -76,10 +76,10 @@ through its wrapper, has not been run.
 The scheduler is laid out at the small build's size (``sched_small``) for
 the same reason.
 
-``make pnr`` lays out the engine, ``sched_small`` and the seven
-acquisition sub-units one after the other on four cores and
-times each routed block at both corners. ``acq_front`` is not in that list
-and is laid out with ``make pnr BLOCK=acq_front``. For every block it prints
+``make pnr`` lays out every block of section 4, the engine and
+``sched_small`` one after the other on four cores and the others two at a
+time on two cores each, and times each routed block at both corners. For
+every block it prints
 to ``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
 BC, the clock skew, the cells, macros, utilization and core area, the DRC and
 antenna violations after routing, and the time and peak memory of every
@@ -300,8 +300,8 @@ from a register of its sender, so each has the same 200 ps side.
 A register of the library takes about 107 ps from its clock to its Q at WC
 (DFFHQx4 at the loop assist's request ports), and the output buffer of the
 port adds 30 to 36 ps, so a side of 100 ps cannot be met by a register alone.
-The loop assist's requests therefore have 150 ps, which leaves the
-scheduler's and the dump unit's arbiters 967 ps. The 100 ps sides of
+The loop assist's requests therefore have 200 ps, which leaves the
+scheduler's and the dump unit's arbiters 917 ps. The 100 ps sides of
 ``visit_stop_mask``, ``visit_start_rate`` and ``meas_sample`` have the same
 problem but are unchanged, because the engine has been laid out against
 them.
@@ -351,6 +351,47 @@ tree step and the routed netlist.
 
 4. Results
 ==========
+
+Every block of the large build has been started, and the status of each is
+listed below. A block meets its targets when it is routed with 0 DRC and 0
+antenna violations and its setup WNS at WC and hold WNS at BC are 0 ps or
+more with the port delays of section 3. The figures are the best start of
+each block, timed by ``bash syn/run_pnr.sh --report`` against the budget
+file of commit fb352ca where the routed database was at hand (ingest, code
+RAM, dump, sequencer, registers and capture, host, loop assist and
+measurement unit), and as the run printed them otherwise. The sections
+below give each block's runs.
+
+.. table:: Status of the hardened blocks
+
+   ============ ============ ============ ========= ==========================
+   Block        Setup WNS    Hold WNS     DRC and   Status
+                at WC        at BC        antenna
+   ============ ============ ============ ========= ==========================
+   engine       +60.8 ps     +48.6 ps     0 and 0   met, not re-timed against
+                                                    the dump and measurement
+                                                    record budgets
+   acq_corr     +46.0 ps     +57.9 ps     0 and 0   met
+   acq_lead     +30.1 ps     +35.7 ps     0 and 0   met
+   acq_power    +106.5 ps    +55.7 ps     0 and 0   met
+   acq_seq      +21.1 ps     +58.0 ps     0 and 0   met
+   acq_phase    +53.3 ps     +56.6 ps     0 and 0   met
+   acq_peak     +68.8 ps     +57.8 ps     0 and 0   met
+   acq_mix      +62.1 ps     +58.2 ps     0 and 0   met
+   acq_front    +119.2 ps    +45.5 ps     0 and 0   met
+   ingest       +23.2 ps     +16.5 ps     0 and 0   met, crossings included
+   dump         +166.0 ps    +51.9 ps     0 and 0   met
+   loop         +14.7 ps     +52.2 ps     0 and 0   met
+   code_ram     -48.6 ps     +19.4 ps     0 and 0   missed after two starts
+   host         -297.6 ps    +59.7 ps     0 and 0   met at the general share
+                                                    (+23.8 ps), missed against
+                                                    the register bus budget
+   meas         -177.9 ps    +60.5 ps     0 and 0   missed after one start, in
+                                                    its RTL and its 100 ps side
+   sched_small  -99.3 ps     no           not       not routed in three starts
+                (global      violation    routed
+                routing)
+   ============ ============ ============ ========= ==========================
 
 The engine has been laid out three times. The first run used the general
 port share of section 3 on every port and the register-file macros of the
@@ -462,7 +503,18 @@ and ``visit_start_cfg`` ports. The start on commit d458e7c, at 30%
 utilization, stopped in its power grid step (``PDN-0179``), because the macro
 placer left a channel of 3 um between two macros along the core edge. With
 the 5 um macro halo of the configuration as it stands (commit 7518cc1), the
-floorplan alone passes the power grid step. It has not been placed.
+floorplan alone passes the power grid step.
+
+A third start on commit 30d44f3, with that configuration, passed the power
+grid step, placement, the clock tree step and global routing, with no
+overflow on 55,927 nets. Its clock tree step inserted 5,147 hold buffers and
+met the 60 ps hold margin. After global routing it had no hold violation and
+a setup WNS of -99.3 ps (TNS -6,209.4 ps), on ``visit_stop_mask`` and
+``visit_start_rate`` only. Its detailed routing on four threads had grown to
+21.7 GB by half of its first iteration, beside other runs on the same 24 GB
+machine, and it was stopped there. The DRC, antenna and routed hold figures
+of the block are therefore not known. A start on one or two threads with the
+machine to itself is the next step.
 
 After the clock tree step of the start on 433195f the block had the figures
 listed below. The timing is from placement parasitics, with propagated
@@ -925,28 +977,21 @@ with the flip-flops.
 
 The following has not been run, and this document gives no figure for it:
 
-- the scheduler past its global routing step at the small build's size and
-  any step at the large build's size (section 4), and the whole
-  acquisition unit through its wrapper
-- the assembly of the top from the block abstracts, which needs a top file
-  that instantiates the wrappers and a run of the units that are not
-  hardened (ingest, dump and code RAM), so the agreed budgets and the
-  crossing constraints are shown before placement only
-- the far sides of the budgets of section 3 in their own blocks: the engine
-  against 1,467 ps on ``meas_rec_*``, the scheduler against 1,467 ps on
-  ``meas_pos`` and 350 ps on the loop requests, the dump unit against 350 ps
-  on the loop requests and the ingest against 1,467 ps on ``csr_head``
-- a second start of the measurement unit, which misses setup after its
-  first (section 4)
-  hardened (loop assist, measurement and host), so the agreed budgets are
-  shown on each laid-out block alone and the crossing constraints on the
-  ingest block alone
-- the far sides of the budgets added for the ingest, code RAM and dump
-  blocks: the engine's routed netlist has not been re-timed against the
-  200 ps of its dump registers, the host has not been laid out against the
-  register bus budgets, and the loop assist has not been re-timed against
-  the 100 ps of its record channel
-- a third start of the code RAM, which misses setup by 48.6 ps (section 4)
+- the scheduler past global routing at the small build's size, and any step
+  at the large build's size (section 4)
+- the whole acquisition unit through its wrapper, which is laid out as its
+  sub-units instead
+- the assembly of the top from the block abstracts, so every agreed budget
+  of section 3 is shown on each block alone and the crossing constraints on
+  the ingest block alone
+- the engine against the budgets added after its layout, 200 ps from its
+  dump registers (``dump_*``) and from its measurement latch output
+  registers (``meas_rec_*``), because its routed database was not kept
+- the host laid out against the register bus budgets (it was laid out with
+  the general share and re-timed against them, section 4)
+- a second start of the measurement unit and a third of the code RAM, whose
+  misses are in their RTL or in a budget that a register cannot meet
+  (section 4)
 - the gate-level runs of a routed netlist (``make gls`` with
   ``GLS_NETLIST``). The synthesized netlist of the large build passes them,
   as section 6 of the synthesis results describes.
