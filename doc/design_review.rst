@@ -56,8 +56,11 @@ outside CI.
                                                                                                      the store), ``loop_shadow``
                                                                                                      against ``sched_cx_loop_after_landing``
                                                                                                      (the same four commits at
-                                                                                                     ``THRESHOLD`` 32 and 1) and
-                                                                                                     ``shadow_commit``.
+                                                                                                     ``THRESHOLD`` 32 and 1),
+                                                                                                     ``shadow_commit`` and
+                                                                                                     ``commit_behind`` (commits stored
+                                                                                                     after the head passed their target,
+                                                                                                     which fails, README known issues).
    DR-4  A measurement just after a rate change   moderate  The code part is latched when the        ``meas_rate_change`` (commit at the dump
          gave a prompt code phase computed with             leading NCO crosses the index less the   before the index, VE/VL spacing 16) and
          the new rate.                                      prompt offset (section 13.1).            ``meas_visit`` (index across a visit
@@ -73,9 +76,11 @@ outside CI.
    DR-7  An ADC reset moved the FIFO write        serious   An ADC reset reaches the core through a  ``reset_adc``, ``reset_core`` and
          pointer by more than one Gray step, and            synchronizer and never resets the write  ``unit_ingest`` (each reset alone in
          a short core reset replayed old words,             pointer. After either reset a handshake  mid-traffic, block contiguity and band
-         so blocks were duplicated.                         clears both pointers before a word is    alignment assertions).
-                                                            popped, and an ADC reset is a flagged
-                                                            gap (section 3).
+         so blocks were duplicated.                         clears both pointers before a word is    alignment assertions) and
+                                                            popped, and an ADC reset is a flagged    ``reset_adc_stopped`` (an ADC reset
+                                                            gap (section 3).                         with ``RUN`` clear after a run, then
+                                                                                                     a new ``RUN``, block numbering and
+                                                                                                     records against the model).
    DR-8  At 32 channels the small banks became    serious   Every per-channel bank is a 64-deep      ``make synth`` (macros per bank and
          flip-flops, so the figure of flip-flops            macro in every build (section 9).        flip-flops per added channel).
          per added channel was void.

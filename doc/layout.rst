@@ -358,8 +358,9 @@ antenna violations and its setup WNS at WC and hold WNS at BC are 0 ps or
 more with the port delays of section 3. The figures are the best start of
 each block, timed by ``bash syn/run_pnr.sh --report`` against the budget
 file of commit fb352ca where the routed database was at hand (ingest, code
-RAM, dump, sequencer, registers and capture, host, loop assist and
-measurement unit), and as the run printed them otherwise. The sections
+RAM, dump, sequencer, registers and capture, and at commit 51f2c82, whose
+budgets of their ports are the same, host, loop assist and measurement
+unit), and as the run printed them otherwise. The sections
 below give each block's runs.
 
 .. table:: Status of the hardened blocks

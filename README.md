@@ -3,16 +3,17 @@
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
 baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
-is not met. The engine and six acquisition sub-units are routed within
-every target, but the scheduler has not passed its clock tree step (hold
-WNS -7.0 ps after the repair reached its buffer cap, and setup misses of up
-to 341.4 ps after placement), the acquisition sequencer misses setup by
-693.0 ps on a path that crosses it in one cycle, three acquisition
-sub-units are not laid out and the top is not assembled (known issue 1). One time-multiplexed correlator engine at 600 MHz serves every
-channel, eight samples of one channel per cycle, and every channel's state
-lives in SRAM banks between visits. The large build has 64 channels, six arms
-(VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands. The small
-build has 16 channels, three arms and the L1/E1 band. Both target ASAP7.
+is not met. Every unit has been laid out on its own, the scheduler at the
+small build's size, and twelve of the sixteen blocks are routed within every
+target. The code RAM misses setup by 48.6 ps, the measurement unit by
+177.9 ps and the host by 297.6 ps against the register bus budget, the
+scheduler has not been routed, and the top is not assembled from the blocks
+(known issue 1). One time-multiplexed correlator engine at 600 MHz serves
+every channel, eight samples of one channel per cycle, and every channel's
+state lives in SRAM banks between visits. The large build has 64 channels,
+six arms (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands.
+The small build has 16 channels, three arms and the L1/E1 band. Both target
+ASAP7.
 
 ```
             adc_clk domain          |                     clk domain (600 MHz)
@@ -120,10 +121,10 @@ that every build shares. The bound checkers are in `rtl/chk.f` and the
 layout wrappers in `rtl/blocks.f`. A test that fails and is listed in
 `dv/known_issues.txt` is reported as known and does not fail the run. A
 top-level case is limited by processor time (`TB_TIMEOUT`, 240 s), with a
-wall-clock backstop of six times that. The large build is laid out block by block from the configurations in
-`syn/blocks/`: the engine, the scheduler at the small build's size, and the
-acquisition unit's correlators and one replica stream, as `doc/layout.rst`
-describes.
+wall-clock backstop of six times that. The large build is laid out unit by
+unit from the configurations in `syn/blocks/`, with the scheduler at the
+small build's size and the acquisition unit as its sub-units, as
+`doc/layout.rst` describes.
 
 ## Layout
 
@@ -175,8 +176,9 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Flip-flops per added channel | 31.3 (28,269 at 64 channels, 27,267 at 32) | at most 32 | `make synth`, commit 960677c |
 | Cells and macros | 206,238 cells and 49 macros large, 189,639 and 49 large-32, 155,569 and 37 small | | `make synth`, commit 960677c |
 | Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
-| Layout of the acquisition sub-units with flat ports, each alone, routed, signed off against the budgets as they stand | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps (second start); sequencer -693.0 ps setup and +59.0 ps hold (known issue 1); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others, commits 07e3ed4 and 760c61b, whose acquisition RTL is that of 960677c (outside CI) |
-| Layout of the scheduler at the small build's size | not passed: the clock tree step's hold repair stopped at its buffer cap with a hold WNS of -7.0 ps, and setup after placement missed by up to 341.4 ps (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), two starts |
+| Layout of the acquisition sub-units with flat ports, each alone, routed, timed against the budgets as they stand | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI); commits 07e3ed4 and 760c61b for the first six, 08830c1 for the sequencer and d8d248c for the registers, code fill and capture, re-timed at fb352ca |
+| Layout of the sample ingest, dump, loop assist, code RAM, host and measurement unit, each alone, routed | ingest +23.2 and +16.5 ps with its crossings at +1,333.7 ps into the core and +531.7 ps out of it (4,467 cells, 2 macros); dump +166.0 and +51.9 ps (9,528 cells, 14 macros); loop assist +14.7 and +52.2 ps (16,695 cells); code RAM -48.6 ps setup on 66 endpoints and +19.4 ps hold after two starts; host +23.8 ps at the general share and -297.6 ps against the register bus budget, +59.7 ps hold; measurement unit -177.9 ps setup and +60.5 ps hold after one start; 0 DRC and 0 antenna violations in every one (known issue 1) | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=ingest` and the others (outside CI); commits 9133a94, 3551dcf and 32fd4da, re-timed at fb352ca and 51f2c82 |
+| Layout of the scheduler at the small build's size | not routed: the third start passed global routing without overflow, with a hold margin of 60 ps met by 5,147 buffers and setup at -99.3 ps on the stop mask and start rate outputs, and its detailed routing was stopped at 21.7 GB (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), three starts, the last on commit 30d44f3 |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 960677c (outside CI, testbench build 14 minutes and 4.6 GB, runs 11 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit 960677c (outside CI, 32 minutes on 2 cores) |
@@ -188,39 +190,42 @@ taken again. A figure taken from the model rather than the RTL says so.
 
 These are the open items of the release 1.0 candidate, a line and a reason each.
 
-1. Layout: `make pnr` is not met as a whole. The engine block (third run,
-   setup +60.8 ps at WC, hold +48.6 ps at BC) and six of the acquisition
-   sub-units laid out alone are routed within every target with 0 DRC and
-   0 antenna violations (layout results, section 4). The acquisition
-   sequencer misses setup by 693.0 ps on the path from its `hyp_count`
-   input through the last-group compare to its `pass_new_bin` output, which
-   crosses the block in one cycle, and by 39.1 ps from `hyp_count` into a
-   register; a registered copy of the last group would remove both, and
-   the sequencer was started once. The scheduler, laid out at the small
-   build's size, did not pass its clock tree step in two starts. In the
-   second, the hold repair stopped at the cap on inserted buffers after
-   9,964 buffers with a hold WNS of -7.0 ps and 5,562 endpoints short of
-   the 60 ps margin, nearly all of them bank macro write data inputs, and
-   after placement setup missed by 341.4 ps on the `loop_rate_req` to
-   `loop_rate_gnt` feedthrough, 293.8 ps on `loop_row_req` to
-   `loop_row_gnt`, 206.6 ps on `regs_wdata` (42 endpoints), 111.6 ps on
-   `visit_start_rate` (65) and 38.4 ps on `visit_stop_mask` (16). It needs
-   budgets for the two feedthroughs and the host write data, output flops
-   placed at their ports and a run with the raised buffer cap, and it was
-   not started a third time. The acquisition unit's registers, code fill
-   and capture are not laid out, the top is not assembled from the blocks,
+1. Layout: `make pnr` is not met. Every unit was laid out on its own
+   (layout results, section 4). The engine, the eight acquisition blocks,
+   the ingest with its crossings, the dump unit and the loop assist meet
+   every target with 0 DRC and 0 antenna violations. The code RAM misses
+   setup by 48.6 ps on 66 paths from the engine's `code_req` and
+   `code_wdata` into its three macros after its second start, because the
+   block needs about 250 ps after the port against the 200 ps of the agreed
+   budget. The measurement unit misses by 177.9 ps from `meas_active` into
+   its record count, a compare that needs a register, and by 44.4 ps on its
+   100 ps side of `meas_sample` (item 2), after one start. The host meets
+   every target at the general share but misses by 297.6 ps against the
+   register bus budget: an access answers in the cycle of its request, and
+   the round trip from the host's request register through the answering
+   unit back into the host's registers takes about 1,710 ps against the
+   1,667 ps cycle, so it needs a register in the RTL, which would add a wait
+   state to `CMD` DISABLE at its bound. The scheduler was started three
+   times at the small build's size. The third start passed global routing
+   without overflow and met the hold margin of its clock tree step with
+   5,147 buffers, with setup at -99.3 ps on the stop mask and start rate
+   outputs (item 2). Its detailed routing on four threads reached 21.7 GB at
+   half of its first iteration beside other runs and was stopped, so its
+   routed figures are not known. The top is not assembled from the blocks,
    and no routed netlist has been run in `make gls`.
-2. The agreed port budgets (the stop mask and start rate from the
-   scheduler's registers, `meas_sample` from the measurement unit's
-   register, the acquisition mixer's outputs, the replica streams' taps
-   and the sequencer's data stage and frequency multiples from their
-   registers, the engine's ring and code RAM ports one level of logic from
-   their macros) hold only while the top keeps those far sides as they are.
-   The top has not been assembled to show them after placement, and the
-   scheduler missed its own side of the stop mask and start rate budgets
-   after placement (known issue 1).
-3. The clock-crossing constraints and the ADC clock at half the core clock
-   are timed before placement only (`make synth`, every build).
+2. The agreed port budgets of the layout results (section 3) hold only
+   while the top keeps their far sides as they are, and the top has not been
+   assembled to show them. The 100 ps sides of `visit_stop_mask`,
+   `visit_start_rate` and `meas_sample` cannot be met by a register alone,
+   because a flip-flop takes about 104 to 109 ps from clock to output at WC,
+   so the scheduler and the measurement unit miss them. Moving them to
+   200 ps needs the engine laid out again against a 400 ps input delay. The
+   engine has not been re-timed against the 200 ps sides added after its
+   layout for its dump and measurement record outputs, because its routed
+   database was not kept.
+3. The clock-crossing constraints are timed after routing on the ingest
+   block alone (+1,333.7 ps into the core, +531.7 ps out of it) and on the
+   whole design before placement only (`make synth`).
 4. The acquisition unit is still larger than the tracking engine, although
    the rebuilt delay line took 11,162 cells out.
 5. The code window budget of the engine against the host and fill slots at
@@ -228,28 +233,24 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    the AHB slave taking a code RAM access at most once in five cycles. The
    worst alignment is shown by reasoning, and the stress run uses a fixed
    refusal pattern.
-6. Four covergroup bins are not hit. The forwarding of a channel's state
-   from the write-back buffer is undecided: by reading, the next decision
-   for a channel comes five cycles after its visit ends (four in the small
-   build) while its write-back takes two or three, so the forward may be
-   unreachable. An unknown error cause must stay empty, and the code word
-   error cause and a measurement crossing at sample 0 of a block cannot be
-   reached (test plan, section 6.6). The top-level build has no toggle
-   coverage.
+6. Three covergroup bins are not hit. An unknown error cause must stay
+   empty, and the code word error cause and a measurement crossing at
+   sample 0 of a block cannot be reached (test plan, section 6.6). The
+   forward of a channel's state from the write-back buffer is reachable
+   (the `formal_sched` covers reach it with the selection trees of both
+   builds) and is hit by `forward_small` (66 forwards) and `forward_large`
+   (3 forwards), each checked against the model. Those counts depend on the
+   phase of the head steps against the bank frame, so a change of the bus
+   timing before `RUN` can make either test fail with no change to the
+   scheduler. The top-level build has no toggle coverage.
 7. The scheduler proofs run a harness of 4 channels, one band and 8-bit
-   block indices (test plan, section 2.2). Every harness assumption but one
-   is asserted in the top-level tests, and the proofs are not repeated at
-   full size. The harness engine holds one visit end report at a time,
-   where two were seen waiting in the builds, and no assertion holds the
-   builds to one. The harness does not hold a channel from the COMMIT check
-   to the store, so the shadow proof does not show that no dump at or after
-   the target lands before a commit stored behind the head. The unit case
-   `sched_cx_commit_at_head` checks it in simulation, and no top-level test
-   stores a commit behind the head. The bound proof with late visit end
-   reports (`bound_late_prove`) assumes the facts that `blocks_prove` proves.
-   The scheduler proofs use the four write-back entries of the builds, and
-   the shadow proof uses two. With four, its induction step fails on a
-   strengthening assertion that has not been examined further.
+   block indices, with the builds' four write-back entries and two waiting
+   visit end reports (test plan, section 2.2). Every harness assumption is
+   asserted in the top-level tests, `a_end_held` and `a_commit_held` among
+   them, and the proofs are not repeated at full size. Both bound proofs
+   assume the facts that `blocks_prove` proves, and they use a selection
+   tree of one stage, because with the builds' trees they did not finish in
+   8 minutes. The forward covers use the trees of both builds.
 8. A `RUN` written in the three `clk` edges between the start of an ADC
    reset and the moment the core sees it is accepted although the ADC
    domain is already in reset. Capture then waits for the handshake and
@@ -282,7 +283,10 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     relies on the step register of the channel registers topping out at the
     last enable step, which holds for both builds. The row of M76 lost its
     line to the overflow handshake and was pointed at the new send logic
-    under the same name, where `unit_ingest` kills it.
+    under the same name, where `unit_ingest` kills it. The row of M81 lost
+    its line to the code RAM's registered grants and was pointed at the new
+    fill grant under the same name, as a dropped negation that
+    `unit_engine` kills.
 13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
@@ -316,24 +320,40 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     record read against a measurement record write or a dump, a loop read
     against a host read of the same half) are tested in the unit
     testbenches only, which drive the events at the unit's ports (test plan,
-    section 2.3). No test resets the ADC domain while `RUN` is clear after a
-    run.
+    section 2.3).
 20. The tracking-while-searching review case runs at one channel and at
     64 (`acq_track_only0`, `acq_track64`), not at the four channels of the
-    review table's first case, and no `make test` run simulates the
-    scheduler at the large-32 build's 32 channels.
-21. The tests reach a `COMMIT` wait of 26 cycles, the figure without a
-    shadow apply at the bank, and not the worst case of 30 against the
-    bound of 33 (test plan, wait-state results).
+    review table's first case.
+21. `commit_wait` reaches a `COMMIT` wait of 28 cycles with shadow
+    applies at the bank, against the bound of 33, and not the worst case of
+    30 that the test plan computes. `commit_wait_single` shows that an apply
+    delays only two of the four shadow requests that the bus can reach.
 22. The ADC side's overflow report flops are cleared through a
     synchronizer that `adc_rst_n` itself holds, so from power-on they are
     unknown until two `adc_clk` edges after `adc_rst_n` rises. The core
     ignores them until `CAPTURE_READY` is set, so no report is taken from
     them.
-23. A host measurement record read is moved by a write of its row at
-    most once, because no engine record can arrive in the cycle after the
-    scan's last write (interface specification, section 13.1). The
-    assertion `a_read_moved_once` checks this in every run, but no test
-    drives an engine record at that cycle. A missed record of a channel that
-    stops at the end of the scan is written one cycle after the scan, and
-    the specification gives no latency for it.
+23. `unit_meas_after_scan` fails and is listed in `dv/known_issues.txt`.
+    It drives an engine measurement record in the cycle after the scan's
+    last write, which the interface specification rules out (section 13.1),
+    and a host record read is then moved a second time, so
+    `a_read_moved_once` fires. The read still returns the right record
+    within its bound. The missed record of a channel that stops at the end
+    of the scan is written in the second cycle after the scan's last write,
+    as section 13.1 states and `meas_stop_at_scan_end` checks.
+24. `commit_behind` fails and is listed in `dv/known_issues.txt`. With
+    `clk` held inside a `COMMIT` while `adc_clk` runs, the queued blocks
+    move the head a block a cycle. A target behind the head of the check
+    cycle is then accepted (`a_commit_target_ahead`, against the target
+    rule of section 5.5 of the interface specification), and a commit is
+    stored two or more blocks behind the head (`a_env_commit_target`, a
+    harness assumption of the shadow proof). Every commit still applies at
+    its target dump. At the clock ratio of section 2 the head cannot pass
+    the target between the check and the store.
+25. The code RAM now takes the host's and the fill's cycles from
+    registers a cycle ahead, so a host access always waits two cycles and a
+    fill read always waits 16, also when the engine is idle. A short memory
+    code now fills in about 2,850 cycles, against 938 to 1,964 before,
+    within the 10,240 of the specification.
+26. The sign-off figures of the README that were not taken again on the
+    final RTL keep the commit they were measured on, as each row says.
