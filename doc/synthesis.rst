@@ -18,9 +18,9 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run, on commit 960677c, was held to two cores of a shared machine with a
-load average of 7 to 15 and took 41 minutes, in which the synthesis of the
-large build used 12.5 minutes of processor time and 1.3 GB. It writes every
+run, on commit 51f2c82, took 11 minutes on a shared machine with a load
+average of 8 to 19, in which the synthesis of the large build used
+8.4 minutes of processor time and 1.2 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
@@ -75,7 +75,7 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on commit 960677c, the
+The figures below were measured by ``make synth`` on commit 51f2c82, the
 final RTL of the release 1.0 candidate, with every unit in place.
 
 .. table:: Synthesis results at WC
@@ -83,20 +83,20 @@ final RTL of the release 1.0 candidate, with every unit in place.
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            206,238   189,639   155,569
-   Flip-flops                       28,269    27,267    22,731
+   Cells                            206,467   189,944   156,494
+   Flip-flops                       28,331    27,329    22,793
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,442    70,336    49,283
-   Worst setup slack on ``clk``     +468 ps   +435 ps   +511 ps   250 ps or more
+   Chip area from Yosys (um2)       72,547    70,376    49,370
+   Worst setup slack on ``clk``     +502 ps   +492 ps   +504 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
    ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
    ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
-   ``adc_clk`` domain               +1,843 ps +1,842 ps +1,872 ps 0 ps or more
+   ``adc_clk`` domain               +1,842 ps +1,842 ps +1,861 ps 0 ps or more
    Worst hold slack, no clock tree  +47 ps    +47 ps    +47 ps
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (28,269 - 27,267) / 32 = 31.3, against
+The flip-flops per added channel are (28,331 - 27,329) / 32 = 31.3, against
 a limit of 32. The status flip-flops of the scheduler, the selection tree, the
 result flags and the measurement unit's pending flag make up that cost.
 
@@ -107,31 +107,32 @@ over 1.8 ns left in every build.
 
 The table below gives the cells and flip-flops of each unit of the large
 build. A cell is counted in the unit of the register or macro it feeds, so
-the cell figures are estimates. The run on commit 3aecd06, before the capture
-enable, the overflow report clear and the moved measurement record read, is
-given for comparison.
+the cell figures are estimates. The run on commit 960677c, before the
+registered paths of the acquisition, loop assist, code RAM, sample ring and
+dump stream, is given for comparison.
 
 .. table:: Cells and flip-flops per unit, large build
 
    ============== ======== =========== =============== ===================
-   Unit           Cells    Flip-flops  Cells, 3aecd06  Flip-flops, 3aecd06
+   Unit           Cells    Flip-flops  Cells, 960677c  Flip-flops, 960677c
    ============== ======== =========== =============== ===================
-   ``u_sched``    68,475   9,214       67,675          9,214
-   ``u_acq``      57,387   8,011       57,139          8,011
-   ``u_engine``   49,833   8,077       49,698          8,077
-   ``u_loop``     14,318   1,543       14,174          1,543
-   ``u_meas``     7,591    292         7,169           291
-   ``u_host``     3,264    185         3,242           184
-   ``u_ingest``   2,942    646         2,927           643
-   ``u_dump``     1,935    284         2,018           284
-   ``u_code_ram`` 493      17          489             17
+   ``u_sched``    68,548   9,214       68,475          9,214
+   ``u_acq``      57,529   8,090       57,387          8,011
+   ``u_engine``   50,216   8,077       49,833          8,077
+   ``u_loop``     14,449   1,547       14,318          1,543
+   ``u_meas``     7,322    292         7,591           292
+   ``u_host``     3,376    185         3,264           185
+   ``u_ingest``   2,667    627         2,942           646
+   ``u_dump``     1,980    283         1,935           284
+   ``u_code_ram`` 380      16          493             17
    ============== ======== =========== =============== ===================
 
-The ingest unit gained three flip-flops for the overflow report clear and its
-synchronizer, the host one for the capture enable and the measurement unit
-one for the cycle after the scan's last write. The units whose own RTL did
-not change moved by up to 800 cells, which is how far the mapper's area
-recovery varies from run to run.
+The acquisition unit gained 79 flip-flops for the registered last group of
+the sequencer and the registered snapshot stream input of the capture, and
+the loop assist four for its own request registers. The ingest unit, whose
+sample ring now compares the read row a cycle after the read, has 19 fewer.
+The units whose own RTL did not change moved by up to 400 cells, which is how
+far the mapper's area recovery varies from run to run.
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
 accumulator start values (3 rows of 288 bits) are flip-flop arrays, because
@@ -188,29 +189,28 @@ listed below, with the worst of the small build after them.
    ======== ===== ====================================================
    Slack    Depth From, to
    ======== ===== ====================================================
-   +468 ps  24    large: scheduler head copy to the selection tree
+   +502 ps  13    large: ``HADDR`` input to the AHB read data register
+   +513 ps  21    large: data code window to the code RAM enable
+   +515 ps  21    large: acquisition last hypothesis register to the
+                  span register
+   +519 ps  23    large: acquisition coherent length to the K N product
+                  register
+   +519 ps  23    large: scheduler head copy to the selection tree
                   stage 1
-   +473 ps  17    large: engine accumulator dump channel to the
-                  tracking record RAM read address
-   +477 ps  23    large: data code window to the code RAM enable
-   +481 ps  24    large: engine setup channel to the dump block of the
-                  final state
-   +482 ps  22    large: acquisition power square to the low sum
-   +511 ps  22    small: data code window to the code RAM address
-   +524 ps  16    small: ``HADDR`` input to the AHB read data register
+   +504 ps  15    small: ``HADDR`` input to the AHB read data register
+   +541 ps  20    small: loop assist step count to the CORDIC y register
    ======== ===== ====================================================
 
-The worst paths differ from those of the run on commit 3aecd06 (+431 ps from
-the acquisition's last hypothesis register, +398 ps through the engine's
-accumulator in the small build) although those units did not change. The
-mapper recovers area on every path that is not critical, so a single long
-path anywhere in the design lengthens the others, and a change to any unit
-should be judged by a run of the whole design.
+The worst paths differ from those of the run on commit 960677c (+468 ps from
+the scheduler's head copy in the large build, +511 ps from the data code
+window in the small build), although the host and the scheduler did not
+change. The mapper recovers area on every path that is not critical, so a
+single long path anywhere in the design lengthens the others, and a change to
+any unit should be judged by a run of the whole design.
 
-The table of the five worst endpoint groups in ``build/syn_report.txt``
-lists the crossing paths first, because their ``set_max_delay`` group is
-sorted apart from the clock's own group. The table above was sorted by slack
-from ``build/syn_<build>/sta/paths.tsv``.
+The table above gives the five worst endpoint groups of
+``build/syn_report.txt``, and sorting ``build/syn_<build>/sta/paths.tsv`` by
+slack gives the same order.
 
 ``make synth`` lists every endpoint with under 250 ps of slack, as
 ``build/syn_report.txt`` shows, and fails while any is listed.

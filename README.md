@@ -170,10 +170,10 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +468 ps large, +435 ps large-32, +511 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 960677c (41 minutes) |
-| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,843 ps inside the ADC domain in the large build, +1,842 ps in the large-32 build and +1,872 ps in the small build | 0 ps or more | `make synth`, commit 960677c |
-| Flip-flops per added channel | 31.3 (28,269 at 64 channels, 27,267 at 32) | at most 32 | `make synth`, commit 960677c |
-| Cells and macros | 206,238 cells and 49 macros large, 189,639 and 49 large-32, 155,569 and 37 small | | `make synth`, commit 960677c |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +502 ps large, +492 ps large-32, +504 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 51f2c82 (11 minutes) |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,842 ps inside the ADC domain in the large and large-32 builds and +1,861 ps in the small build | 0 ps or more | `make synth`, commit 51f2c82 |
+| Flip-flops per added channel | 31.3 (28,331 at 64 channels, 27,329 at 32) | at most 32 | `make synth`, commit 51f2c82 |
+| Cells and macros | 206,467 cells and 49 macros large, 189,944 and 49 large-32, 156,494 and 37 small | | `make synth`, commit 51f2c82 |
 | Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
 | Layout of the acquisition sub-units with flat ports, each alone, routed, signed off against the budgets as they stand | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps (second start); sequencer -693.0 ps setup and +59.0 ps hold (known issue 1); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others, commits 07e3ed4 and 760c61b, whose acquisition RTL is that of 960677c (outside CI) |
 | Layout of the scheduler at the small build's size | not passed: the clock tree step's hold repair stopped at its buffer cap with a hold WNS of -7.0 ps, and setup after placement missed by up to 341.4 ps (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), two starts |
