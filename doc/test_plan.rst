@@ -1711,7 +1711,7 @@ compares every row write bit for bit. The target fails on a jitter ratio
 outside 1 ± 0.2, on any mismatch, on a missing write and on an update that is
 not served. ``unit_loop`` replays the first 250 updates of the same run in
 ``make test``. The results are listed in the table below. Both rows of
-``make loop_jitter`` were measured on commit 3aecd06, in 29 minutes on a
+``make loop_jitter`` were measured on commit 51f2c82, in 2 minutes on a
 shared machine.
 
 .. table:: Jitter and replay
