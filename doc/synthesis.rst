@@ -231,7 +231,7 @@ the model, and an output that is X where a known value is required. Each
 simulation has a limit of 7,200 s (``GLS_TIMEOUT``). The parts of the target
 can be run alone as ``make gls_reset``, ``make gls_build`` and
 ``make gls_top``. The figures of sections 6.2 and 6.3 were measured by
-``make gls`` on the netlist of commit 960677c, the final RTL of the release
+``make gls`` on the netlist of commit 51f2c82, the final RTL of the release
 1.0 candidate.
 
 6.1 Macro models
@@ -273,9 +273,9 @@ in 307 files, and one file of 1.5 MB took 38 s to compile, so the compile
 would take well over an hour on two jobs. Verilator therefore reads the
 netlist after Yosys has read the RVT Liberty files
 (``read_liberty -ignore_miss_func``), replaced every cell by its Liberty
-function, flattened it and written it out. The flattened netlist of an
-earlier commit held as many flip-flops as its synthesis report (28,260) and
-the 49 macro instances. This count was not taken again on commit 960677c.
+function, flattened it and written it out. The flattened netlist of commit
+51f2c82 holds as many flip-flops as its synthesis report (28,331) and the 49
+macro instances.
 The ten library cells that have no function (the clock gates among them) are
 not used by the netlist, and one that were would stop the flatten step. A
 difference between a cell's Liberty function and its Verilog model would not
@@ -295,22 +295,23 @@ channels with the loop assist, copied to all 64 channels, track while one
 acquisition search runs and one measurement is taken, so the loop assist,
 the measurement unit and the acquisition unit are all active.
 
-The figures below were measured by ``make gls_build`` and ``make gls_top``
-on two cores of a shared machine with a load average of 3 to 15.
+The figures below were measured by ``make -j2 gls``, which builds the
+testbench beside the Icarus run, on a shared machine with a load average of 6
+to 19.
 
 .. table:: Gate-level run in Verilator
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Flatten (Yosys)                169 s        2.6 GB
-   Testbench build (Verilator)    14.0 min     4.6 GB
-   ``l1_ca``                      620 s                     pass
-   ``accept_gate``                658 s                     pass
+   Flatten (Yosys)                60 s         2.7 GB
+   Testbench build (Verilator)    9.6 min      4.6 GB
+   ``l1_ca``                      168 s                     pass
+   ``accept_gate``                183 s                     pass
    ============================== ============ ============ ======
 
 Both tests ran to the end of their cases (1,216,343 and 1,295,384 core
-cycles, about 2,000 cycles a second) and passed every check of the
+cycles, about 7,000 cycles a second) and passed every check of the
 testbench. These are the dump records (2 in ``l1_ca``, 192 in
 ``accept_gate``) against the model's expected files and the register reads of
 the host script, which in ``accept_gate`` include the measurement records and
@@ -334,20 +335,20 @@ The control outputs of section 2 of the interface specification are
 ``irq_error``, and all of them are checked. ``HRDATA`` is data, but it is
 checked as well, because section 3.2 requires it to be zero while ``rst_n``
 is low and it comes from a register with a reset. The figures below were
-measured by ``make gls_reset`` on the netlist of commit 960677c.
+measured by ``make gls`` on the netlist of commit 51f2c82.
 
 .. table:: Reset from X in Icarus
 
    ============================== ============ ============ ======
    Step                           Wall time    Peak memory  Result
    ============================== ============ ============ ======
-   Compile (``iverilog``)         57 s         2.1 GB
-   Run (``vvp``)                  96 s         0.7 GB       pass
+   Compile (``iverilog``)         15 s         2.1 GB
+   Run (``vvp``)                  32 s         0.7 GB       pass
    ============================== ============ ============ ======
 
 A run of a copy of the testbench that never asserts either reset ends with
 every output X and fails, so the check can fail. Both copies were run on the
-netlist of an earlier commit, not on that of commit 960677c. A copy that releases
+netlist of an earlier commit, not on that of commit 51f2c82. A copy that releases
 ``rst_n`` after a single ``clk`` edge also leaves every output known, so the
 256 cycles are a margin and not the minimum.
 
