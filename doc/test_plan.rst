@@ -829,7 +829,14 @@ all 100 runs in 12.8 minutes of processor time, ``make probe SEEDS=100
 FIRST_SEED=2000`` passed all 200 runs in 25.1 minutes, and ``make probe
 SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in 12.4 minutes.
 
-The last run, ``make probe SEEDS=200 PROBE_JOBS=3`` on commit ba930a9 with
+The last run, ``make probe SEEDS=200 PROBE_JOBS=2`` on commit 51f2c82,
+passed all 400 runs of seeds 1000 to 1199 on both builds. It took 1,223 s of
+wall time on a shared machine, and the simulations took 1,507 s of processor
+time. Its plans held 217 DISABLEs in the visit of a dump, of which 176
+delivered the dump and 41 did not. The draws of that run were not counted, so
+the table of draws below is that of the run on commit ba930a9.
+
+The run ``make probe SEEDS=200 PROBE_JOBS=3`` on commit ba930a9, with
 every draw of this section, gave the results below. It took 3,997 s of wall
 time on a machine shared with other jobs at a load average of 26 to 43 on
 eight cores, and the simulations took 2,222 s of processor time. Only two of
@@ -837,7 +844,7 @@ the three runners got rows, because the rule that dealt them gave the third
 none at an odd runner count. The rows are now dealt by seed and build, which
 leaves the deal of two runners as it was.
 
-.. table:: Last run of make probe
+.. table:: Run of make probe on commit ba930a9
 
    ============ ===== ==== ====== ======
    Seeds        Build Runs Passed Failed
@@ -876,7 +883,7 @@ below. The steps before the DISABLE in the visit of a dump are those of the
 run before it was added, and the loop updates grew because the files run on
 past that step.
 
-.. table:: Draws of the last make probe run
+.. table:: Draws of the make probe run on commit ba930a9
 
    ======================================== ======== ========
    Draw                                     large    small
