@@ -1830,11 +1830,11 @@ section 5.3. The model's own errors are in each case's ``case.json``.
    50 Hz
    ======================== ================= ======================== =============================== ==========================
 
-The run of ``make accept`` with these checks on commit 3aecd06 passed with a
+The last run of ``make accept``, on commit 51f2c82, passed with a
 ``WORST_LAG`` of 65 blocks, 66 by the testbench and an engine busy fraction
-of 0.593, and took about 53 minutes of processor time. Its largest errors
-were the same as those of the run before the last RTL changes. The other
-rows of the table were measured before those changes. A run of ``loop_pull_in_20ms`` with its
+of 0.593, and took 27 minutes of processor time. Its largest errors were the
+same as those of the run on commit 3aecd06. The rows of ``make test`` were
+not taken again. A run of ``loop_pull_in_20ms`` with its
 frequency truth moved by 20 Hz failed on the check, as it must. ``make
 pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
 21 minutes of processor time. In the last run of the two tests by
