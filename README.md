@@ -142,14 +142,15 @@ describes.
 
 ## Measured results
 
-The final RTL of the release 1.0 candidate is commit 960677c. Its design
-differs from that of commit 07e3ed4 only in the measurement unit, where a
-host record read that meets a write of its row is made one cycle later, and
-from that of commit 3aecd06 also in the capture enable and the overflow
-report of the ingest and host units. Each row names the commit it was
-measured on, and the rows measured by `make test` come from the last
-`.ci/run`, on commit 960677c. The 300 ms pull-in's times below 2 Hz were not
-taken again. A figure taken from the model rather than the RTL says so.
+The final RTL of the release 1.0 candidate is commit 51f2c82. Its design
+differs from that of commit 960677c in the acquisition sequencer and
+capture, the loop assist's requests, the code RAM arbitration, the sample
+ring's read and the dump stream's collision compare, where paths were cut
+with registers. Each row names the commit it was measured on. The rows
+measured by `make test` come from the last `.ci/run`, on commit 960677c, and
+were not taken again on commit 51f2c82. The 300 ms pull-in's times below
+2 Hz were not taken again. A figure taken from the model rather than the RTL
+says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -161,7 +162,7 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms (commit d76dd7f); the PLL transient from 100 to 200 ms is -3.14 degrees off the noise-free replay against a bound of 6.12, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit 960677c (outside CI, 14 minutes of simulation); `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
 | PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 51f2c82 (outside CI, 2 minutes) |
-| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 960677c (outside CI) |
+| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 960677c (outside CI), not taken again |
 | Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full`, commit 51f2c82 (outside CI, 2 minutes of simulation) |
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
