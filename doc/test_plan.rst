@@ -1833,11 +1833,12 @@ section 5.3. The model's own errors are in each case's ``case.json``.
 The last run of ``make accept``, on commit 51f2c82, passed with a
 ``WORST_LAG`` of 65 blocks, 66 by the testbench and an engine busy fraction
 of 0.593, and took 27 minutes of processor time. Its largest errors were the
-same as those of the run on commit 3aecd06. The rows of ``make test`` were
+same as those of the run on commit 3aecd06. The 300 ms row is that of the
+``make pull_in`` run on commit 51f2c82, and the rows of ``make test`` were
 not taken again. A run of ``loop_pull_in_20ms`` with its
 frequency truth moved by 20 Hz failed on the check, as it must. ``make
 pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
-21 minutes of processor time. In the last run of the two tests by
+12 minutes of processor time on commit 51f2c82. In the last run of the two tests by
 ``run_top.sh``, ``loop_pull_in_lock`` took 80 s and ``accept_short`` 111 s
 of processor time, against the limit of 240 s.
 
@@ -1973,9 +1974,8 @@ about 9 minutes of processor time.
 
 The figures are listed in the table below. The bound is that of the case as
 written (scenario seed 61): a deviation of 0.76 degrees over 100 dumps, a
-wrap allowance of 0.40 degrees and a bound of 6.12 degrees. The RTL row
-applies the check to the records of the ``make pull_in`` run on commit
-d76dd7f, which was made before the check was added. The other rows are the
+wrap allowance of 0.40 degrees and a bound of 6.12 degrees. The RTL row is
+the check of the ``make pull_in`` run on commit 51f2c82. The other rows are the
 model's own runs of the case on scenario seeds 61 and 100 to 110, with the
 gains as designed and with the PLL gains scaled, each against the expected
 angles of its own dumps and the bound of seed 61. No RTL run of a detuned
