@@ -2131,12 +2131,14 @@ found by reading the source, and no proof was run.
 -----------
 
 The figures below were measured with ``make coverage`` (``COV_JOBS=2``) on
-commit 960677c over the unit tests of ``make test`` (both builds, every seed)
-and the 111 top-level tests of ``dv/tests/top_tests.txt``, all of which
-passed. The net columns leave out the lines of 6.2. Every unit meets the
+commit 51f2c82 over the unit tests of ``make test`` (both builds, every seed)
+and the 116 top-level tests of ``dv/tests/top_tests.txt``. Every test passed
+except ``commit_behind``, which failed on ``a_env_commit_target`` as its known
+issue states, and the coverage of that run is counted. The net columns leave
+out the lines of 6.2. Every unit meets the
 target after the exclusions. The lowest net figures are 96.4 % of the lines
-(host) and 97.6 % of the branches (host and common). The run took 32 minutes
-on two cores of a shared machine at a load average of 7 to 15 on eight
+(host) and 97.6 % of the branches (host and common). The run took 19 minutes
+on two jobs of a shared machine at a load average of 4 to 12 on eight
 cores. The words of the band FIFOs are held in ``wb_regfile_2clk``, so their
 lines count under common. The toggle figures come from the unit tests only.
 
@@ -2145,15 +2147,15 @@ lines count under common. The toggle figures come from the unit tests only.
    ======== ===================== ===================== ===================== ===================== =====================
    Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
    ======== ===================== ===================== ===================== ===================== =====================
-   ingest   103/103 (100.0 %)     44/44 (100.0 %)       103/103 (100.0 %)     44/44 (100.0 %)       1429/1438 (99.4 %)
+   ingest   104/104 (100.0 %)     44/44 (100.0 %)       104/104 (100.0 %)     44/44 (100.0 %)       1455/1464 (99.4 %)
    common   52/95 (54.7 %)        40/75 (53.3 %)        52/53 (98.1 %)        40/41 (97.6 %)        5290/5294 (99.9 %)
-   sched    463/514 (90.1 %)      261/267 (97.8 %)      463/469 (98.7 %)      261/267 (97.8 %)      24805/26614 (93.2 %)
-   engine   912/913 (99.9 %)      318/319 (99.7 %)      912/912 (100.0 %)     318/318 (100.0 %)     18819/19154 (98.3 %)
+   sched    471/520 (90.6 %)      265/269 (98.5 %)      471/475 (99.2 %)      265/269 (98.5 %)      24805/26614 (93.2 %)
+   engine   909/910 (99.9 %)      317/318 (99.7 %)      909/909 (100.0 %)     317/317 (100.0 %)     18821/19156 (98.3 %)
    host     160/166 (96.4 %)      83/85 (97.6 %)        160/166 (96.4 %)      83/85 (97.6 %)        1926/1934 (99.6 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
-   loop     485/486 (99.8 %)      288/290 (99.3 %)      485/486 (99.8 %)      288/290 (99.3 %)      11355/11602 (97.9 %)
+   loop     485/486 (99.8 %)      282/284 (99.3 %)      485/486 (99.8 %)      282/284 (99.3 %)      11371/11618 (97.9 %)
    meas     229/229 (100.0 %)     110/110 (100.0 %)     229/229 (100.0 %)     110/110 (100.0 %)     4687/5010 (93.6 %)
-   acq      871/871 (100.0 %)     392/392 (100.0 %)     871/871 (100.0 %)     392/392 (100.0 %)     22520/24694 (91.2 %)
+   acq      885/885 (100.0 %)     396/396 (100.0 %)     885/885 (100.0 %)     396/396 (100.0 %)     22656/24832 (91.2 %)
    if       -                     -                     -                     -                     10306/10634 (96.9 %)
    ======== ===================== ===================== ===================== ===================== =====================
 
@@ -2170,7 +2172,7 @@ exclusions, is listed below with its reason.
    ====================================== ============================================
    rtl/common/wb_rst_sync.sv:63,          ``default`` arm of a case on a state
    rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
-   rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
+   rtl/loop/wb_loop_assist.sv:216,        assigned a named state, so it cannot be
    rtl/sched/wb_chan_regs.sv:583,         reached
    rtl/sched/wb_sched_status.sv:194,
    rtl/sched/wb_sched_visit.sv:408,
@@ -2178,25 +2180,14 @@ exclusions, is listed below with its reason.
    rtl/host/wb_host_regs.sv:129           ``default`` arm of the 2-bit region decode,
                                           whose four values are all named, so it
                                           cannot be reached
-   rtl/loop/wb_loop_assist.sv:156,        FETCH is entered only in the cycle after a
+   rtl/loop/wb_loop_assist.sv:180,        FETCH is entered only in the cycle after a
    else arm                               pop, and ``pop_valid`` is that pop delayed
                                           by one cycle, so the arm cannot be reached
-   rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
-                                          of levels, built only at 32 channels (the
-                                          large-32 build), whose only top-level
-                                          case, ``multi32_large32``, was added
-                                          after the run of 6.3. One run of the
-                                          scheduler testbench at 32 channels,
-                                          three seeds, covered both arms and
-                                          passed (see below)
    ====================================== ============================================
 
-The scheduler testbench was run once at 32 channels on commit ec43587 with
-``make COV_DIR=build/cov3 SCHED_RUNS=32 CHAN_REGS_RUNS= cov_unit_sched``. All
-three seeds passed, and with its data merged into that of 6.3 the root of the
-selection tree is covered and the scheduler reaches 99.2 % of its lines and
-98.5 % of its branches, net. The run is not part of ``make test`` or
-``make coverage``, so the figures of 6.3 leave it out.
+The root of the selection tree with an odd number of levels is built only at
+32 channels (the large-32 build). The top-level case ``multi32_large32``
+covers both of its arms, so it is not listed above.
 
 6.5 Functional coverage
 -----------------------
@@ -2361,7 +2352,7 @@ group and the reason for every bin not hit.
    ``cg_visit``         23 of 23
    ``cg_band_change``   2 of 2
    ``cg_forward``       1 of 2   ``write_back``: no top-level visit read its
-                                 state from the write-back buffer in 378,639
+                                 state from the write-back buffer in 489,298
                                  visits. The forwarding arm is covered by the
                                  scheduler's unit tests, and the forward
                                  covers of ``formal_sched`` reach it with the

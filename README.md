@@ -180,7 +180,7 @@ says so.
 | Layout of the scheduler at the small build's size | not passed: the clock tree step's hold repair stopped at its buffer cap with a hold WNS of -7.0 ps, and setup after placement missed by up to 341.4 ps (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), two starts |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
-| Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit 960677c (outside CI, 32 minutes on 2 cores) |
+| Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
 | Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit 960677c |
 | CI on 2 cores | passed in 29.3 minutes on a clean clone of 960677c with an empty HOME: lint 0.3, elab 0.2, test 22.4 and mutants 6.4, pinned to two cores of a machine at a load average of 8 to 19 on eight cores; `make test` used 44.7 minutes of processor time; not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
