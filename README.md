@@ -147,8 +147,8 @@ differs from that of commit 960677c in the acquisition sequencer and
 capture, the loop assist's requests, the code RAM arbitration, the sample
 ring's read and the dump stream's collision compare, where timing paths
 were shortened. Each row names the commit it was measured on. The rows
-measured by `make test` come from the last `.ci/run`, on commit 960677c, and
-were not taken again on commit 51f2c82. The 300 ms pull-in's times below
+measured by `make test` and `.ci/run` come from the last `.ci/run`, on commit
+960677c, and were not taken again on commit 51f2c82. The 300 ms pull-in's times below
 2 Hz were not taken again. A figure taken from the model rather than the RTL
 says so.
 
