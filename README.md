@@ -148,9 +148,9 @@ capture, the loop assist's requests, the code RAM arbitration, the sample
 ring's read and the dump stream's collision compare, where timing paths
 were shortened. Each row names the commit it was measured on. The rows
 measured by `make test` and `.ci/run` come from the last `.ci/run`, on commit
-960677c, and were not taken again on commit 51f2c82. The 300 ms pull-in's times below
-2 Hz were not taken again. A figure taken from the model rather than the RTL
-says so.
+960677c, and were not taken again on commit 51f2c82. The 300 ms pull-in's
+times below 2 Hz were not taken again. A figure taken from the model rather
+than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
