@@ -19,8 +19,8 @@ all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
 run, on commit 51f2c82, took 11 minutes on a shared machine with a load
-average of 8 to 19, in which the synthesis of the large build used
-8.4 minutes of processor time and 1.2 GB. It writes every
+average of 8 to 12, in which the synthesis of the large build used
+8.3 minutes of processor time and 1.2 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
