@@ -838,7 +838,14 @@ all 100 runs in 12.8 minutes of processor time, ``make probe SEEDS=100
 FIRST_SEED=2000`` passed all 200 runs in 25.1 minutes, and ``make probe
 SEEDS=50 FIRST_SEED=3000`` passed all 100 runs in 12.4 minutes.
 
-The last run, ``make probe SEEDS=200 PROBE_JOBS=3`` on commit ba930a9 with
+The last run, ``make probe SEEDS=200 PROBE_JOBS=2`` on commit 51f2c82,
+passed all 400 runs of seeds 1000 to 1199 on both builds. It took 1,223 s of
+wall time on a shared machine, and the simulations took 1,507 s of processor
+time. Its plans held 217 DISABLEs in the visit of a dump, of which 176
+delivered the dump and 41 did not. The draws of that run were not counted, so
+the table of draws below is that of the run on commit ba930a9.
+
+The run ``make probe SEEDS=200 PROBE_JOBS=3`` on commit ba930a9, with
 every draw of this section, gave the results below. It took 3,997 s of wall
 time on a machine shared with other jobs at a load average of 26 to 43 on
 eight cores, and the simulations took 2,222 s of processor time. Only two of
@@ -846,7 +853,7 @@ the three runners got rows, because the rule that dealt them gave the third
 none at an odd runner count. The rows are now dealt by seed and build, which
 leaves the deal of two runners as it was.
 
-.. table:: Last run of make probe
+.. table:: Run of make probe on commit ba930a9
 
    ============ ===== ==== ====== ======
    Seeds        Build Runs Passed Failed
@@ -885,7 +892,7 @@ below. The steps before the DISABLE in the visit of a dump are those of the
 run before it was added, and the loop updates grew because the files run on
 past that step.
 
-.. table:: Draws of the last make probe run
+.. table:: Draws of the make probe run on commit ba930a9
 
    ======================================== ======== ========
    Draw                                     large    small
@@ -1720,7 +1727,7 @@ compares every row write bit for bit. The target fails on a jitter ratio
 outside 1 ± 0.2, on any mismatch, on a missing write and on an update that is
 not served. ``unit_loop`` replays the first 250 updates of the same run in
 ``make test``. The results are listed in the table below. Both rows of
-``make loop_jitter`` were measured on commit 3aecd06, in 29 minutes on a
+``make loop_jitter`` were measured on commit 51f2c82, in 2 minutes on a
 shared machine.
 
 .. table:: Jitter and replay
@@ -1832,14 +1839,15 @@ section 5.3. The model's own errors are in each case's ``case.json``.
    50 Hz
    ======================== ================= ======================== =============================== ==========================
 
-The run of ``make accept`` with these checks on commit 3aecd06 passed with a
+The last run of ``make accept``, on commit 51f2c82, passed with a
 ``WORST_LAG`` of 65 blocks, 66 by the testbench and an engine busy fraction
-of 0.593, and took about 53 minutes of processor time. Its largest errors
-were the same as those of the run before the last RTL changes. The other
-rows of the table were measured before those changes. A run of ``loop_pull_in_20ms`` with its
+of 0.593, and took 27 minutes of processor time. Its largest errors were the
+same as those of the run on commit 3aecd06. The 300 ms row is that of the
+``make pull_in`` run on commit 51f2c82, and the rows of ``make test`` were
+not taken again. A run of ``loop_pull_in_20ms`` with its
 frequency truth moved by 20 Hz failed on the check, as it must. ``make
 pull_in`` simulates 27 million core cycles at ``halfclk=4`` and took
-21 minutes of processor time. In the last run of the two tests by
+12 minutes of processor time on commit 51f2c82. In the last run of the two tests by
 ``run_top.sh``, ``loop_pull_in_lock`` took 80 s and ``accept_short`` 111 s
 of processor time, against the limit of 240 s.
 
@@ -1975,9 +1983,8 @@ about 9 minutes of processor time.
 
 The figures are listed in the table below. The bound is that of the case as
 written (scenario seed 61): a deviation of 0.76 degrees over 100 dumps, a
-wrap allowance of 0.40 degrees and a bound of 6.12 degrees. The RTL row
-applies the check to the records of the ``make pull_in`` run on commit
-d76dd7f, which was made before the check was added. The other rows are the
+wrap allowance of 0.40 degrees and a bound of 6.12 degrees. The RTL row is
+the check of the ``make pull_in`` run on commit 51f2c82. The other rows are the
 model's own runs of the case on scenario seeds 61 and 100 to 110, with the
 gains as designed and with the PLL gains scaled, each against the expected
 angles of its own dumps and the bound of seed 61. No RTL run of a detuned
@@ -2133,12 +2140,14 @@ found by reading the source, and no proof was run.
 -----------
 
 The figures below were measured with ``make coverage`` (``COV_JOBS=2``) on
-commit 960677c over the unit tests of ``make test`` (both builds, every seed)
-and the 111 top-level tests of ``dv/tests/top_tests.txt``, all of which
-passed. The net columns leave out the lines of 6.2. Every unit meets the
+commit 51f2c82 over the unit tests of ``make test`` (both builds, every seed)
+and the 116 top-level tests of ``dv/tests/top_tests.txt``. Every test passed
+except ``commit_behind``, which failed on ``a_env_commit_target`` as its known
+issue states, and the coverage of that run is counted. The net columns leave
+out the lines of 6.2. Every unit meets the
 target after the exclusions. The lowest net figures are 96.4 % of the lines
-(host) and 97.6 % of the branches (host and common). The run took 32 minutes
-on two cores of a shared machine at a load average of 7 to 15 on eight
+(host) and 97.6 % of the branches (host and common). The run took 19 minutes
+on two jobs of a shared machine at a load average of 4 to 12 on eight
 cores. The words of the band FIFOs are held in ``wb_regfile_2clk``, so their
 lines count under common. The toggle figures come from the unit tests only.
 
@@ -2147,15 +2156,15 @@ lines count under common. The toggle figures come from the unit tests only.
    ======== ===================== ===================== ===================== ===================== =====================
    Unit     Lines                 Branches              Lines, net            Branches, net         Toggles
    ======== ===================== ===================== ===================== ===================== =====================
-   ingest   103/103 (100.0 %)     44/44 (100.0 %)       103/103 (100.0 %)     44/44 (100.0 %)       1429/1438 (99.4 %)
+   ingest   104/104 (100.0 %)     44/44 (100.0 %)       104/104 (100.0 %)     44/44 (100.0 %)       1455/1464 (99.4 %)
    common   52/95 (54.7 %)        40/75 (53.3 %)        52/53 (98.1 %)        40/41 (97.6 %)        5290/5294 (99.9 %)
-   sched    463/514 (90.1 %)      261/267 (97.8 %)      463/469 (98.7 %)      261/267 (97.8 %)      24805/26614 (93.2 %)
-   engine   912/913 (99.9 %)      318/319 (99.7 %)      912/912 (100.0 %)     318/318 (100.0 %)     18819/19154 (98.3 %)
+   sched    471/520 (90.6 %)      265/269 (98.5 %)      471/475 (99.2 %)      265/269 (98.5 %)      24805/26614 (93.2 %)
+   engine   909/910 (99.9 %)      317/318 (99.7 %)      909/909 (100.0 %)     317/317 (100.0 %)     18821/19156 (98.3 %)
    host     160/166 (96.4 %)      83/85 (97.6 %)        160/166 (96.4 %)      83/85 (97.6 %)        1926/1934 (99.6 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
-   loop     485/486 (99.8 %)      288/290 (99.3 %)      485/486 (99.8 %)      288/290 (99.3 %)      11355/11602 (97.9 %)
+   loop     485/486 (99.8 %)      282/284 (99.3 %)      485/486 (99.8 %)      282/284 (99.3 %)      11371/11618 (97.9 %)
    meas     229/229 (100.0 %)     110/110 (100.0 %)     229/229 (100.0 %)     110/110 (100.0 %)     4687/5010 (93.6 %)
-   acq      871/871 (100.0 %)     392/392 (100.0 %)     871/871 (100.0 %)     392/392 (100.0 %)     22520/24694 (91.2 %)
+   acq      885/885 (100.0 %)     396/396 (100.0 %)     885/885 (100.0 %)     396/396 (100.0 %)     22656/24832 (91.2 %)
    if       -                     -                     -                     -                     10306/10634 (96.9 %)
    ======== ===================== ===================== ===================== ===================== =====================
 
@@ -2172,7 +2181,7 @@ exclusions, is listed below with its reason.
    ====================================== ============================================
    rtl/common/wb_rst_sync.sv:63,          ``default`` arm of a case on a state
    rtl/host/wb_ahb_slave.sv:151-155,      register that is reset and only ever
-   rtl/loop/wb_loop_assist.sv:199,        assigned a named state, so it cannot be
+   rtl/loop/wb_loop_assist.sv:216,        assigned a named state, so it cannot be
    rtl/sched/wb_chan_regs.sv:583,         reached
    rtl/sched/wb_sched_status.sv:194,
    rtl/sched/wb_sched_visit.sv:408,
@@ -2180,25 +2189,14 @@ exclusions, is listed below with its reason.
    rtl/host/wb_host_regs.sv:129           ``default`` arm of the 2-bit region decode,
                                           whose four values are all named, so it
                                           cannot be reached
-   rtl/loop/wb_loop_assist.sv:156,        FETCH is entered only in the cycle after a
+   rtl/loop/wb_loop_assist.sv:180,        FETCH is entered only in the cycle after a
    else arm                               pop, and ``pop_valid`` is that pop delayed
                                           by one cycle, so the arm cannot be reached
-   rtl/sched/wb_sched_select.sv:36-37     root of a selection tree with an odd number
-                                          of levels, built only at 32 channels (the
-                                          large-32 build), whose only top-level
-                                          case, ``multi32_large32``, was added
-                                          after the run of 6.3. One run of the
-                                          scheduler testbench at 32 channels,
-                                          three seeds, covered both arms and
-                                          passed (see below)
    ====================================== ============================================
 
-The scheduler testbench was run once at 32 channels on commit ec43587 with
-``make COV_DIR=build/cov3 SCHED_RUNS=32 CHAN_REGS_RUNS= cov_unit_sched``. All
-three seeds passed, and with its data merged into that of 6.3 the root of the
-selection tree is covered and the scheduler reaches 99.2 % of its lines and
-98.5 % of its branches, net. The run is not part of ``make test`` or
-``make coverage``, so the figures of 6.3 leave it out.
+The root of the selection tree with an odd number of levels is built only at
+32 channels (the large-32 build). The top-level case ``multi32_large32``
+covers both of its arms, so it is not listed above.
 
 6.5 Functional coverage
 -----------------------
@@ -2362,10 +2360,10 @@ group and the reason for every bin not hit.
    ``cg_fmt_l5``        3 of 3
    ``cg_visit``         23 of 23
    ``cg_band_change``   2 of 2
-   ``cg_forward``       1 of 2   ``write_back``: no top-level visit of these
-                                 runs read its state from the write-back
-                                 buffer in 378,639 visits. The runs came
-                                 before ``forward_small`` and
+   ``cg_forward``       1 of 2   ``write_back``: no top-level visit of the
+                                 run on commit 51f2c82 read its state from
+                                 the write-back buffer in 489,298 visits.
+                                 That run came before ``forward_small`` and
                                  ``forward_large``, which hit the bin in both
                                  builds (see below)
    ``cg_commit_target`` 11 of 11

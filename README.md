@@ -143,14 +143,15 @@ small build's size and the acquisition unit as its sub-units, as
 
 ## Measured results
 
-The final RTL of the release 1.0 candidate is commit 960677c. Its design
-differs from that of commit 07e3ed4 only in the measurement unit, where a
-host record read that meets a write of its row is made one cycle later, and
-from that of commit 3aecd06 also in the capture enable and the overflow
-report of the ingest and host units. Each row names the commit it was
-measured on, and the rows measured by `make test` come from the last
-`.ci/run`, on commit 960677c. The 300 ms pull-in's times below 2 Hz were not
-taken again. A figure taken from the model rather than the RTL says so.
+The final RTL of the release 1.0 candidate is commit 51f2c82. Its design
+differs from that of commit 960677c in the acquisition sequencer and
+capture, the loop assist's requests, the code RAM arbitration, the sample
+ring's read and the dump stream's collision compare, where timing paths
+were shortened. Each row names the commit it was measured on. The rows
+measured by `make test` and `.ci/run` come from the last `.ci/run`, on commit
+960677c, and were not taken again on commit 51f2c82. The 300 ms pull-in's
+times below 2 Hz were not taken again. A figure taken from the model rather
+than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
@@ -158,12 +159,12 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
-| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit 960677c (outside CI, 28 minutes of processor time) |
-| Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms (commit d76dd7f); the PLL transient from 100 to 200 ms is -3.14 degrees off the noise-free replay against a bound of 6.12, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit 960677c (outside CI, 14 minutes of simulation); `make test` (`loop_pull_in_lock`) |
+| Real-time acceptance over 100 ms (64 hardware-loop channels on both bands with dumps on one block, searches throughout, a measurement every 10 ms) | pass: no dropped sample, no overrun, WORST_LAG 65 blocks, testbench 66, engine busy 0.593, every record, loop row and measurement bit for bit, all 64 channels locked (largest errors 1.10 Hz, 7.0 degrees, 0.006 chips on L1 C/A and 2.11 Hz, 21.6 degrees, 0.009 chips on the L5 pilot) | worst lag under 2,048 samples, lock bounds of the test plan | `make accept`, commit 51f2c82 (outside CI, 27 minutes of processor time) |
+| Pull-in from a 50 Hz carrier offset on L1 C/A | after 300 ms 0.870 Hz, 3.89 degrees, 0.021 chips against bounds of 7.95 Hz, 10.7 degrees and 0.047 chips, all 300 records bit for bit; the frequency error of the loop updates first falls below 2 Hz at 54.3 ms, but single updates reach 4.47 Hz at 89 ms and 3.2 Hz after 200 ms, and the last at or above 2 Hz is at 272 ms (commit d76dd7f); the PLL transient from 100 to 200 ms is -3.14 degrees off the noise-free replay against a bound of 6.12, a check that fails a doubled or halved PLL gain in the model on 12 seeds; the 20 ms short form passes its bounds | lock bounds of the test plan | `make pull_in`, commit 51f2c82 (outside CI, 12 minutes of simulation); `make test` (`loop_pull_in_lock`) |
 | Loop update, request to last row write | 103 to 106 cycles with random grant refusals | at most 120 | `make test` (`unit_loop`) |
-| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 960677c (outside CI, 2 minutes) |
-| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 960677c (outside CI) |
-| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full`, commit 960677c (outside CI, 2 minutes of simulation) |
+| PLL jitter at 45 dB-Hz, 10 Hz, 1 ms | 1.106 degrees against 1.027 degrees thermal noise (ratio 1.077) from the bit-exact model; all 6,000 loop updates of the run replayed on the RTL loop assist with 0 mismatches in 12,000 row writes | within 20 % | `make loop_jitter`, commit 51f2c82 (outside CI, 2 minutes) |
+| L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 960677c (outside CI), not taken again |
+| Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full`, commit 51f2c82 (outside CI, 2 minutes of simulation) |
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
 | Memory-code fill with the host and 8 memory-code channels on the code RAM | 747 cycles | at most 10,240 | `make test` (`acq_busy_fill`) |
@@ -171,18 +172,18 @@ taken again. A figure taken from the model rather than the RTL says so.
 | Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +468 ps large, +435 ps large-32, +511 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 960677c (41 minutes) |
-| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,843 ps inside the ADC domain in the large build, +1,842 ps in the large-32 build and +1,872 ps in the small build | 0 ps or more | `make synth`, commit 960677c |
-| Flip-flops per added channel | 31.3 (28,269 at 64 channels, 27,267 at 32) | at most 32 | `make synth`, commit 960677c |
-| Cells and macros | 206,238 cells and 49 macros large, 189,639 and 49 large-32, 155,569 and 37 small | | `make synth`, commit 960677c |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +502 ps large, +492 ps large-32, +504 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 51f2c82 (11 minutes) |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,842 ps inside the ADC domain in the large and large-32 builds and +1,861 ps in the small build | 0 ps or more | `make synth`, commit 51f2c82 |
+| Flip-flops per added channel | 31.3 (28,331 at 64 channels, 27,329 at 32) | at most 32 | `make synth`, commit 51f2c82 |
+| Cells and macros | 206,467 cells and 49 macros large, 189,944 and 49 large-32, 156,494 and 37 small | | `make synth`, commit 51f2c82 |
 | Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
 | Layout of the acquisition sub-units with flat ports, each alone, routed, timed against the budgets as they stand | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI); commits 07e3ed4 and 760c61b for the first six, 08830c1 for the sequencer and d8d248c for the registers, code fill and capture, re-timed at fb352ca |
 | Layout of the sample ingest, dump, loop assist, code RAM, host and measurement unit, each alone, routed | ingest +23.2 and +16.5 ps with its crossings at +1,333.7 ps into the core and +531.7 ps out of it (4,467 cells, 2 macros); dump +166.0 and +51.9 ps (9,528 cells, 14 macros); loop assist +14.7 and +52.2 ps (16,695 cells); code RAM -48.6 ps setup on 66 endpoints and +19.4 ps hold after two starts; host +23.8 ps at the general share and -297.6 ps against the register bus budget, +59.7 ps hold; measurement unit -177.9 ps setup and +60.5 ps hold after one start; 0 DRC and 0 antenna violations in every one (known issue 1) | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=ingest` and the others (outside CI); commits 9133a94, 3551dcf and 32fd4da, re-timed at fb352ca and 51f2c82 |
 | Layout of the scheduler at the small build's size | not routed: the third start passed global routing without overflow, with a hold margin of 60 ps met by 5,147 buffers and setup at -99.3 ps on the stop mask and start rate outputs, and its detailed routing was stopped at 21.7 GB (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), three starts, the last on commit 30d44f3 |
-| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 960677c (outside CI, testbench build 14 minutes and 4.6 GB, runs 11 minutes each) |
+| Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
-| Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan | 90 % lines and branches | `make coverage`, commit 960677c (outside CI, 32 minutes on 2 cores) |
-| Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 960677c (outside CI, 12 minutes on 4 cores) |
+| Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
+| Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
 | Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit 960677c |
 | CI on 2 cores | passed in 29.3 minutes on a clean clone of 960677c with an empty HOME: lint 0.3, elab 0.2, test 22.4 and mutants 6.4, pinned to two cores of a machine at a load average of 8 to 19 on eight cores; `make test` used 44.7 minutes of processor time; not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
