@@ -2464,8 +2464,8 @@ testbench, run on the same two cases, counted the same numbers in the
    ============= ===== ======== ======== ======= ======= ======== =========
    Test          Build Channels halfclk  Blocks  Visits  Forwards Processor
    ============= ===== ======== ======== ======= ======= ======== =========
-   forward_small small 3        4         2,000   5,930       66    0.4 s
-   forward_large large 5        5        50,000 167,252        3   24.0 s
+   forward_small small 3        4        2,000   5,930   66       0.4 s
+   forward_large large 5        5        50,000  167,252 3        24.0 s
    ============= ===== ======== ======== ======= ======= ======== =========
 
 In the first forward of a traced small-build run, B was decided one cycle
