@@ -1555,9 +1555,10 @@ The following meetings are not tested at the exact cycle.
 3. Known issues
 ===============
 
-``dv/known_issues.txt`` lists no test, and the last ``.ci/run``, on commit
-960677c, passed all 778 results of ``make test``. A top-level case is limited to 240 s
-of processor time, with a wall-clock backstop of six times that, so a loaded
+``dv/known_issues.txt`` lists ``commit_behind`` and the four cases of
+``unit_meas_after_scan``, each with its reason (README, known issues 23 and
+24). The last ``.ci/run``, on commit a3fd0a5, passed the other 792 results of
+``make test``. A top-level case is limited to 240 s of processor time, with a wall-clock backstop of six times that, so a loaded
 machine does not fail a long case. The following limits of the suite are
 known.
 

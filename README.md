@@ -149,13 +149,13 @@ capture, the loop assist's requests, the code RAM arbitration, the sample
 ring's read and the dump stream's collision compare, where timing paths
 were shortened. Each row names the commit it was measured on. The rows
 measured by `make test` and `.ci/run` come from the last `.ci/run`, on commit
-960677c, and were not taken again on commit 51f2c82. The 300 ms pull-in's
-times below 2 Hz were not taken again. A figure taken from the model rather
+a3fd0a5, whose RTL is that of commit 51f2c82. The 300 ms pull-in's times
+below 2 Hz were not taken again. A figure taken from the model rather
 than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 778 passed, 0 failed, no known failure | all pass | `make test`, commit 960677c |
+| Top-level and unit tests, proofs | 792 passed, 0 failed, 5 known failures (`commit_behind` and the four cases of `unit_meas_after_scan`, known issues 23 and 24) | all pass | `make test`, commit a3fd0a5 |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -166,11 +166,11 @@ than the RTL says so.
 | L1 C/A detection by the model, test grid, 100 seeds each | 0.47, 0.79 and 0.94 at 42, 45 and 48 dB-Hz; 2 false alarms in 300 runs without signal (model only) | reported | `make acq_detect`, commit 960677c (outside CI), not taken again |
 | Full L1 C/A search, 2,046 hypotheses by 21 bins | 15,120,093 cycles searching (25.2 ms at 600 MHz), 2,688 passes, the longest 5,625 cycles; 226,800,000 tap checks with 0 wrong | 5,625 cycles a pass | `make unit_acq_full`, commit 51f2c82 (outside CI, 2 minutes of simulation) |
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
-| Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,856 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
-| Memory-code fill with the host and 8 memory-code channels on the code RAM | 747 cycles | at most 10,240 | `make test` (`acq_busy_fill`) |
-| Wait states of every access in the table of the interface specification, section 11 | every class within its bound, among them `COMMIT` 26 of 33, `STATUS` read 2 of 2, `CMD` DISABLE 3 of 3, `CMD` ENABLE 44 of 57, row word read 6 of 8 and write 9 of 14, acquisition register read 4 of 4 and write 5 of 5, record word 2 of 3 | the bounds of the table | `make test` (`wait_states`, `wait_states_acq`, `wait_states_loop`, `wait_states_small`) |
+| Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,818 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
+| Memory-code fill with the host and 8 memory-code channels on the code RAM | within the bound; 747 cycles on commit 960677c, not printed by the later runs | at most 10,240 | `make test` (`acq_busy_fill`) |
+| Wait states of every access in the table of the interface specification, section 11 | every class within its bound, among them `COMMIT` 28 of 33 with shadow applies at the bank (`commit_wait`) and 26 without, code RAM word 5 of 5, `STATUS` read 2 of 2, `CMD` DISABLE 3 of 3, `CMD` ENABLE 44 of 57, row word read 6 of 8 and write 9 of 14, acquisition register read 4 of 4 and write 5 of 5, record word 2 of 3 | the bounds of the table | `make test` (`wait_states`, `wait_states_acq`, `wait_states_loop`, `wait_states_small`, `commit_wait`) |
 | Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
-| Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart | within 1.0 dB | `make test` (`unit_model`) |
+| Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart on commit 960677c; within the bound in the later runs, which do not print the figure | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
 | Worst setup slack at the slow corner, 1.667 ns clock, before placement | +502 ps large, +492 ps large-32, +504 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 51f2c82 (11 minutes) |
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,842 ps inside the ADC domain in the large and large-32 builds and +1,861 ps in the small build | 0 ps or more | `make synth`, commit 51f2c82 |
@@ -181,11 +181,11 @@ than the RTL says so.
 | Layout of the sample ingest, dump, loop assist, code RAM, host and measurement unit, each alone, routed | ingest +23.2 and +16.5 ps with its crossings at +1,333.7 ps into the core and +531.7 ps out of it (4,467 cells, 2 macros); dump +166.0 and +51.9 ps (9,528 cells, 14 macros); loop assist +14.7 and +52.2 ps (16,695 cells); code RAM -48.6 ps setup on 66 endpoints and +19.4 ps hold after two starts; host +23.8 ps at the general share and -297.6 ps against the register bus budget, +59.7 ps hold; measurement unit -177.9 ps setup and +60.5 ps hold after one start; 0 DRC and 0 antenna violations in every one (known issue 1) | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=ingest` and the others (outside CI); commits 9133a94, 3551dcf and 32fd4da, re-timed at fb352ca and 51f2c82 |
 | Layout of the scheduler at the small build's size | not routed: the third start passed global routing without overflow, with a hold margin of 60 ps met by 5,147 buffers and setup at -99.3 ps on the stop mask and start rate outputs, and its detailed routing was stopped at 21.7 GB (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), three starts, the last on commit 30d44f3 |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
-| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; every harness assumption but the single held visit end report asserted in the top-level tests (known issue 7) | proof | `make formal`, in `make test` |
+| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit a3fd0a5 |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
-| Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit 960677c |
-| CI on 2 cores | passed in 29.3 minutes on a clean clone of 960677c with an empty HOME: lint 0.3, elab 0.2, test 22.4 and mutants 6.4, pinned to two cores of a machine at a load average of 8 to 19 on eight cores; `make test` used 44.7 minutes of processor time; not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit a3fd0a5 |
+| CI on 2 cores | passed in about 26 minutes on a clean clone of a3fd0a5 with an empty HOME: lint 0.3, elab 0.2, test 21.0 and mutants 4.7, pinned to two cores of a machine at a load average of about 10 on eight cores; `make test` used 41.3 minutes of processor time; not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
@@ -356,5 +356,6 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     fill read always waits 16, also when the engine is idle. A short memory
     code now fills in about 2,850 cycles, against 938 to 1,964 before,
     within the 10,240 of the specification.
-26. The sign-off figures of the README that were not taken again on the
-    final RTL keep the commit they were measured on, as each row says.
+26. `make acq_detect` (a model-only figure) and the 300 ms pull-in's times
+    below 2 Hz were not taken again on the final RTL, and their rows name
+    the commit they were measured on.
