@@ -1473,8 +1473,8 @@ The full L1 C/A search of section 14.5 is simulated against the reference
 model by ``make unit_acq_full``, which runs outside CI because it takes about
 four minutes of CPU time for some 15 million cycles. In that run every
 one of the 2,688 passes took 5,625 cycles, the unit spent 15,120,093 cycles in
-SEARCHING (25.2 ms at 600 MHz) and ``ACQ_CYCLES`` read 15,134,380. The test
-stream delivers a block every 2.5 cycles on average, so the capture of that
+SEARCHING (25.2 ms at 600 MHz) and ``ACQ_CYCLES`` read 15,134,366 (commit
+51f2c82). The test stream delivers a block every 2.5 cycles on average, so the capture of that
 run is much shorter than the 1 ms of a real capture.
 
 14.2 Correlation
