@@ -547,6 +547,8 @@ covers the routed hold slack is not known until a start is routed.
 Every other port and every register-to-register path met setup after the
 clock tree step, among them ``loop_rate_gnt`` (+183.7 ps), ``loop_row_gnt``
 (+315.9 ps), ``regs_wdata`` (+294.2 ps) and ``regs_addr`` (+223.6 ps). The
+loop requests then had an input delay of 300 ps, 100 ps less than the budget
+of section 3 gives them now. The
 two outputs listed below did not.
 
 .. table:: Scheduler at the small build's size, setup misses after the clock tree step
