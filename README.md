@@ -185,7 +185,7 @@ than the RTL says so.
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
 | Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit a3fd0a5 |
-| CI on 2 cores | passed in about 26 minutes on a clean clone of a3fd0a5 with an empty HOME: lint 0.3, elab 0.2, test 21.0 and mutants 4.7, pinned to two cores of a machine at a load average of about 10 on eight cores; `make test` used 41.3 minutes of processor time; not measured on an idle machine | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI on 2 cores | passed in about 24 minutes on a clean clone of cc84992 with an empty HOME: lint 0.2, elab 0.1, test 19.3 and mutants 4.5, pinned to two cores of an otherwise quiet machine; `make test` used 38.0 minutes of processor time (792 passed, 5 known); an earlier run on a3fd0a5 took about 26 minutes at a load average of about 10 | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 
 ## Known issues
 
