@@ -51,6 +51,18 @@ proc wb_port_delay {command limit delay ports reference} {
   $command -clock clk $limit $delay {*}$reference_args $ports
 }
 
+# An agreed budget: a port of `names` that is an input of this block gets
+# input_max, and one that is an output gets output_max.
+proc wb_port_budget {names input_max output_max reference} {
+  foreach port [wb_ports_named $names] {
+    if {[get_property $port direction] eq "input"} {
+      wb_port_delay set_input_delay -max $input_max $port $reference
+    } else {
+      wb_port_delay set_output_delay -max $output_max $port $reference
+    }
+  }
+}
+
 proc wb_block_ports {{reference ""}} {
   global wb_wire_budget wb_block_budget wb_hold_delay
   set period     [get_property [get_clocks clk] period]
@@ -71,27 +83,16 @@ proc wb_block_ports {{reference ""}} {
   #   visit_stop_mask  : the scheduler's stopping register
   #   visit_start_rate : the scheduler's visit context register (ctx_rate_q)
   #   meas_sample      : the measurement unit's arm_sample_q
-  foreach port [wb_ports_named {visit_stop_mask visit_start_rate meas_sample}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 300 $port $reference
-    } else {
-      # this block is the far side: the port leaves within 100 ps of the clock
-      wb_port_delay set_output_delay -max [expr {$period - 100}] $port $reference
-    }
-  }
+  wb_port_budget {visit_stop_mask visit_start_rate meas_sample} \
+    300 [expr {$period - 100}] $reference
 
   # The replica stream's tap registers and the mixer's output stage fan out
   # to the 16 correlators, and the sequencer's data stage and frequency
   # multiple registers feed the mixer, so their side gets 200 ps from the
   # clock to the port.
-  foreach port [wb_ports_named {taps mix_valid mix_flags mix_ctx mix_i mix_q \
-    data_valid data_block data_first data_flags data_ctx stream_mult}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 400 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
-    }
-  }
+  wb_port_budget {taps mix_valid mix_flags mix_ctx mix_i mix_q \
+    data_valid data_block data_first data_flags data_ctx stream_mult} \
+    400 [expr {$period - 200}] $reference
 
   # The loop assist's requests leave its request registers, and its grants
   # end in its grant registers through one gate, so the bank and record
@@ -100,20 +101,10 @@ proc wb_block_ports {{reference ""}} {
   # channel leaves its queue entry register (entry_q) with the request.
   #   loop_rate_req, loop_row_req, rec_req, rec_ch : 200 ps clock to output
   #   loop_rate_gnt, loop_row_gnt, rec_gnt         : 150 ps to the grant registers
-  foreach port [wb_ports_named {loop_rate_req loop_row_req rec_req rec_ch}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 400 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
-    }
-  }
-  foreach port [wb_ports_named {loop_rate_gnt loop_row_gnt rec_gnt}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max [expr {$period - 150}] $port $reference
-    } else {
-      wb_port_delay set_output_delay -max 350 $port $reference
-    }
-  }
+  wb_port_budget {loop_rate_req loop_row_req rec_req rec_ch} \
+    400 [expr {$period - 200}] $reference
+  wb_port_budget {loop_rate_gnt loop_row_gnt rec_gnt} \
+    [expr {$period - 150}] 350 $reference
 
   # The host's write data, address and write enable leave its AHB registers
   # (wdata_q, addr_q, we_q), which fan out to every unit, so its side gets
@@ -127,24 +118,13 @@ proc wb_block_ports {{reference ""}} {
       lappend host_ports regs_${unit}_$field
     }
   }
-  foreach port [wb_ports_named $host_ports] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 400 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
-    }
-  }
+  wb_port_budget $host_ports \
+    400 [expr {$period - 200}] $reference
 
   # The IF words leave the host's IF word registers (if_word_q) and feed the
   # loop assist's carrier sum and multiplier operands, about 800 ps of logic
   # after placement, so the host keeps 200 ps from the clock.
-  foreach port [wb_ports_named {csr_if_word}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 400 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
-    }
-  }
+  wb_port_budget {csr_if_word} 400 [expr {$period - 200}] $reference
 
   # Inputs of the measurement unit that come straight from registers of
   # other units and feed its start compare, its record RAM write ports and
@@ -153,15 +133,10 @@ proc wb_block_ports {{reference ""}} {
   #   meas_rec_*         : the engine's measurement latch output registers
   #   meas_pos           : the scheduler's position registers (pos_q)
   #   csr_head           : the ingest's head register
-  foreach port [wb_ports_named {meas_rec_valid meas_rec_ch meas_rec_code_valid \
+  wb_port_budget {meas_rec_valid meas_rec_ch meas_rec_code_valid \
     meas_rec_chip meas_rec_frac meas_rec_sec_idx meas_rec_prim_cnt meas_rec_cycles \
-    meas_rec_phase meas_pos csr_head}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 400 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
-    }
-  }
+    meas_rec_phase meas_pos csr_head} \
+    400 [expr {$period - 200}] $reference
 
   # The register bus completes an access in the cycle of its request. The
   # host's request leaves its request register (req_q) through the target
@@ -174,45 +149,25 @@ proc wb_block_ports {{reference ""}} {
     lappend request_ports regs_${unit}_req
     lappend answer_ports regs_${unit}_done regs_${unit}_err regs_${unit}_rdata
   }
-  foreach port [wb_ports_named $request_ports] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 500 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 300}] $port $reference
-    }
-  }
-  foreach port [wb_ports_named $answer_ports] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max [expr {$period - 150}] $port $reference
-    } else {
-      wb_port_delay set_output_delay -max 350 $port $reference
-    }
-  }
+  wb_port_budget $request_ports \
+    500 [expr {$period - 300}] $reference
+  wb_port_budget $answer_ports \
+    [expr {$period - 150}] 350 $reference
 
   # The engine's dump records leave its dump registers in the accumulator
   # (wb_accum), so its side gets 200 ps from the clock. The dump unit keeps
   # the rest for the record write and the collision check of a host read,
   # which ends in the loop assist's grant.
-  foreach port [wb_ports_named {dump_ch_valid dump_ch dump_track_valid dump_track_hdr \
-    dump_track_vals dump_data_valid dump_data_hdr dump_data_vals}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max 400 $port $reference
-    } else {
-      wb_port_delay set_output_delay -max [expr {$period - 200}] $port $reference
-    }
-  }
+  wb_port_budget {dump_ch_valid dump_ch dump_track_valid dump_track_hdr \
+    dump_track_vals dump_data_valid dump_data_hdr dump_data_vals} \
+    400 [expr {$period - 200}] $reference
 
   # The sample ring read and the code RAM port reach a RAM macro through the
   # top's select logic: 200 ps of wire, 150 ps of select and 50 ps of setup.
   # The block that holds the macro keeps the select and the setup.
-  foreach port [wb_ports_named {ring_rd_en ring_rd_band ring_rd_addr \
-    code_req code_we code_addr code_wdata}] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max [expr {$period - 200}] $port $reference
-    } else {
-      wb_port_delay set_output_delay -max 400 $port $reference
-    }
-  }
+  wb_port_budget {ring_rd_en ring_rd_band ring_rd_addr \
+    code_req code_we code_addr code_wdata} \
+    [expr {$period - 200}] 400 $reference
 }
 
 # Ports of the chip itself, which only the host block carries, keep the top's
