@@ -144,9 +144,7 @@ module wb_acq_code_fill
   assign issuing = (fill_state == FILL_WORDS) && (issued <= last_word);
 
   assign code.req = issuing;
-  assign code.we = 1'b0;
   assign code.addr = base + CODE_ADDR_W'(issued);
-  assign code.wdata = '0;
 
   // ===========================================================================
   // Fill sequence

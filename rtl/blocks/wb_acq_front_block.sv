@@ -32,9 +32,7 @@ module wb_acq_front_block
     input  sample_t    [    NUM_BANDS-1:0][BLOCK_SAMPLES-1:0] snap_data,
     // code RAM
     output logic                                              code_req,
-    output logic                                              code_we,
     output logic       [  CODE_ADDR_W-1:0]                    code_addr,
-    output logic       [  CODE_WORD_W-1:0]                    code_wdata,
     input  logic                                              code_gnt,
     input  logic                                              code_rvalid,
     input  logic       [  CODE_WORD_W-1:0]                    code_rdata,
@@ -109,9 +107,7 @@ module wb_acq_front_block
   assign code.rvalid = code_rvalid;
   assign code.rdata  = code_rdata;
   assign code_req    = code.req;
-  assign code_we     = code.we;
   assign code_addr   = code.addr;
-  assign code_wdata  = code.wdata;
 
   // ===========================================================================
   // Units

@@ -12,17 +12,13 @@ module wb_code_ram_block
     input  logic                   rst_n,
     // engine port
     input  logic                   code_req,
-    input  logic                   code_we,
     input  logic [CODE_ADDR_W-1:0] code_addr,
-    input  logic [CODE_WORD_W-1:0] code_wdata,
     output logic                   code_gnt,
     output logic                   code_rvalid,
     output logic [CODE_WORD_W-1:0] code_rdata,
     // code fill port
     input  logic                   acq_req,
-    input  logic                   acq_we,
     input  logic [CODE_ADDR_W-1:0] acq_addr,
-    input  logic [CODE_WORD_W-1:0] acq_wdata,
     output logic                   acq_gnt,
     output logic                   acq_rvalid,
     output logic [CODE_WORD_W-1:0] acq_rdata,
@@ -49,9 +45,7 @@ module wb_code_ram_block
   // Engine port
   // ===========================================================================
   assign code.req    = code_req;
-  assign code.we     = code_we;
   assign code.addr   = code_addr;
-  assign code.wdata  = code_wdata;
   assign code_gnt    = code.gnt;
   assign code_rvalid = code.rvalid;
   assign code_rdata  = code.rdata;
@@ -60,9 +54,7 @@ module wb_code_ram_block
   // Code fill port
   // ===========================================================================
   assign acq.req     = acq_req;
-  assign acq.we      = acq_we;
   assign acq.addr    = acq_addr;
-  assign acq.wdata   = acq_wdata;
   assign acq_gnt     = acq.gnt;
   assign acq_rvalid  = acq.rvalid;
   assign acq_rdata   = acq.rdata;

@@ -47,9 +47,7 @@ module wb_engine_block
     input  logic      [    NUM_BANDS-1:0][BLK_IDX_W-1:0] ring_head,
     // code RAM
     output logic                                         code_req,
-    output logic                                         code_we,
     output logic      [  CODE_ADDR_W-1:0]                code_addr,
-    output logic      [  CODE_WORD_W-1:0]                code_wdata,
     input  logic                                         code_gnt,
     input  logic                                         code_rvalid,
     input  logic      [  CODE_WORD_W-1:0]                code_rdata,
@@ -136,9 +134,7 @@ module wb_engine_block
   assign code.rvalid          = code_rvalid;
   assign code.rdata           = code_rdata;
   assign code_req             = code.req;
-  assign code_we              = code.we;
   assign code_addr            = code.addr;
-  assign code_wdata           = code.wdata;
 
   // ===========================================================================
   // Dump

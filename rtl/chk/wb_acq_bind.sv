@@ -12,7 +12,6 @@ bind wb_acq wb_acq_chk u_acq_chk (
     .regs_req      (regs.req),
     .regs_done     (regs.done),
     .code_req      (code.req),
-    .code_we       (code.we),
     .code_addr     (code.addr),
     .code_gnt      (code.gnt),
     .code_rvalid   (code.rvalid),

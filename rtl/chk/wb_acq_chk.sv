@@ -15,7 +15,6 @@ module wb_acq_chk
     input logic                                                                     regs_req,
     input logic                                                                     regs_done,
     input logic                                                                     code_req,
-    input logic                                                                     code_we,
     input logic       [               12:0]                                         code_addr,
     input logic                                                                     code_gnt,
     input logic                                                                     code_rvalid,
@@ -73,9 +72,6 @@ module wb_acq_chk
   // ===========================================================================
   // Code RAM port
   // ===========================================================================
-  a_code_read_only :
-  assert property (@(posedge clk) disable iff (!rst_n) code_req |-> !code_we);
-
   a_code_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    code_req && !code_gnt && !abort && !start |=> code_req && $stable(

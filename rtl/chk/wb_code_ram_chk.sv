@@ -7,12 +7,10 @@ module wb_code_ram_chk (
 
     // engine and acquisition ports, and the cycles they take
     input logic engine_req,
-    input logic engine_we,
     input logic engine_port_gnt,
     input logic engine_gnt,
     input logic engine_rvalid,
     input logic acq_req,
-    input logic acq_we,
     input logic acq_port_gnt,
     input logic acq_gnt,
     input logic acq_rvalid,
@@ -130,8 +128,8 @@ module wb_code_ram_chk (
       engine_read_q <= 1'b0;
       acq_read_q    <= 1'b0;
     end else begin
-      engine_read_q <= engine_gnt && !engine_we;
-      acq_read_q    <= acq_gnt && !acq_we;
+      engine_read_q <= engine_gnt;
+      acq_read_q    <= acq_gnt;
     end
   end
 

@@ -338,8 +338,6 @@ module wb_code_gen
   end
 
   assign code.req   = track_setup_req || data_setup_req || track_run_req || data_run_req;
-  assign code.we    = 1'b0;
-  assign code.wdata = '0;
 
   always_ff @(posedge clk) begin
     if (code.req && code.gnt) begin

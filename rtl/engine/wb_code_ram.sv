@@ -62,6 +62,7 @@ module wb_code_ram
   logic        host_forced;
   logic        host_gnt;
   logic        host_read_q;
+  logic        host_forced_next;
 
   // No port is granted at a clock edge that resets the unit. A host access
   // holds its request until done, and its second cycle is reserved for it.
@@ -70,6 +71,7 @@ module wb_code_ram
   assign host_pending = rst_n && host.req && host_word_ok
                         && ((host_state == HOST_IDLE) || (host_state == HOST_WAIT));
   assign host_gnt = host_forced && host_pending;
+  assign host_forced_next = host_pending && !host_gnt && (host_state == HOST_WAIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,7 +83,7 @@ module wb_code_ram
     end else begin
       host.done   <= 1'b0;
       host.err    <= 1'b0;
-      host_forced <= host_pending && !host_gnt && (host_state == HOST_WAIT);
+      host_forced <= host_forced_next;
       host_read_q <= host_gnt && !host.we;
       case (host_state)
         HOST_IDLE, HOST_WAIT: begin
@@ -107,6 +109,7 @@ module wb_code_ram
   // Fill wait
   // ===========================================================================
   logic [FILL_WAIT_W-1:0] acq_waited;
+  logic [FILL_WAIT_W-1:0] acq_waited_next;
   logic                   acq_fresh;
   logic                   acq_forced;
   logic                   acq_gnt;
@@ -121,11 +124,20 @@ module wb_code_ram
   assign acq_forced = (acq_waited == FILL_WAIT_MAX);
   assign acq_gnt    = rst_n && acq_fresh && acq_forced && !host_forced;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || !acq_fresh || acq_gnt) begin
-      acq_waited <= '0;
+  always_comb begin
+    acq_waited_next = acq_waited;
+    if (!acq_fresh || acq_gnt) begin
+      acq_waited_next = '0;
     end else if (!acq_forced) begin
-      acq_waited <= acq_waited + 1'b1;
+      acq_waited_next = acq_waited + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_waited <= '0;
+    end else begin
+      acq_waited <= acq_waited_next;
     end
   end
 
@@ -137,27 +149,32 @@ module wb_code_ram
   logic                   ram_en;
   logic                   ram_we;
   logic [ RAM_ADDR_W-1:0] ram_addr;
-  logic [CODE_WORD_W-1:0] ram_wdata;
   logic [CODE_WORD_W-1:0] ram_rdata;
 
-  // The open cycle selects the engine's port from registers, so its late
-  // request reaches only the macro enable.
-  assign engine_open = !host_forced && !acq_forced;
-  assign engine_gnt  = rst_n && engine.req && engine_open;
+  // The open cycle is a register of its own, loaded from the next state of
+  // the host and fill reservations, because it leaves the block as the
+  // engine's grant.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_open <= 1'b1;
+    end else begin
+      engine_open <= !host_forced_next && (acq_waited_next != FILL_WAIT_MAX);
+    end
+  end
+
+  // Only the host writes, so the write data needs no port select. The open
+  // cycle selects the engine's address from registers, so its late request
+  // reaches only the macro enable.
+  assign engine_gnt = rst_n && engine.req && engine_open;
 
   always_comb begin
-    ram_en    = engine_gnt || host_gnt || acq_gnt;
-    ram_we    = engine.we;
-    ram_addr  = RAM_ADDR_W'(engine.addr);
-    ram_wdata = engine.wdata;
+    ram_en   = engine_gnt || host_gnt || acq_gnt;
+    ram_we   = host_forced && host.we;
+    ram_addr = RAM_ADDR_W'(engine.addr);
     if (host_forced) begin
-      ram_we    = host.we;
-      ram_addr  = host_word;
-      ram_wdata = host.wdata;
+      ram_addr = host_word;
     end else if (acq_forced) begin
-      ram_we    = acq.we;
-      ram_addr  = RAM_ADDR_W'(acq.addr);
-      ram_wdata = acq.wdata;
+      ram_addr = RAM_ADDR_W'(acq.addr);
     end
   end
 
@@ -172,8 +189,8 @@ module wb_code_ram
       acq.rvalid    <= 1'b0;
       acq_gnt_q     <= 1'b0;
     end else begin
-      engine.rvalid <= engine_gnt && !engine.we;
-      acq.rvalid    <= acq_gnt && !acq.we;
+      engine.rvalid <= engine_gnt;
+      acq.rvalid    <= acq_gnt;
       acq_gnt_q     <= acq_gnt;
     end
   end
@@ -194,7 +211,7 @@ module wb_code_ram
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),
-      .wdata(ram_wdata),
+      .wdata(host.wdata),
       .rdata(ram_rdata)
   );
 

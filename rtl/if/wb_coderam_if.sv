@@ -1,5 +1,5 @@
 // =============================================================================
-// wb_coderam_if.sv : one client port of the shared code RAM
+// wb_coderam_if.sv : one read port of the shared code RAM
 // =============================================================================
 interface wb_coderam_if #(
     parameter int ADDR_W = 13
@@ -10,38 +10,12 @@ interface wb_coderam_if #(
   // gnt offers the cycle, and on the fill port it follows the read by one
   // cycle and comes with rvalid.
   logic                   req;
-  logic                   we;
   logic [     ADDR_W-1:0] addr;
-  logic [CODE_WORD_W-1:0] wdata;
   logic                   gnt;
   logic                   rvalid;
   logic [CODE_WORD_W-1:0] rdata;
 
-  modport client(
-      output req,
-      output we,
-      output addr,
-      output wdata,
-      input gnt,
-      input rvalid,
-      input rdata
-  );
-  modport ram(
-      input req,
-      input we,
-      input addr,
-      input wdata,
-      output gnt,
-      output rvalid,
-      output rdata
-  );
-  modport monitor(
-      input req,
-      input we,
-      input addr,
-      input wdata,
-      input gnt,
-      input rvalid,
-      input rdata
-  );
+  modport client(output req, output addr, input gnt, input rvalid, input rdata);
+  modport ram(input req, input addr, output gnt, output rvalid, output rdata);
+  modport monitor(input req, input addr, input gnt, input rvalid, input rdata);
 endinterface

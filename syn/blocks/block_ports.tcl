@@ -8,12 +8,24 @@
 # one of its own flops (-reference_pin), which carries that arrival at every
 # corner; with an ideal clock the delays are given from the clock port.
 
-# A path between two blocks gets 733 ps inside the driving block, 200 ps of
-# top-level wire and 734 ps inside the receiving block, so each port sees the
-# other side's share as its external delay.
-set ::wb_wire_budget  200
-set ::wb_block_budget 733
-set ::wb_hold_delay   50
+# Every signal between two blocks leaves a register of its sender through at
+# most a port buffer, so the sender's side of a crossing is 200 ps from the
+# clock, the top adds 200 ps of wire and the receiver keeps the rest of the
+# cycle. The exceptions are the crossings of wb_crossings, each written once
+# with its sender's side, which sets the output delay of the sending block and
+# the input delay of the receiving block from the same figure.
+set ::wb_wire_budget   200
+set ::wb_sender_budget 200
+set ::wb_hold_delay    50
+
+# Name of the block being timed: the sign-off timing links WB_TOP and the
+# flow names its design DESIGN_NAME.
+proc wb_block_name {} {
+  if {[info exists ::env(WB_TOP)]} {
+    return $::env(WB_TOP)
+  }
+  return $::env(DESIGN_NAME)
+}
 
 # Ports whose bus or bit name is one of `names`. A bus pattern such as
 # name[*] fails when the block has no such bus, so names are compared here.
@@ -51,123 +63,75 @@ proc wb_port_delay {command limit delay ports reference} {
   $command -clock clk $limit $delay {*}$reference_args $ports
 }
 
-# An agreed budget: a port of `names` that is an input of this block gets
-# input_max, and one that is an output gets output_max.
-proc wb_port_budget {names input_max output_max reference} {
-  foreach port [wb_ports_named $names] {
-    if {[get_property $port direction] eq "input"} {
-      wb_port_delay set_input_delay -max $input_max $port $reference
-    } else {
-      wb_port_delay set_output_delay -max $output_max $port $reference
-    }
-  }
+# ---------------------------------------------------------------------------
+# Agreed crossings
+# ---------------------------------------------------------------------------
+# One row per crossing: the sender's side in ps from the clock, the sending
+# block (a glob on its top module), its output ports, the receiving block and
+# its input ports. The layout results list the same rows.
+set ::wb_crossings {
+  {1317 wb_sched_block      {loop_rate_gnt loop_row_gnt}
+                            wb_loop_block {loop_rate_gnt loop_row_gnt}}
+  {1317 wb_dump_block       {rec_gnt}
+                            wb_loop_block {rec_gnt}}
+  {1267 wb_engine_block     {ring_rd_en ring_rd_band ring_rd_addr}
+                            wb_ingest_block {ring_rd_en ring_rd_band ring_rd_addr}}
+  {1167 wb_engine_block     {code_req code_addr}
+                            wb_code_ram_block {code_req code_addr}}
+  {1167 wb_acq*block        {code_req code_addr}
+                            wb_code_ram_block {acq_req acq_addr}}
+  {400  wb_ingest_block     {ring_rd_data}
+                            wb_engine_block {ring_rd_data}}
+  {400  wb_code_ram_block   {code_rdata}
+                            wb_engine_block {code_rdata}}
+  {400  wb_code_ram_block   {acq_rdata}
+                            wb_acq*block {code_rdata}}
+  {400  wb_code_ram_block   {regs_rdata}
+                            wb_host_block {regs_code_rdata}}
+  {400  wb_sched_block      {visit_start_cfg visit_start_dyn visit_start_acc visit_start_sec}
+                            wb_engine_block {visit_start_cfg visit_start_dyn visit_start_acc
+                              visit_start_sec}}
+  {400  wb_sched_block      {loop_rate_rdata loop_row_rdata}
+                            wb_loop_block {loop_rate_rdata loop_row_rdata}}
+  {400  wb_sched_block      {regs_rdata}
+                            wb_host_block {regs_chan_rdata}}
+  {400  wb_dump_block       {rec_rdata}
+                            wb_loop_block {rec_rdata}}
+  {400  wb_dump_block       {regs_rdata}
+                            wb_host_block {regs_results_rdata}}
 }
 
 proc wb_block_ports {{reference ""}} {
-  global wb_wire_budget wb_block_budget wb_hold_delay
-  set period     [get_property [get_clocks clk] period]
-  set port_delay [expr {$wb_wire_budget + $wb_block_budget}]
+  global wb_wire_budget wb_sender_budget wb_hold_delay wb_crossings
+  set period [get_property [get_clocks clk] period]
+  set block  [wb_block_name]
 
   set inputs  [wb_core_ports [delete_from_list [all_inputs] [get_ports clk]]]
   set outputs [wb_core_ports [all_outputs]]
-  wb_port_delay set_input_delay  -max $port_delay    $inputs  $reference
+  wb_port_delay set_input_delay  -max [expr {$wb_sender_budget + $wb_wire_budget}] \
+    $inputs $reference
   wb_port_delay set_input_delay  -min $wb_hold_delay $inputs  $reference
-  wb_port_delay set_output_delay -max $port_delay    $outputs $reference
+  wb_port_delay set_output_delay -max [expr {$period - $wb_sender_budget}] \
+    $outputs $reference
   wb_port_delay set_output_delay -min $wb_hold_delay $outputs $reference
 
-  # ---------------------------------------------------------------------------
-  # Agreed budgets (layout document, section 3)
-  # ---------------------------------------------------------------------------
-  # Register-driven ports: the far side launches straight from a register,
-  # 100 ps clock to output, and the top adds 200 ps of wire.
-  #   visit_stop_mask  : the scheduler's stopping register
-  #   visit_start_rate : the scheduler's visit context register (ctx_rate_q)
-  #   meas_sample      : the measurement unit's arm_sample_q
-  wb_port_budget {visit_stop_mask visit_start_rate meas_sample} \
-    300 [expr {$period - 100}] $reference
-
-  # The replica stream's tap registers and the mixer's output stage fan out
-  # to the 16 correlators, and the sequencer's data stage and frequency
-  # multiple registers feed the mixer, so their side gets 200 ps from the
-  # clock to the port.
-  wb_port_budget {taps mix_valid mix_flags mix_ctx mix_i mix_q \
-    data_valid data_block data_first data_flags data_ctx stream_mult} \
-    400 [expr {$period - 200}] $reference
-
-  # The loop assist's requests leave its request registers, and its grants
-  # end in its grant registers through one gate, so the bank and record
-  # arbiters between them keep the rest of the cycle. A flop's own clock to
-  # output is over 100 ps at WC, so the requests get 200 ps. The record
-  # channel leaves its queue entry register (entry_q) with the request.
-  #   loop_rate_req, loop_row_req, rec_req, rec_ch : 200 ps clock to output
-  #   loop_rate_gnt, loop_row_gnt, rec_gnt         : 150 ps to the grant registers
-  wb_port_budget {loop_rate_req loop_row_req rec_req rec_ch} \
-    400 [expr {$period - 200}] $reference
-  wb_port_budget {loop_rate_gnt loop_row_gnt rec_gnt} \
-    [expr {$period - 150}] 350 $reference
-
-  # The host's write data, address and write enable leave its AHB registers
-  # (wdata_q, addr_q, we_q), which fan out to every unit, so its side gets
-  # 200 ps from the clock. The host block names one output per unit
-  # (regs_<unit>_wdata and so on) and every receiving block names its inputs
-  # regs_wdata, regs_addr and regs_we.
-  set host_ports {}
-  foreach field {wdata addr we} {
-    lappend host_ports regs_$field
-    foreach unit {chan results code meas acq} {
-      lappend host_ports regs_${unit}_$field
+  foreach crossing $wb_crossings {
+    lassign $crossing side sender sender_ports receiver receiver_ports
+    if {[string match $sender $block]} {
+      foreach port [wb_ports_named $sender_ports] {
+        if {[get_property $port direction] eq "output"} {
+          wb_port_delay set_output_delay -max [expr {$period - $side}] $port $reference
+        }
+      }
+    }
+    if {[string match $receiver $block]} {
+      foreach port [wb_ports_named $receiver_ports] {
+        if {[get_property $port direction] eq "input"} {
+          wb_port_delay set_input_delay -max [expr {$side + $wb_wire_budget}] $port $reference
+        }
+      }
     }
   }
-  wb_port_budget $host_ports \
-    400 [expr {$period - 200}] $reference
-
-  # The IF words leave the host's IF word registers (if_word_q) and feed the
-  # loop assist's carrier sum and multiplier operands, about 800 ps of logic
-  # after placement, so the host keeps 200 ps from the clock.
-  wb_port_budget {csr_if_word} 400 [expr {$period - 200}] $reference
-
-  # Inputs of the measurement unit that come straight from registers of
-  # other units and feed its start compare, its record RAM write ports and
-  # its counts, about 760 to 960 ps of logic, so the far side keeps 200 ps
-  # from the clock.
-  #   meas_rec_*         : the engine's measurement latch output registers
-  #   meas_pos           : the scheduler's position registers (pos_q)
-  #   csr_head           : the ingest's head register
-  wb_port_budget {meas_rec_valid meas_rec_ch meas_rec_code_valid \
-    meas_rec_chip meas_rec_frac meas_rec_sec_idx meas_rec_prim_cnt meas_rec_cycles \
-    meas_rec_phase meas_pos csr_head} \
-    400 [expr {$period - 200}] $reference
-
-  # The register bus completes an access in the cycle of its request. The
-  # host's request leaves its request register (req_q) through the target
-  # decode of its address register, 300 ps from the clock, and the answer
-  # ends in its state and read data registers (state_q, hrdata_q) through
-  # the target select, 150 ps. The top adds 200 ps of wire each way.
-  set request_ports {regs_req}
-  set answer_ports {regs_done regs_err regs_rdata}
-  foreach unit {chan results code meas acq} {
-    lappend request_ports regs_${unit}_req
-    lappend answer_ports regs_${unit}_done regs_${unit}_err regs_${unit}_rdata
-  }
-  wb_port_budget $request_ports \
-    500 [expr {$period - 300}] $reference
-  wb_port_budget $answer_ports \
-    [expr {$period - 150}] 350 $reference
-
-  # The engine's dump records leave its dump registers in the accumulator
-  # (wb_accum), so its side gets 200 ps from the clock. The dump unit keeps
-  # the rest for the record write and the collision check of a host read,
-  # which ends in the loop assist's grant.
-  wb_port_budget {dump_ch_valid dump_ch dump_track_valid dump_track_hdr \
-    dump_track_vals dump_data_valid dump_data_hdr dump_data_vals} \
-    400 [expr {$period - 200}] $reference
-
-  # The sample ring read and the code RAM port reach a RAM macro through the
-  # top's select logic: 200 ps of wire, 150 ps of select and 50 ps of setup.
-  # The block that holds the macro keeps the select and the setup.
-  wb_port_budget {ring_rd_en ring_rd_band ring_rd_addr \
-    code_req code_we code_addr code_wdata} \
-    [expr {$period - 200}] 400 $reference
 }
 
 # Ports of the chip itself, which only the host block carries, keep the top's

@@ -18,7 +18,7 @@ module tb_engine_code
     if (!rst_n) begin
       code.rvalid <= 1'b0;
     end else begin
-      code.rvalid <= code.req && code.gnt && !code.we;
+      code.rvalid <= code.req && code.gnt;
     end
     if (code.req && code.gnt) begin
       code.rdata <= CODE_WORD_W'(m_code_word(int'(code.addr)));

@@ -12,17 +12,13 @@ module wb_code_ram_lint
     input  logic                   rst_n,
     // engine
     input  logic                   engine_req,
-    input  logic                   engine_we,
     input  logic [CODE_ADDR_W-1:0] engine_addr,
-    input  logic [CODE_WORD_W-1:0] engine_wdata,
     output logic                   engine_gnt,
     output logic                   engine_rvalid,
     output logic [CODE_WORD_W-1:0] engine_rdata,
     // acquisition
     input  logic                   acq_req,
-    input  logic                   acq_we,
     input  logic [CODE_ADDR_W-1:0] acq_addr,
-    input  logic [CODE_WORD_W-1:0] acq_wdata,
     output logic                   acq_gnt,
     output logic                   acq_rvalid,
     output logic [CODE_WORD_W-1:0] acq_rdata,
@@ -46,17 +42,13 @@ module wb_code_ram_lint
   wb_reg_if host ();
 
   assign engine.req    = engine_req;
-  assign engine.we     = engine_we;
   assign engine.addr   = engine_addr;
-  assign engine.wdata  = engine_wdata;
   assign engine_gnt    = engine.gnt;
   assign engine_rvalid = engine.rvalid;
   assign engine_rdata  = engine.rdata;
 
   assign acq.req       = acq_req;
-  assign acq.we        = acq_we;
   assign acq.addr      = acq_addr;
-  assign acq.wdata     = acq_wdata;
   assign acq_gnt       = acq.gnt;
   assign acq_rvalid    = acq.rvalid;
   assign acq_rdata     = acq.rdata;
