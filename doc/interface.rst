@@ -337,6 +337,9 @@ A host write to the config, rate, dynamic, loop or secondary row of a channel
 that is not INACTIVE gets an ERROR response and changes nothing. A host read of an
 active channel's row returns the bank copy, which is not coherent with a visit
 in flight. A shadow write while a commit is pending gets an ERROR response.
+``ACTIVE_LO`` and ``ACTIVE_HI`` (section 8.2) follow the state of ``STATUS`` in
+the same cycle, so a read of them just after an ENABLE or a DISABLE returns
+the state that a ``STATUS`` read returns.
 
 5.2 Enable
 ----------
@@ -385,10 +388,13 @@ The start block is the dynamic row's ``blk_pos``. It is compared at full
 width with the head of the channel's band as it was up to two ``clk`` cycles
 before the check, which is made in the wait states of the ENABLE write. A
 block lasts at least eight ``adc_clk`` cycles, and so at least 16 ``clk``
-cycles, so the head moves at most once in that window. The check therefore
-sees either the head H of the cycle in which it is made or H - 1, and the
-outcome for a start block s is given in the table below, with blocks compared
-as in section 4.2.
+cycles, so in steady operation the head moves at most once in that window.
+While the sample FIFO drains a backlog, after ``clk`` has been held for
+example, the head moves once in every cycle, and the check then counts the
+moves of the window, so it is never made against a head more than one block
+behind. The check therefore sees either the head H of the cycle in which it
+is made or H - 1, and the outcome for a start block s is given in the table
+below, with blocks compared as in section 4.2.
 
 .. table:: Start block outcome against the head H at the check
 
@@ -474,10 +480,12 @@ of an enable, the target is compared with the head as it was up to two
 ``clk`` cycles before the check, which is the head H of the cycle of the
 check or H - 1. A target from H + 1 to H + 2^31 - 2 is accepted, a target at
 H - 1 or behind it gets an ERROR response, and a target equal to H or to
-H + 2^31 - 1 can get either. An accepted target equal to H still applies at
-exactly one dump, because no visit of the channel starts from the first wait
-state of the COMMIT write until the commit is stored, and the blocks of a
-visit that started earlier are all behind H. An accepted commit sets
+H + 2^31 - 1 can get either. The commit is stored in the cycle after the
+check, so an accepted target is at most one block behind the head when it is
+stored. An accepted target equal to H still applies at exactly one dump,
+because no visit of the channel starts from the first wait state of the
+COMMIT write until the write completes, and the blocks of a visit that
+started earlier are all behind H. An accepted commit sets
 ``STATUS.COMMIT``. It applies in the write-back of the visit that holds the
 first tracking dump whose dump block is at or after the target, exactly once,
 to the selected groups only, and the commit clears in that write-back. The

@@ -418,6 +418,21 @@ outcomes of the tables, and the steps between may give either. The same
 testbench's ``chan_regs_write_only_reads`` reads ``CMD`` and ``COMMIT`` of
 several channels in every ownership state and expects OKAY and zero.
 
+``chan_regs_head_drain`` steps the head once in every cycle of a window
+around the check, as while the sample FIFO drains a backlog. The windows
+start six to zero cycles before the check and last up to the store, or last
+three cycles and end before the check. Start blocks and targets are placed
+one and two blocks inside, at, and one and two blocks outside each margin of
+the head H of the check cycle. Each must get the outcome of the tables of
+sections 5.2 and 5.5, except the margin itself and H + 2^31 - 1, which may
+get either. At the store an accepted target must be at most one block behind
+the head and an enabled start block at most 496 blocks behind it. The case
+fails unless each kind has an accepted run in which the head moved between
+the check and the store. Run against the channel registers as they were
+before the check counted the head's steps, it fails with start blocks at
+H + 2,047 refused, H - 497 accepted and a COMMIT target at H - 1 accepted and
+stored two blocks behind the head.
+
 The case ``loop_stopping`` is ``loop_dr1`` with another noise seed. Its 64
 hardware-loop channels dump in one block, so channel 63 waits in APPLY
 behind the loop work of the other dumps. The script writes DISABLE as soon as
@@ -510,16 +525,29 @@ must be accepted and H + 2^31 - 1 must get exactly one of the two responses.
 channel registers and ``wb_sched_chk`` bound, the head stepping every other
 cycle and a channel dumping every 200 blocks. It writes a target 200 blocks
 ahead and issues a COMMIT when the head is 0 to 12 blocks short of it, four
-times over. A check against the head of two cycles before then sees H - 1,
-so a target equal to H is accepted, and the head steps again before the
-mask write is granted. The case counts the commits stored with their target
-equal to the head of the check cycle and those stored with their target
-behind the head, and fails if either count or the number of refused commits
-is zero. Every accepted commit must apply at the first dump at or after its
-target, which the testbench computes from the channel's dump period and
-phase. In a run of the 12-channel build (seed 1) 16 commits were accepted and
-36 refused, 4 were stored at the head of their check and 12 behind the
-present head. The same build with the previous ``a_commit_target_ahead``,
+times over. The check uses the head of two cycles before unless the head
+stepped in both of the last two cycles, so here it sees H - 1 and a target
+equal to H is accepted. The commit is stored in the next cycle. The case
+counts the commits stored with their target equal to the head of the check
+cycle and those stored two or more blocks behind the present head, and fails
+if the first count or the number of refused commits is zero, or if the
+second count is not. Every accepted commit must apply at the first dump at
+or after its target, which the testbench computes from the channel's dump
+period and phase. In a run of the 12-channel build (seed 1) 16 commits were
+accepted and 36 refused, 4 were stored at the head of their check and none
+two blocks behind the present head.
+
+``sched_cx_active_write_read`` enables a channel whose start block lies
+ahead of the head and checks ``ACTIVE`` and the measurement unit's active
+flag and position in the cycle after the ENABLE's done. It then disables the
+channel and checks, in each of the next eight cycles, that ``ACTIVE``, the
+measurement unit's flag and the loop assist's stopping flag equal the
+ownership state and ``STOPPING`` of ``STATUS`` in that cycle, and that the
+channel became INACTIVE in that time. The status that leaves the scheduler
+block for the host, the measurement unit and the loop assist is a copy
+loaded from the next state, and ``a_copy_active``, ``a_copy_meas``,
+``a_copy_stopping`` and ``a_copy_worst_lag`` of ``wb_sched_chk`` assert in
+every cycle that each copy equals the value it copies. The same build with the previous ``a_commit_target_ahead``,
 which compared the target with the present head, stops on that assertion in
 this case.
 
@@ -564,6 +592,13 @@ The proofs are listed in the table below.
                                                     unbounded          outcomes of sections 5.2 and 5.5
                                                                        against the head at the decision
    formal_chan_regs_margin_cover    smtbmc yices    30, cover   42 s   both margins are reachable
+   formal_chan_regs_drain_prove     smtbmc bitwuzla 4,          3 s    the same with the head stepping
+                                                    unbounded          every cycle, and at the store a
+                                                                       target at most one block and a
+                                                                       start block at most 496 blocks
+                                                                       behind the head
+   formal_chan_regs_drain_cover     smtbmc yices    30, cover   30 s   stores at both of these limits
+                                                                       are reachable
    ================================ =============== =========== ====== ===================================
 
 The times are the solver process times that SymbiYosys reported. The
@@ -631,7 +666,11 @@ the ``clk`` rate). It shows that the start block check in ``REG_EN_DECIDE``
 and the target check in ``REG_CMT_CHECK`` give the outcomes of the tables of
 sections 5.2 and 5.5 against the head of that cycle, and its cover task
 reaches an ENABLE accepted 2,048 blocks ahead of the head and a commit stored
-with its target equal to the head.
+with its target equal to the head. The ``drain`` tasks let the head step in
+every cycle, as while the sample FIFO drains a backlog, and also show the
+limits at the store that ``a_env_commit_target`` and
+``a_enable_start_limits`` assert. Their cover task reaches a commit stored
+one block behind the head and a start block enabled 496 blocks behind it.
 
 The scheduler and shadow harnesses replace the channel registers, the state
 banks, the engine and the loop assist. Joining the channel registers and the
@@ -640,8 +679,8 @@ shadow and rate banks to the scheduler harness has not been tried. Section
 in every top-level test, and the harness limits against the builds.
 
 A COMMIT whose target equals the head may be accepted (section 5.5), and
-with ``adc_clk`` near half of ``clk`` the head can pass that target before
-the commit is stored. ``a_commit_target_ahead`` of ``wb_sched_chk`` therefore
+while the head steps every cycle it can pass that target by one block before
+the commit is stored in the next cycle. ``a_commit_target_ahead`` of ``wb_sched_chk`` therefore
 keeps the head of the check cycle (``REG_CMT_CHECK`` of the channel
 registers) and asserts at the store that the target is at or ahead of that
 head, by less than 2^31 blocks, and that no commit was pending.
@@ -1122,12 +1161,11 @@ accepted commit there must apply at the first dump at or after its target.
 drops the hold in the cycle in which the mask write is granted stops on it in
 ``unit_sched`` (12 channels, seed 1).
 
-The top-level ``commit_behind`` stores commits after the head has passed
-their target, which it reaches only with ``clk`` held in the wait states of
-the COMMIT, and checks their dumps against the model (section 2.3). The head
-then passes a stored target by more than one block, so
-``a_env_commit_target``, which bounds the stored target at one block behind
-the head, fails there.
+The top-level ``commit_behind`` holds ``clk`` in the wait states of a COMMIT
+after its check, so that the FIFO backlog moves the head past the target
+before the response, and checks the dumps against the model (section 2.3).
+The commit is stored in the cycle after its check, so the head is at most one
+block past the stored target, and ``a_env_commit_target`` holds there.
 
 The harness is smaller than the builds, and the table below lists its
 limits and what stands for them at full size. The RTL under proof is the
@@ -1268,14 +1306,15 @@ acquisition unit. The tests are listed in the table below.
                               count against the bound (section 2)
    commit_wait_single   large the same with one apply a dump (two copies), the wait of     pass
                               a COMMIT by the cycle of its apply
-   commit_behind        large carrier commits of ``commit_behind`` whose target is the     fail
+   commit_behind        large carrier commits of ``commit_behind`` whose target is the     pass
                               dump block, each written one cycle after the head steps
                               to the block before it, with ``clk`` held for 4.5 blocks
-                              from three cycles after the target check. The head passes
-                              the target before the store, no block of the channel is
-                              issued from the COMMIT to the store, and every record and
-                              final row against the model (each commit applied at its
-                              target dump)
+                              from three cycles after the target check. Every commit is
+                              accepted and stored at most one block behind the head, the
+                              head passes the target in the wait states of at least one
+                              COMMIT, no block of the channel is issued from the COMMIT
+                              to the store, and every record and final row against the
+                              model (each commit applied at its target dump)
    ==================== ===== ============================================================ ======
 
 The status of the first thirteen tests is that of one run of ``make
@@ -1331,28 +1370,22 @@ which section 2 of the interface specification allows, and the FIFO backlog
 then moves the head by one block a cycle. The cycle of the hold comes from a
 calibration on channel 1 with commits that adjust the epoch count by zero. It
 starts at the first hold offset whose COMMIT is accepted, which ends at about
-the check, and the case's commits are held from three cycles later. A
-``HEAD_L1`` read follows each COMMIT back to back, and the head steps by one
-block a cycle at most, so the head at the store is at least the value read
-less the cycles from the store to that read. The store is the rise of the
-channel registers' commit flag, which ``STATUS.COMMIT`` shows, and the issue
-of the target block is read from the engine's block strobe. Both are watched
-inside the design for the report and the ordering check only.
+the check, and the case's commits are held from three cycles later. The
+store is the channel registers' commit strobe, and the head of that cycle and
+the issue of the target block, read from the engine's block strobe, are
+watched inside the design. A ``HEAD_L1`` read follows each COMMIT back to
+back, and the head steps by one block a cycle at most, so the head at the
+response is at least the value read less the cycles from the response to
+that read.
 
-In the last run all four commits were stored 26 cycles into the COMMIT with
-the head at least one block past their target, the target block was issued 8
-to 9 cycles after the store, and every record and final row matched the
-model, so each commit applied at its target dump. The test fails on two
-assertions of the bound checkers. ``a_env_commit_target`` of
-``wb_sched_env_chk`` fails at every store, because the head has passed the
-stored target by more than the one block that the shadow proof's harness
-allows (section 2.2). ``a_commit_target_ahead`` of ``wb_sched_chk`` fails at
-the first accepted calibration COMMIT, whose hold ended just before the
-check. The backlog then moved the head two blocks in the two cycles that the
-check's head may be old, so a target one block behind the head of the check
-cycle was accepted. Section 5.5 of the interface specification refuses such a
-target, on the ground that the head moves at most once in those two cycles,
-which a ``clk`` hold breaks.
+In the last run all four commits were stored 20 cycles into the COMMIT with
+the head one block short of their target, the head was at least three blocks
+past the target at the response, the target block was issued 16 to 17 cycles
+after the store, and every record and final row matched the model, so each
+commit applied at its target dump. Before the check counted the head's steps
+and the store moved to the cycle after the check, the commits were stored 26
+cycles into the COMMIT with the head past their target, and
+``a_env_commit_target`` and ``a_commit_target_ahead`` failed.
 
 Each reset and each meeting of requests for which the interface
 specification gives an outcome is listed in the table below with the tests

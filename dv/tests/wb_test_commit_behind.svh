@@ -1,5 +1,5 @@
 // =============================================================================
-// wb_test_commit_behind.svh : commits stored after the head passed their target
+// wb_test_commit_behind.svh : commits whose head passes the target in the wait states
 // =============================================================================
 class wb_test_commit_behind extends wb_test_base;
   localparam int SHADOW_WORDS = (SHADOW_ROW_W + 31) / 32;
@@ -21,6 +21,7 @@ class wb_test_commit_behind extends wb_test_base;
     longint addr_cycle;
     longint store_cycle;
     int     head_at_store;
+    int     head_at_done;
   } timed_t;
 
   commit_t commits             [$];
@@ -30,14 +31,15 @@ class wb_test_commit_behind extends wb_test_base;
   // a half blocks, so that the FIFO holds four blocks when clk runs again.
   int      hold_cycles;
 
-  // store cycle of each channel's commit and the cycle its target block was
-  // issued, watched inside the design
+  // store cycle of each channel's commit, the head in that cycle and the
+  // cycle its target block was issued, watched inside the design
   longint  store_cycle[int];
+  int      store_head[int];
   int      watch_target[int];
   longint  issue_cycle[int];
   bit      watching;
 
-  int      behind;
+  int      passed;
 
   function new(wb_tb_env env);
     super.new(env);
@@ -78,8 +80,12 @@ class wb_test_commit_behind extends wb_test_base;
     while (env.script.running) #(64 * CLK_PS);
     watching = 1'b0;
 
-    tb_note($sformatf("%0d of %0d commits stored behind the head", behind, commits.size()));
-    if (behind == 0) tb_error("no commit was stored behind the head");
+    tb_note($sformatf(
+            "%0d of %0d commits saw the head pass their target in the wait states",
+            passed,
+            commits.size()
+            ));
+    if (passed == 0) tb_error("no COMMIT saw the head pass its target in its wait states");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -122,7 +128,7 @@ class wb_test_commit_behind extends wb_test_base;
   // the COMMIT gets ERROR. The first hold offset that is accepted therefore
   // ends at about the check, and the case's commits are held from three
   // cycles later, so that the backlog reaches the head after the check and
-  // before the store. The calibration commits go to the other channel and
+  // before the response. The calibration commits go to the other channel and
   // adjust its epoch count by zero, so they change no record.
   task automatic calibrate(output int hold_at);
     hold_at = -1;
@@ -162,7 +168,17 @@ class wb_test_commit_behind extends wb_test_base;
                "channel %0d: COMMIT with target %0d got ERROR", commit.channel, commit.target));
       return;
     end
-    if (result.head_at_store > commit.target) behind++;
+    if (result.head_at_done > commit.target) passed++;
+
+    // The target is at most one block behind the head at the store, also while
+    // the backlog moves the head a block a cycle (section 5.5).
+    if (result.head_at_store > commit.target + 1)
+      tb_error($sformatf(
+               "channel %0d: target %0d stored with the head at %0d",
+               commit.channel,
+               commit.target,
+               result.head_at_store
+               ));
 
     // No visit of the channel starts from the first wait state of the COMMIT
     // until the commit is stored (section 5.5), so the target block is
@@ -177,11 +193,12 @@ class wb_test_commit_behind extends wb_test_base;
                result.store_cycle
                ));
     tb_note($sformatf(
-            "channel %0d: target %0d stored %0d cycles into the COMMIT with the head %0d blocks past it, block issued %0d cycles later",
+            "channel %0d: target %0d stored %0d cycles into the COMMIT with the head at %0d, at least %0d at the response, block issued %0d cycles after the store",
             commit.channel,
             commit.target,
             result.store_cycle - result.addr_cycle,
-            result.head_at_store - commit.target,
+            result.head_at_store,
+            result.head_at_done,
             issue_cycle[commit.channel] - result.store_cycle
             ));
   endtask
@@ -191,8 +208,8 @@ class wb_test_commit_behind extends wb_test_base;
   // ---------------------------------------------------------------------------
   // clk is held from a number of cycles into the COMMIT, and a read of
   // HEAD_L1 follows the COMMIT back to back. The head steps by one block a
-  // cycle at most, so its value at the store is at least the value read less
-  // the cycles from the store to that read.
+  // cycle at most, so its value at the response is at least the value read
+  // less the cycles from the response to that read.
   task automatic timed_commit(int channel, int target, bit [31:0] mask, int hold_at,
                               output timed_t result);
     longint step_cycle;
@@ -233,11 +250,15 @@ class wb_test_commit_behind extends wb_test_base;
       watch_target.delete(channel);
       return;
     end
+    result.head_at_done = int'(read.rdata) - int'(read.done_cycle - commit.done_cycle);
     if (!store_cycle.exists(channel)) begin
       tb_error($sformatf("channel %0d: COMMIT accepted, no store seen", channel));
-      result.store_cycle = commit.done_cycle;
-    end else result.store_cycle = store_cycle[channel];
-    result.head_at_store = int'(read.rdata) - int'(read.done_cycle - result.store_cycle);
+      result.store_cycle   = commit.done_cycle;
+      result.head_at_store = result.head_at_done;
+    end else begin
+      result.store_cycle   = store_cycle[channel];
+      result.head_at_store = store_head[channel];
+    end
   endtask
 
   // back-to-back reads of HEAD_L1 until it steps to a block
@@ -289,18 +310,18 @@ class wb_test_commit_behind extends wb_test_base;
     for (int w = 0; w < SHADOW_WORDS; w++) words[w] = flat[32*w+:32];
   endfunction
 
-  // store cycles and the first issue of each watched target block
+  // stores with the head of their cycle, and the first issue of each
+  // watched target block
   task automatic watch();
 `ifndef WB_GATE_LEVEL
-    bit [NUM_CHANNELS-1:0] last;
     watching = 1'b1;
     while (watching) begin
       @(posedge $root.tb_top.clk);
       #2;
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        bit flag = $root.tb_top.dut.u_sched.u_regs.commit[channel] === 1'b1;
-        if (flag && !last[channel]) store_cycle[channel] = env.master.cycle;
-        last[channel] = flag;
+      if ($root.tb_top.dut.u_sched.u_regs.commit_valid === 1'b1) begin
+        int channel = int'($root.tb_top.dut.u_sched.u_regs.commit_ch);
+        store_cycle[channel] = env.master.cycle;
+        store_head[channel]  = int'($root.tb_top.dut.u_sched.u_regs.head[0]);
       end
       if ($root.tb_top.dut.visit.blk_valid === 1'b1) begin
         int channel = int'($root.tb_top.dut.visit.blk_ch);

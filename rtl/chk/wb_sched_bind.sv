@@ -76,5 +76,17 @@ bind wb_sched wb_sched_chk #(
     .land_dump_blk(u_visit.head_tag.dump_blk),
     .merge_valid(u_visit.land_q == 2'd1),
     .merge_target(u_visit.shadow.commit_target),
-    .rate_write(eng_rate.req && eng_rate.we)
+    .rate_write(eng_rate.req && eng_rate.we),
+    .cause(cause),
+    .host_active(csr.active),
+    .meas_active(meas.active),
+    .meas_overrun(meas.overrun),
+    .meas_pos(meas_pos),
+    .loop_stopping(loop_req.stopping),
+    .worst_lag(csr.worst_lag),
+    .worst_ref(u_status.worst_q),
+    .lag_sample(csr.worst_lag_sample),
+    .sample_ref(u_status.sample),
+    .ev_overrun(csr.ev_overrun),
+    .overrun_ref(u_status.overrun_q)
 );

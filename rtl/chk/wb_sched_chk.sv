@@ -92,7 +92,21 @@ module wb_sched_chk
     input logic  [   BLK_IDX_W-1:0]                land_dump_blk,
     input logic                                    merge_valid,
     input logic  [   BLK_IDX_W-1:0]                merge_target,
-    input logic                                    rate_write
+    input logic                                    rate_write,
+
+    // status leaving the block and the values that it copies
+    input chan_cause_e [NUM_CHANNELS-1:0]               cause,
+    input logic        [NUM_CHANNELS-1:0]               host_active,
+    input logic        [NUM_CHANNELS-1:0]               meas_active,
+    input logic        [NUM_CHANNELS-1:0]               meas_overrun,
+    input logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos,
+    input logic        [NUM_CHANNELS-1:0]               loop_stopping,
+    input logic        [    POS_BITS-1:0]               worst_lag,
+    input logic        [    POS_BITS-1:0]               worst_ref,
+    input logic        [    POS_BITS-1:0]               lag_sample,
+    input logic        [    POS_BITS-1:0]               sample_ref,
+    input logic                                         ev_overrun,
+    input logic                                         overrun_ref
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -408,8 +422,8 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) rate_write |-> land_valid && land_applied);
 
   // Target rule of the COMMIT check, against the head of the check cycle. The
-  // head may step between the check and the store, so a target equal to the
-  // head of the check can be behind the head when it is stored.
+  // commit is stored in the next cycle, so a target equal to the head of the
+  // check can be one block behind the head when it is stored.
   logic [BLK_IDX_W-1:0] check_head_q;
   logic [     CH_W-1:0] check_ch_q;
   logic                 checked_q;
@@ -471,12 +485,35 @@ module wb_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid && enable_ok |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);
 
-  // The check used a head up to two cycles old, so the present head may be
-  // one block further on and a start block exactly HALT_LAG behind it.
+  // The check used the head of its own cycle, so the present head may be one
+  // block further on and a start block exactly HALT_LAG behind it, also while
+  // the head steps every cycle.
   a_enable_start_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
       enable_valid && enable_ok |-> (enable_ahead <= BLK_IDX_W'(AHEAD_MAX))
       || (enable_ahead >= BLK_IDX_W'(-HALT_LAG)));
+
+  // ---------------------------------------------------------------------------
+  // Status copies for other blocks
+  // ---------------------------------------------------------------------------
+  // Every copy is loaded from the next state, so it equals the status in every
+  // cycle and a read just after a command sees the new value.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_copy
+    a_copy_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (host_active[c] == (own[c] != OWN_INACTIVE)) && (meas_active[c] == host_active[c]));
+
+    a_copy_meas :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (meas_overrun[c] == (cause[c] == CAUSE_OVERRUN)) && (meas_pos[c] == pos[c]));
+
+    a_copy_stopping :
+    assert property (@(posedge clk) disable iff (!rst_n) loop_stopping[c] == stopping[c]);
+  end
+
+  a_copy_worst_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (worst_lag == worst_ref) && (lag_sample == sample_ref) && (ev_overrun == overrun_ref));
 
   // ---------------------------------------------------------------------------
   // Selection

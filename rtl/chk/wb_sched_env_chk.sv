@@ -97,8 +97,9 @@ module wb_sched_env_chk
       enable_valid |-> own[enable_ch[IDX_W-1:0]] == OWN_INACTIVE);
 
   // The harness takes a stored target from one block behind the head to
-  // less than half the range ahead, which holds while the head steps at most
-  // once between the check and the store.
+  // less than half the range ahead. The check uses a head at most one block
+  // behind the head of its cycle and the store follows it by one cycle, so
+  // this holds also while the head steps every cycle.
   logic                 commit_band_idx;
   logic [BLK_IDX_W-1:0] commit_reach;
 

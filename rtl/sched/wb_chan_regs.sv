@@ -72,6 +72,7 @@ module wb_chan_regs
   localparam int MASK_WORD = MASK_LSB / WORD_W;
   localparam int MASK_BIT = MASK_LSB % WORD_W;
   localparam int SHADOW_PAD = SHADOW_WORDS * WORD_W;
+  localparam logic [BLK_IDX_W-1:0] HALF_RANGE = BLK_IDX_W'(1) << (BLK_IDX_W - 1);
 
   // ---------------------------------------------------------------------------
   // Words that the checks need
@@ -237,6 +238,7 @@ module wb_chan_regs
   // Access sequencer
   // ---------------------------------------------------------------------------
   reg_state_e                         state_q;
+  logic                               done_q;
   logic       [             CH_W-1:0] ch_q;
   logic       [            IDX_W-1:0] ch_idx;
   logic                               done_err_q;
@@ -294,15 +296,29 @@ module wb_chan_regs
   assign target_needed_now = (32'(step_q) < SHADOW_WORDS) && TARGET_NEEDED[32'(step_q)];
 
   // ---------------------------------------------------------------------------
-  // Head copy
+  // Head copy and steps
   // ---------------------------------------------------------------------------
-  // The checks compare against a local copy of the head, one cycle old like
-  // the scheduler's own, to keep the head's fanout out of these paths.
+  // The checks test the limits against a local copy of the head, one cycle
+  // old, to keep the head's fanout out of these paths. The head steps once in
+  // every cycle while the sample FIFO drains a backlog, so the decision counts
+  // the steps made since then and picks the matching limit. Every step is +1
+  // and toggles the lowest bit, so the steps are counted from that bit alone.
   logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head_q;
+  logic [NUM_BANDS-1:0]                head_step_q;
+  logic [NUM_BANDS-1:0]                head_step_now;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) head_q <= '0;
-    else head_q <= head;
+    if (!rst_n) begin
+      head_q      <= '0;
+      head_step_q <= '0;
+    end else begin
+      head_q      <= head;
+      head_step_q <= head_step_now;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANDS; b++) begin : g_head_step_now
+    assign head_step_now[b] = head[b][0] ^ head_q[b][0];
   end
 
   // ---------------------------------------------------------------------------
@@ -313,15 +329,12 @@ module wb_chan_regs
   rate_row_t                   en_rate;
   sec_row_t                    en_sec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [BLK_IDX_W-1:0] en_ahead;
   logic        [BLK_IDX_W-1:0] start_ahead     [NUM_BANDS];
   logic                        en_band_idx;
   chan_cause_e                 en_cause_d;
   chan_cause_e                 en_cause_q;
-  logic        [BLK_IDX_W-1:0] en_ahead_q;
   logic        [          2:0] code_slots_used;
 
-  // the band is chosen after the subtract
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_start_ahead
     wb_blk_diff #(
         .REGISTERED(1'b0)
@@ -338,7 +351,6 @@ module wb_chan_regs
   assign en_rate = rate_row_t'(rate_cap_q[RATE_ROW_W-1:0]);
   assign en_sec = sec_row_t'(sec_cap_q[SEC_ROW_W-1:0]);
   assign en_band_idx = (NUM_BANDS > 1) ? en_rate.band : 1'b0;
-  assign en_ahead = start_ahead[en_band_idx];
   assign code_slots_used = 3'((17'(en_cfg.code_len) + 17'(SLOT_WORDS * CODE_WORD_W - 1)) >> $clog2(
       SLOT_WORDS * CODE_WORD_W
   ));
@@ -368,16 +380,31 @@ module wb_chan_regs
     if (32'(en_cfg.code_len) < CODE_LEN_MIN) en_cause_d = CAUSE_CODE_LEN;
   end
 
-  // start block: at most AHEAD_MAX ahead, less than HALT_LAG behind
-  logic start_ok;
+  // Start block: at most AHEAD_MAX ahead, less than HALT_LAG behind. The limits
+  // are tested against the copy, the copy plus one and the copy plus two, and
+  // the decision takes the head of its own cycle. The channel is then at most
+  // HALT_LAG behind when it becomes IDLE, also while the head steps every
+  // cycle.
+  logic [NUM_BANDS-1:0][2:0] start_ok_q;
+  logic [          1:0]      en_steps;
+  logic                      start_ok;
 
-  assign start_ok = (en_ahead_q <= BLK_IDX_W'(AHEAD_MAX)) || (en_ahead_q > BLK_IDX_W'(-HALT_LAG));
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANDS; b++) begin
+      for (int k = 0; k < 3; k++) begin
+        start_ok_q[b][k] <= (start_ahead[b] <= BLK_IDX_W'(AHEAD_MAX + k))
+                            || (start_ahead[b] > BLK_IDX_W'(-HALT_LAG + k));
+      end
+    end
+  end
+
+  assign en_steps = 2'(head_step_q[en_band_idx]) + 2'(head_step_now[en_band_idx]);
+  assign start_ok = start_ok_q[en_band_idx][en_steps];
 
   // ---------------------------------------------------------------------------
   // Commit target check
   // ---------------------------------------------------------------------------
   logic [BLK_IDX_W-1:0] target;
-  logic [NUM_BANDS-1:0] target_ok_q;
   logic                 cmt_band_idx;
   logic                 cmt_live_ok;
   logic [   WORD_W-1:0] mask_word;
@@ -387,9 +414,17 @@ module wb_chan_regs
   assign cmt_band_idx = (NUM_BANDS > 1) ? band[ch_idx] : 1'b0;
   assign cmt_live_ok  = (own[ch_idx] != OWN_INACTIVE) && !stopping[ch_idx] && !commit[ch_idx];
 
-  // The target test is registered for both bands. The read sequence leaves at
-  // least one cycle between the last captured word and the check.
+  // The target must be ahead of the head by less than half the block range.
+  // It is tested against the copy and the copy plus one. The check keeps the
+  // copy, the head of two cycles before, unless the head stepped in both of
+  // the last two cycles, and then takes the head of the cycle before, so the
+  // head it uses is never more than one block old. The commit is stored in
+  // the cycle after the check, so the head can be at most one block past the
+  // target by then. The read sequence leaves at least one cycle between the
+  // last captured word and the check.
   logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] target_ahead;
+  logic [NUM_BANDS-1:0][          1:0] target_ok_q;
+  logic                                target_ok;
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_target_ahead
     wb_blk_diff #(
@@ -405,9 +440,15 @@ module wb_chan_regs
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BANDS; b++) begin
-      target_ok_q[b] <= (target != head_q[b]) && !target_ahead[b][BLK_IDX_W-1];
+      for (int k = 0; k < 2; k++) begin
+        target_ok_q[b][k] <= (target_ahead[b] > BLK_IDX_W'(k))
+                             && (target_ahead[b] < HALF_RANGE + BLK_IDX_W'(k));
+      end
     end
   end
+
+  assign target_ok = target_ok_q[cmt_band_idx][head_step_q[cmt_band_idx]
+                                               && head_step_now[cmt_band_idx]];
 
   always_comb begin
     mask_word                          = shadow_cap_q[MASK_WORD*WORD_W+:WORD_W];
@@ -426,11 +467,13 @@ module wb_chan_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q       <= REG_IDLE;
+      done_q        <= 1'b0;
       word_req_q    <= 1'b0;
       enable_valid  <= 1'b0;
       disable_valid <= 1'b0;
       commit_valid  <= 1'b0;
     end else begin
+      done_q        <= 1'b0;
       enable_valid  <= 1'b0;
       disable_valid <= 1'b0;
       commit_valid  <= 1'b0;
@@ -443,6 +486,7 @@ module wb_chan_regs
             done_rdata_q <= '0;
             step_q       <= '0;
             state_q      <= REG_DONE;
+            done_q       <= 1'b1;
 
             if (req_page_ok && req_row && req_word_ok) begin
               if (!regs.we || (req_owner_ok && req_value_ok)) begin
@@ -452,6 +496,7 @@ module wb_chan_regs
                 word_sel_q   <= req_word;
                 word_wdata_q <= regs.wdata;
                 state_q      <= REG_WORD;
+                done_q       <= 1'b0;
               end
             end else if (req_page_ok && (req_ofs == OFS_STATUS)) begin
               done_err_q   <= 1'b0;
@@ -466,6 +511,7 @@ module wb_chan_regs
               end else if ((regs.wdata == wb_regs_pkg::CMD_ENABLE)
                            && (own[req_idx] == OWN_INACTIVE) && !meas_pending[req_idx]) begin
                 state_q <= REG_EN_READ;
+                done_q  <= 1'b0;
               end
             end else if (req_page_ok && (req_ofs == OFS_COMMIT)) begin
               if (!regs.we) begin
@@ -474,6 +520,7 @@ module wb_chan_regs
                            && !stopping[req_idx] && !commit[req_idx]) begin
                 mask_q  <= regs.wdata[COMMIT_MASK_W-1:0];
                 state_q <= REG_CMT_READ;
+                done_q  <= 1'b0;
               end
             end
           end
@@ -484,6 +531,7 @@ module wb_chan_regs
             word_req_q   <= 1'b0;
             done_err_q   <= 1'b0;
             done_rdata_q <= word_we_q ? '0 : bank.rdata;
+            done_q       <= 1'b1;
             state_q      <= REG_DONE;
           end
         end
@@ -512,7 +560,6 @@ module wb_chan_regs
 
         REG_EN_CHECK: begin
           en_cause_q <= en_cause_d;
-          en_ahead_q <= en_ahead;
           state_q    <= REG_EN_DECIDE;
         end
 
@@ -535,6 +582,7 @@ module wb_chan_regs
             enable_cause <= CAUSE_NONE;
           end
           done_err_q <= 1'b0;
+          done_q     <= 1'b1;
           state_q    <= REG_DONE;
         end
 
@@ -556,7 +604,9 @@ module wb_chan_regs
         end
 
         REG_CMT_CHECK: begin
-          if (cmt_live_ok && target_ok_q[cmt_band_idx]) begin
+          if (cmt_live_ok && target_ok) begin
+            commit_valid <= 1'b1;
+            commit_ch    <= ch_q;
             word_req_q   <= 1'b1;
             word_we_q    <= 1'b1;
             word_bank_q  <= BANK_SHADOW;
@@ -564,17 +614,19 @@ module wb_chan_regs
             word_wdata_q <= mask_word;
             state_q      <= REG_CMT_WRITE;
           end else begin
+            done_q  <= 1'b1;
             state_q <= REG_DONE;
           end
         end
 
+        // The channel stays held until the mask is in the bank, so the visit
+        // that applies the commit reads it.
         REG_CMT_WRITE: begin
           if (bank.ack) begin
-            word_req_q   <= 1'b0;
-            commit_valid <= 1'b1;
-            commit_ch    <= ch_q;
-            done_err_q   <= 1'b0;
-            state_q      <= REG_DONE;
+            word_req_q <= 1'b0;
+            done_err_q <= 1'b0;
+            done_q     <= 1'b1;
+            state_q    <= REG_DONE;
           end
         end
 
@@ -588,7 +640,7 @@ module wb_chan_regs
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign regs.done = (state_q == REG_DONE);
+  assign regs.done = done_q;
   assign regs.err = done_err_q;
   assign regs.rdata = done_rdata_q;
 
@@ -599,8 +651,8 @@ module wb_chan_regs
   assign bank.word = word_sel_q;
   assign bank.wdata = word_wdata_q;
 
-  // No visit of the channel starts while its commit is being checked, so the
-  // dump at the target always sees the commit.
+  // No visit of the channel starts from the target read until the mask is in
+  // the bank, so the dump at the target always sees the commit.
   assign hold_valid    = (state_q == REG_CMT_READ) || (state_q == REG_CMT_CHECK)
                          || (state_q == REG_CMT_WRITE);
   assign hold_ch = ch_q;

@@ -47,6 +47,7 @@ module wb_sched
   chan_cause_e [ NUM_CHANNELS-1:0]               cause;
   band_e       [ NUM_CHANNELS-1:0]               band;
   logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
+  logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos;
   logic        [    NUM_BANDS-1:0][POS_BITS-1:0] head_next;
   logic        [ NUM_CHANNELS-1:0]               eligible;
   logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
@@ -134,25 +135,20 @@ module wb_sched
       .cause        (cause),
       .band         (band),
       .pos          (pos),
+      .host_active  (csr.active),
+      .meas_active  (meas.active),
+      .meas_overrun (meas.overrun),
+      .meas_pos     (meas_pos),
+      .loop_stopping(loop_req.stopping),
       .worst_lag_clr(csr.worst_lag_clr),
       .worst_lag    (csr.worst_lag),
       .lag_sample   (csr.worst_lag_sample),
       .overrun_event(csr.ev_overrun)
   );
 
-  logic [NUM_CHANNELS-1:0] active;
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_active
-    assign active[c] = (own[c] != OWN_INACTIVE);
-  end
-
-  assign csr.active  = active;
-  assign meas.active = active;
-
   // status seen by the measurement unit
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_meas
-    assign meas.overrun[c] = (cause[c] == CAUSE_OVERRUN);
-    assign meas.pos[c]     = POS_W'(pos[c]);
+    assign meas.pos[c] = POS_W'(meas_pos[c]);
   end
 
   // ---------------------------------------------------------------------------
@@ -248,7 +244,6 @@ module wb_sched
   assign loop_req.req_ch           = post_ch_q;
   assign loop_req.req_carr_applied = post_carr_q;
   assign loop_req.req_code_applied = post_code_q;
-  assign loop_req.stopping         = stopping;
 
   // ---------------------------------------------------------------------------
   // State banks

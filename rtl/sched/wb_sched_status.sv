@@ -64,6 +64,13 @@ module wb_sched_status
     output band_e       [NUM_CHANNELS-1:0]               band,
     output logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
 
+    // boundary copies for the host, the measurement unit and the loop assist
+    output logic [NUM_CHANNELS-1:0]               host_active,
+    output logic [NUM_CHANNELS-1:0]               meas_active,
+    output logic [NUM_CHANNELS-1:0]               meas_overrun,
+    output logic [NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos,
+    output logic [NUM_CHANNELS-1:0]               loop_stopping,
+
     // global status
     input  logic                worst_lag_clr,
     output logic [POS_BITS-1:0] worst_lag,
@@ -165,6 +172,64 @@ module wb_sched_status
     assign stop_now = overrun[c] || (hit_disable && (own_q[c] != OWN_INACTIVE));
     assign retire = (own_q[c] == OWN_IDLE) && stopping_q[c] && !buffered[c] && !hit_select;
 
+    // next state
+    own_state_e                 own_d;
+    logic                       stopping_d;
+    logic                       commit_d;
+    chan_cause_e                cause_d;
+    band_e                      band_d;
+    logic        [POS_BITS-1:0] pos_d;
+
+    always_comb begin
+      // ownership
+      own_d = own_q[c];
+      unique case (own_q[c])
+        OWN_INACTIVE: begin
+          if (hit_enable && enable_ok) own_d = OWN_IDLE;
+        end
+        OWN_IDLE: begin
+          if (hit_select) own_d = OWN_INFLIGHT;
+          else if (retire) own_d = OWN_INACTIVE;
+        end
+        OWN_INFLIGHT: begin
+          if (hit_finish) own_d = (finish_dump && !stopping_q[c]) ? OWN_APPLY : OWN_IDLE;
+        end
+        // A dump of a running channel posts a loop request at its landing,
+        // and the channel waits here for the loop's done.
+        OWN_APPLY: begin
+          if ((hit_land && land_dump && stopping_q[c]) || hit_done) own_d = OWN_IDLE;
+        end
+        default: own_d = OWN_INACTIVE;
+      endcase
+
+      // A DISABLE in the cycle of the retire is the one already served, so
+      // the retire wins and the channel leaves with no stop request.
+      stopping_d = stopping_q[c];
+      if (retire) stopping_d = 1'b0;
+      else if (stop_now) stopping_d = 1'b1;
+
+      // pending commit
+      commit_d = commit_q[c];
+      if (stop_now || (hit_land && land_applied)) commit_d = 1'b0;
+      else if (hit_commit && (own_q[c] != OWN_INACTIVE) && !stopping_q[c]) commit_d = 1'b1;
+
+      // cause
+      cause_d = cause_q[c];
+      if (overrun[c]) cause_d = CAUSE_OVERRUN;
+      else if (hit_enable) cause_d = enable_ok ? CAUSE_NONE : enable_cause;
+
+      // position and band
+      pos_d  = pos_q[c];
+      band_d = band_q[c];
+      if (hit_enable && enable_ok) begin
+        pos_d  = enable_pos;
+        band_d = (NUM_BANDS > 1) ? enable_band : BAND_L1;
+      end else begin
+        if (hit_finish) pos_d = pos_q[c] + POS_BITS'(finish_nblk);
+        if (hit_land && land_band_we) band_d = (NUM_BANDS > 1) ? land_band : BAND_L1;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         own_q[c]      <= OWN_INACTIVE;
@@ -174,47 +239,30 @@ module wb_sched_status
         band_q[c]     <= BAND_L1;
         pos_q[c]      <= '0;
       end else begin
-        // ownership
-        unique case (own_q[c])
-          OWN_INACTIVE: begin
-            if (hit_enable && enable_ok) own_q[c] <= OWN_IDLE;
-          end
-          OWN_IDLE: begin
-            if (hit_select) own_q[c] <= OWN_INFLIGHT;
-            else if (retire) own_q[c] <= OWN_INACTIVE;
-          end
-          OWN_INFLIGHT: begin
-            if (hit_finish) own_q[c] <= (finish_dump && !stopping_q[c]) ? OWN_APPLY : OWN_IDLE;
-          end
-          // A dump of a running channel posts a loop request at its landing,
-          // and the channel waits here for the loop's done.
-          OWN_APPLY: begin
-            if ((hit_land && land_dump && stopping_q[c]) || hit_done) own_q[c] <= OWN_IDLE;
-          end
-          default: own_q[c] <= OWN_INACTIVE;
-        endcase
+        own_q[c]      <= own_d;
+        stopping_q[c] <= stopping_d;
+        commit_q[c]   <= commit_d;
+        cause_q[c]    <= cause_d;
+        band_q[c]     <= band_d;
+        pos_q[c]      <= pos_d;
+      end
+    end
 
-        // A DISABLE in the cycle of the retire is the one already served, so
-        // the retire wins and the channel leaves with no stop request.
-        if (retire) stopping_q[c] <= 1'b0;
-        else if (stop_now) stopping_q[c] <= 1'b1;
-
-        // pending commit
-        if (stop_now || (hit_land && land_applied)) commit_q[c] <= 1'b0;
-        else if (hit_commit && (own_q[c] != OWN_INACTIVE) && !stopping_q[c]) commit_q[c] <= 1'b1;
-
-        // cause
-        if (overrun[c]) cause_q[c] <= CAUSE_OVERRUN;
-        else if (hit_enable) cause_q[c] <= enable_ok ? CAUSE_NONE : enable_cause;
-
-        // position and band
-        if (hit_enable && enable_ok) begin
-          pos_q[c]  <= enable_pos;
-          band_q[c] <= (NUM_BANDS > 1) ? enable_band : BAND_L1;
-        end else begin
-          if (hit_finish) pos_q[c] <= pos_q[c] + POS_BITS'(finish_nblk);
-          if (hit_land && land_band_we) band_q[c] <= (NUM_BANDS > 1) ? land_band : BAND_L1;
-        end
+    // Boundary copies, one register for each receiver, loaded from the next
+    // state so that they change in the same cycle as the status.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        host_active[c]   <= 1'b0;
+        meas_active[c]   <= 1'b0;
+        meas_overrun[c]  <= 1'b0;
+        meas_pos[c]      <= '0;
+        loop_stopping[c] <= 1'b0;
+      end else begin
+        host_active[c]   <= (own_d != OWN_INACTIVE);
+        meas_active[c]   <= (own_d != OWN_INACTIVE);
+        meas_overrun[c]  <= (cause_d == CAUSE_OVERRUN);
+        meas_pos[c]      <= pos_d;
+        loop_stopping[c] <= stopping_d;
       end
     end
   end
@@ -234,31 +282,48 @@ module wb_sched_status
   // The sample is registered before the compare to keep the overrun reduction
   // and the root apart from it, so WORST_LAG follows one cycle later.
   logic [POS_BITS-1:0] worst_q;
+  logic [POS_BITS-1:0] worst_d;
   logic [   LAG_W-1:0] cand_lag_q;
+  logic                overrun_q;
   logic [POS_BITS-1:0] sample;
+  logic [POS_BITS-1:0] sample_d;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand_lag_q    <= '0;
+      cand_lag_q <= '0;
+      overrun_q  <= 1'b0;
+    end else begin
+      cand_lag_q <= cand_valid ? cand_key : '0;
+      overrun_q  <= |overrun;
+    end
+  end
+
+  assign sample   = overrun_q ? POS_BITS'(HALT_LAG) : POS_BITS'(cand_lag_q);
+  assign sample_d = (|overrun) ? POS_BITS'(HALT_LAG) : POS_BITS'(cand_valid ? cand_key : '0);
+
+  always_comb begin
+    worst_d = worst_q;
+    if (worst_lag_clr) worst_d = sample;
+    else if (sample > worst_q) worst_d = sample;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) worst_q <= '0;
+    else worst_q <= worst_d;
+  end
+
+  // Boundary copies for the host. The sample copy is loaded with the value
+  // that the sample takes in the next cycle, so both show the same sample.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      worst_lag     <= '0;
+      lag_sample    <= '0;
       overrun_event <= 1'b0;
     end else begin
-      cand_lag_q    <= cand_valid ? cand_key : '0;
+      worst_lag     <= worst_d;
+      lag_sample    <= sample_d;
       overrun_event <= |overrun;
     end
   end
-
-  assign sample = overrun_event ? POS_BITS'(HALT_LAG) : POS_BITS'(cand_lag_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      worst_q <= '0;
-    end else begin
-      if (worst_lag_clr) worst_q <= sample;
-      else if (sample > worst_q) worst_q <= sample;
-    end
-  end
-
-  assign worst_lag  = worst_q;
-  assign lag_sample = sample;
 
 endmodule

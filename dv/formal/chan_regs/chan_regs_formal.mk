@@ -2,7 +2,7 @@
 # chan_regs_formal.mk : head age of the enable and commit checks
 # =============================================================================
 CHAN_REGS_FORMAL_DIR   := $(abspath $(BUILD_DIR))/chan_regs_formal
-CHAN_REGS_FORMAL_TASKS := margin_prove margin_cover
+CHAN_REGS_FORMAL_TASKS := margin_prove margin_cover drain_prove drain_cover
 
 .PHONY: formal_chan_regs
 

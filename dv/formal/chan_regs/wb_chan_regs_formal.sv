@@ -7,7 +7,8 @@ module wb_chan_regs_formal
     parameter  int NUM_CHANNELS = 4,
     // bank word grant within this many cycles, as the wait-state table allows
     parameter  int ACK_MAX      = 14,
-    // a block lasts at least eight adc_clk cycles of two clk cycles each
+    // a block lasts at least eight adc_clk cycles of two clk cycles each; 1
+    // lets the head step every cycle, as while the FIFO drains a backlog
     parameter  int STEP_MIN     = 16,
     localparam int IDX_W        = $clog2(NUM_CHANNELS)
 ) (
@@ -166,16 +167,19 @@ module wb_chan_regs_formal
     if (rst_n && (u_regs.state_q == CMT_CHECK)) begin
       // H + 1 to H + 2^31 - 2 accepted, H - 1 and behind refused
       if ((target_ahead >= BLK_IDX_W'(1)) && (target_ahead <= BLK_IDX_W'(32'h7FFF_FFFE)))
-        assert (u_regs.target_ok_q[0]);
-      if (target_ahead[BLK_IDX_W-1]) assert (!u_regs.target_ok_q[0]);
+        assert (u_regs.target_ok);
+      if (target_ahead[BLK_IDX_W-1]) assert (!u_regs.target_ok);
     end
   end
 
-  // Outside make formal: the commit can be stored after the head has passed
-  // its target, when the head steps twice within the check and the grant.
+  // At the store the target is at most one block behind the head, and an
+  // enabled start block at most OVERRUN_LAG blocks behind it.
 `ifdef PROVE_STORED
   always_comb begin
-    if (rst_n && commit_valid) assert (!target_ahead[BLK_IDX_W-1]);
+    if (rst_n && commit_valid) assert (target_ahead + 1'b1 <= BLK_IDX_W'(32'h8000_0000));
+    if (rst_n && enable_valid && enable_ok)
+      assert ((start_ahead <= BLK_IDX_W'(FUTURE_LIMIT))
+              || (start_ahead >= BLK_IDX_W'(-OVERRUN_LAG)));
   end
 `endif
 
@@ -188,6 +192,17 @@ module wb_chan_regs_formal
       cover (enable_valid && enable_ok && (start_ahead == BLK_IDX_W'(FUTURE_LIMIT)));
       cover (enable_valid && !enable_ok && (enable_cause == CAUSE_START_BLK));
       cover (commit_valid && (target_ahead == '0));
+    end
+  end
+
+  // the stores at the edge of their rule, reached only while the head steps
+  // every cycle
+  if (STEP_MIN == 1) begin : g_drain_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (commit_valid && (target_ahead == '1));
+        cover (enable_valid && enable_ok && (start_ahead == BLK_IDX_W'(-OVERRUN_LAG)));
+      end
     end
   end
 `endif

@@ -140,19 +140,25 @@ module tb_chan_regs;
   // ---------------------------------------------------------------------------
   // Time base
   // ---------------------------------------------------------------------------
-  // The head takes its new value in cycle step_cycle, as a flop would.
+  // The head takes a new value in step_count cycles from cycle step_cycle
+  // on, as a flop would. More than one step is a FIFO backlog draining at
+  // one block a cycle.
   int unsigned                 step_cycle;
+  int unsigned                 step_count;
   bit                          step_armed;
   logic        [BLK_IDX_W-1:0] head_set;
+  logic        [BLK_IDX_W-1:0] head_log   [int unsigned];
 
   always @(posedge clk) begin
-    if (step_armed && (cycle + 1 == step_cycle)) begin
-      head       <= head + 1'b1;
-      step_armed <= 1'b0;
-    end else if (!step_armed) begin
+    if (step_armed) begin
+      if (cycle + 1 >= step_cycle) head <= head + 1'b1;
+      if (cycle + 1 >= step_cycle + step_count - 1) step_armed <= 1'b0;
+    end else begin
       head <= head_set;
     end
   end
+
+  always @(negedge clk) head_log[cycle] = head;
 
   // ---------------------------------------------------------------------------
   // Banks: word memory, a grant ACK_WAIT cycles after the request
@@ -195,6 +201,7 @@ module tb_chan_regs;
   bit          enable_ok_seen;
   chan_cause_e enable_cause_seen;
   int unsigned commit_seen;
+  int unsigned commit_cycle;
   int unsigned disable_seen;
   int unsigned done_cycle;
   int unsigned write_cycle;
@@ -206,7 +213,10 @@ module tb_chan_regs;
       enable_ok_seen    = enable_ok;
       enable_cause_seen = enable_cause;
     end
-    if (rst_n && commit_valid) commit_seen++;
+    if (rst_n && commit_valid) begin
+      commit_seen++;
+      commit_cycle = cycle;
+    end
     if (rst_n && disable_valid) disable_seen++;
     if (rst_n && regs.done && (done_cycle == 0)) done_cycle = cycle;
     if (rst_n && bank.req && bank.we && (write_cycle == 0)) write_cycle = cycle;
@@ -330,9 +340,13 @@ module tb_chan_regs;
   // COMMIT. It comes back relative to the start of the access.
   localparam int NO_STEP = 1000;
 
+  int unsigned run_begin;
+  int unsigned run_store;
+
   task automatic run_command(input kind_e kind, input int c, input logic [BLK_IDX_W-1:0] h0,
                              input logic [BLK_IDX_W-1:0] v, input int step, input int check_at,
-                             output bit ok, output bit err, output int check_rel);
+                             output bit ok, output bit err, output int check_rel,
+                             input int steps = 1);
     logic        [31:0] rdata;
     int unsigned        begin_cycle;
     int unsigned        enables_before;
@@ -356,10 +370,12 @@ module tb_chan_regs;
     // the access starts at the next negedge and the request is seen at the
     // posedge after it
     begin_cycle    = cycle + 1;
+    run_begin      = begin_cycle;
     if (step != NO_STEP) begin
       step_cycle = begin_cycle + check_at + step;
+      step_count = steps;
       step_armed = 1'b1;
-      head_set   = h0 + 1'b1;
+      head_set   = h0 + BLK_IDX_W'(steps);
     end
     if (kind == KIND_TARGET) access (1'b1, page_addr(c, PAGE_COMMIT), 32'h1, rdata, err);
     else access (1'b1, page_addr(c, PAGE_CMD), CMD_ENABLE, rdata, err);
@@ -367,6 +383,7 @@ module tb_chan_regs;
     if (kind == KIND_TARGET) begin
       ok = (commit_seen != commits_before);
       check_rel = ok ? int'(write_cycle - begin_cycle) - 1 : int'(done_cycle - begin_cycle) - 1;
+      run_store = commit_cycle;
       expect_true(err == !ok, $sformatf(
                   "%s: commit response err %0b with commit_valid %0b", kind_name(kind), err, ok));
       expect_true((bank_writes - writes_before) == (ok ? 1 : 0), $sformatf(
@@ -375,6 +392,7 @@ module tb_chan_regs;
       expect_true(enable_seen == enables_before + 1, "ENABLE gave no decision");
       ok = enable_ok_seen;
       check_rel = int'(enable_cycle - begin_cycle) - 1;
+      run_store = enable_cycle;
       expect_true(!err, "ENABLE completed with ERROR");
       expect_true(ok || (enable_cause_seen == CAUSE_START_BLK), $sformatf(
                   "ENABLE refused with cause %0d", enable_cause_seen));
@@ -462,6 +480,97 @@ module tb_chan_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Head draining a backlog around the check
+  // ---------------------------------------------------------------------------
+  // The head steps once in every cycle of a window placed around the check,
+  // first ending at the store and then before the check. The outcome follows
+  // the tables of sections 5.2 and 5.5 against the head H of the check cycle,
+  // and at the store the target is at most one block behind the head and the
+  // start block at most OVERRUN_LAG blocks behind it.
+  localparam int DRAIN_FIRST = -6;
+  localparam int DRAIN_LAST = 0;
+
+  int drain_runs [3];
+  int drain_moved[3];
+
+  task automatic test_head_drain(int c, logic [BLK_IDX_W-1:0] h0);
+    int check_at;
+    int check_rel;
+    bit ok;
+    bit err;
+    for (int k = 0; k < 3; k++) begin
+      kind_e kind;
+      kind = kind_e'(k);
+      run_command(kind, c, h0, margin(kind, h0), NO_STEP, 0, ok, err, check_at);
+      for (int family = 0; family < 2; family++) begin
+        for (int first = DRAIN_FIRST; first <= DRAIN_LAST; first++) begin
+          int                   steps;
+          logic [BLK_IDX_W-1:0] h_check;
+          // window up to the store, or three steps ending before the check
+          steps = (family == 0) ? 2 - first : 3;
+          if ((family == 1) && (first + steps > 0)) continue;
+          h_check = h0 + BLK_IDX_W'((first > 0) ? 0 : ((1 - first < steps) ? 1 - first : steps));
+          for (int d = -2; d <= 2; d++) begin
+            logic [BLK_IDX_W-1:0] v;
+            logic [BLK_IDX_W-1:0] h_store;
+            logic [BLK_IDX_W-1:0] ahead;
+            v = margin(kind, h_check) + BLK_IDX_W'(d * inward(kind));
+            run_command(kind, c, h0, v, first, check_at, ok, err, check_rel, steps);
+            expect_true(check_rel == check_at, $sformatf(
+                        "%s: check in cycle %0d of the access, %0d with a steady head",
+                        kind_name(
+                            kind
+                        ),
+                        check_rel,
+                        check_at
+                        ));
+            expect_true(head_log[run_begin+check_at] == h_check, $sformatf(
+                        "head %0d at the check, expected %0d", head_log[run_begin+check_at], h_check
+                        ));
+            // the margin itself, and the target at the far end, may get either
+            ahead = v - h_check;
+            if ((v != margin(kind, h_check)) && (ahead != BLK_IDX_W'(32'h7FFF_FFFF)))
+              expect_true(ok == accepted(kind, v, h_check), $sformatf(
+                          "%s H + %0d: accepted %0b, window %0d + %0d",
+                          kind_name(
+                              kind
+                          ),
+                          int'(ahead),
+                          ok,
+                          first,
+                          steps
+                          ));
+            if (ok) begin
+              h_store = head_log[run_store];
+              ahead   = v - h_store;
+              if (kind == KIND_TARGET)
+                expect_true(ahead + 1'b1 <= BLK_IDX_W'(32'h8000_0000), $sformatf(
+                            "target %0d stored with the head at %0d, window %0d + %0d",
+                            v,
+                            h_store,
+                            first,
+                            steps
+                            ));
+              else
+                expect_true(
+                    (ahead <= BLK_IDX_W'(FUTURE_LIMIT)) || (ahead >= BLK_IDX_W'(-OVERRUN_LAG)),
+                    $sformatf(
+                    "start %0d enabled with the head at %0d, window %0d + %0d",
+                    v,
+                    h_store,
+                    first,
+                    steps
+                    ));
+              if (h_store != h_check) drain_moved[k]++;
+            end
+            drain_runs[k]++;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Commit target at the far end of the accepted range
   // ---------------------------------------------------------------------------
   // A target from H + 1 to H + 2^31 - 2 is accepted, H being the head of the
@@ -495,7 +604,9 @@ module tb_chan_regs;
         end else begin
           expect_true(ok ^ err, $sformatf(
                       "target H + 0x%08x with the head stepping at %0d gave no single outcome",
-                      v - h_check, step));
+                      v - h_check,
+                      step
+                      ));
         end
       end
     end
@@ -570,6 +681,7 @@ module tb_chan_regs;
     band         = '{default: BAND_L1};
     head_set     = '0;
     step_armed   = 1'b0;
+    step_count   = 1;
     ack_count    = 0;
     bank_writes  = 0;
     bank_reads   = 0;
@@ -578,6 +690,8 @@ module tb_chan_regs;
     disable_seen = 0;
     for (int k = 0; k < 3; k++) begin
       age_old_used[k] = 0;
+      drain_runs[k]   = 0;
+      drain_moved[k]  = 0;
       for (int s = 0; s <= STEP_LAST - STEP_FIRST; s++)
       for (int d = 0; d < 3; d++) age_runs[k][s][d] = 0;
     end
@@ -607,6 +721,19 @@ module tb_chan_regs;
         expect_true(age_runs[k][s][d] > 0, $sformatf(
                     "%s: no run with the step at %0d", kind_name(kind_e'(k)), s + STEP_FIRST));
         $display("   %s: %0d runs took the older head", kind_name(kind_e'(k)), age_old_used[k]);
+      end
+      case_end();
+
+      // the head stepping every cycle, with a random head and one that wraps
+      case_begin("chan_regs_head_drain");
+      test_head_drain($urandom_range(0, NUM_CHANNELS - 1), BLK_IDX_W'($urandom));
+      test_head_drain(NUM_CHANNELS - 1, BLK_IDX_W'(-3));
+      for (int k = 0; k < 3; k++) begin
+        $display("   %s: %0d drain runs, %0d accepted with the head moved by the store", kind_name(
+                 kind_e'(k)), drain_runs[k], drain_moved[k]);
+        expect_true(
+            drain_moved[k] > 0, $sformatf(
+            "%s: no run accepted with the head moving after the check", kind_name(kind_e'(k))));
       end
       case_end();
     end

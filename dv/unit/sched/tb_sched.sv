@@ -1054,7 +1054,8 @@ module tb_sched;
   // Commit check and store
   // ---------------------------------------------------------------------------
   // Counts the stores of a commit whose target was the head of its check
-  // cycle, and those whose target the head had passed by the store.
+  // cycle, and those whose target the head had passed by two blocks or more
+  // by the store.
   logic        [BLK_IDX_W-1:0] check_head;
   logic        [BLK_IDX_W-1:0] check_target;
   int unsigned                 commits_at_head;
@@ -1072,7 +1073,8 @@ module tb_sched;
     end
     if (rst_n && u_dut.u_regs.commit_valid) begin
       if (check_target == check_head) commits_at_head++;
-      if (u_dut.u_regs.target - head >= 32'h8000_0000) commits_behind_head++;
+      if ((head - u_dut.u_regs.target >= 2) && (head - u_dut.u_regs.target < 32'h8000_0000))
+        commits_behind_head++;
     end
   end
 
@@ -1574,11 +1576,12 @@ module tb_sched;
     case_end();
   endtask
 
-  // The check may use the head of two cycles before, so with the head
+  // The check may use the head of the cycle before, so with the head
   // stepping every other cycle a target equal to the head of the check is
-  // accepted, and the head passes it before the store. COMMITs are issued at a
-  // range of distances from one target until such a store is seen, and every
-  // accepted commit must apply at the first dump at or after its target.
+  // accepted. The commit is stored in the cycle after the check, so the head
+  // is never two blocks past the target at the store (section 5.5). COMMITs
+  // are issued at a range of distances from one target, and every accepted
+  // commit must apply at the first dump at or after its target.
   task automatic cx_commit_at_head(int c);
     localparam int LEAD_MAX = 12;
     localparam int ROUNDS = 4;
@@ -1635,10 +1638,11 @@ module tb_sched;
       end
     end
     head_run = 1'b0;
-    $display("   %0d commits taken, %0d refused, %0d at the head, %0d stored behind it", taken,
+    $display("   %0d commits taken, %0d refused, %0d at the head, %0d stored two behind it", taken,
              refused, commits_at_head - at_head_before, commits_behind_head - behind_before);
     expect_true(commits_at_head > at_head_before, "no commit accepted at the head of its check");
-    expect_true(commits_behind_head > behind_before, "no commit stored behind the head");
+    expect_true(commits_behind_head == behind_before,
+                "commit stored two or more blocks behind the head");
     expect_true(refused > 0, "no commit refused at the short leads");
     case_end();
   endtask
@@ -1674,6 +1678,74 @@ module tb_sched;
     case_end();
   endtask
 
+  // A read of ACTIVE in the cycle after a command's done returns the new
+  // value. ENABLE makes the channel active at once. The DISABLE of a waiting
+  // channel with no visit makes it INACTIVE without a write-back, and ACTIVE
+  // and the copies for the measurement unit and the loop assist follow
+  // STATUS in every cycle.
+  task automatic command_done(int c, logic [31:0] cmd);
+    if (cmd == CMD_DISABLE && m_own[c] != M_INACTIVE) m_stop_req[c] = 1'b1;
+    @(negedge clk);
+    regs.req   = 1'b1;
+    regs.we    = 1'b1;
+    regs.addr  = page_addr(c, PAGE_CMD);
+    regs.wdata = cmd;
+    do @(negedge clk); while (!regs.done);
+    expect_true(!regs.err, $sformatf("ch %0d CMD %0d got ERROR", c, cmd));
+    regs.req = 1'b0;
+  endtask
+
+  task automatic cx_active_write_read(int c);
+    localparam int STOP_CYCLES = 8;
+    bit seen_inactive;
+    case_begin("sched_cx_active_write_read");
+    head_run  = 1'b0;
+    threshold = 1;
+    if (m_own[c] != M_INACTIVE && !m_stop_req[c]) command(c, CMD_DISABLE, 1'b0);
+    wait_inactive(c);
+    init_channel(c, head + 100);
+    settle(4);
+    expect_true(!csr.active[c] && !meas_status.active[c], "ACTIVE set before the ENABLE");
+
+    command_done(c, CMD_ENABLE);
+    @(negedge clk);
+    expect_true(csr.active[c], "ACTIVE read after the ENABLE is clear");
+    expect_true(meas_status.active[c], "active flag of the measurement unit clear after ENABLE");
+    expect_true(meas_status.pos[c] == POS_W'(pos_of(m_dyn[c])), $sformatf(
+                "position %0d for the measurement unit after ENABLE, start block %0d",
+                meas_status.pos[c],
+                pos_of(
+                    m_dyn[c]
+                )
+                ));
+    settle(4);
+
+    command_done(c, CMD_DISABLE);
+    seen_inactive = 1'b0;
+    for (int cycle = 0; cycle < STOP_CYCLES; cycle++) begin
+      @(negedge clk);
+      expect_true(csr.active[c] == (u_dut.own[c] != OWN_INACTIVE), $sformatf(
+                  "ACTIVE %0b in cycle %0d after the DISABLE, STATUS state %0d",
+                  csr.active[c],
+                  cycle + 1,
+                  u_dut.own[c]
+                  ));
+      expect_true(meas_status.active[c] == csr.active[c], $sformatf(
+                  "measurement active flag %0b, ACTIVE %0b", meas_status.active[c], csr.active[c]));
+      expect_true(loop_req.stopping[c] == u_dut.stopping[c], $sformatf(
+                  "stopping flag of the loop assist %0b, STATUS.STOPPING %0b",
+                  loop_req.stopping[c],
+                  u_dut.stopping[c]
+                  ));
+      if (u_dut.own[c] == OWN_INACTIVE) seen_inactive = 1'b1;
+    end
+    expect_true(seen_inactive, $sformatf(
+                "ch %0d still active %0d cycles after DISABLE", c, STOP_CYCLES));
+    wait_inactive(c);
+    expect_true(!csr.active[c], "ACTIVE set after the channel became INACTIVE");
+    case_end();
+  endtask
+
   task automatic cx_cases();
     int c;
     c = 1 % NUM_CHANNELS;
@@ -1691,6 +1763,7 @@ module tb_sched;
     cx_commit_before_future_start(c);
     cx_commit_at_head(c);
     cx_enable_while_pending(c);
+    cx_active_write_read(c);
     eng_bubble_max = 2;
     eng_ready_pct  = 70;
   endtask
