@@ -689,9 +689,10 @@ one block to less than 2^31 blocks ahead of the head of the check cycle, on a
 channel that is active, not stopping and without a pending commit, must be
 followed by the mask write. The task ``stored_bmc`` of
 ``dv/formal/chan_regs/chan_regs.sby``, which is not part of ``make formal``,
-finds a store behind the head at step 33 of 48 with bank grants of up to 14
-cycles, and ``sched_cx_commit_at_head`` of ``unit_sched`` reaches it in
-simulation.
+asserts the limits at the store of the ``drain`` tasks with a head that steps
+at most once in 16 cycles and bank grants of up to 14 cycles, and passed to
+depth 48. Before the commit was stored in the cycle after its check, it
+found a store behind the head at step 33.
 
 2.1 Channel programming probe
 -----------------------------
@@ -2601,7 +2602,7 @@ first pass.
    ============================ ==== ========================= ==================================
    Result                       Rows Rows                      Command
    ============================ ==== ========================= ==================================
-   killed                       65   every other row           ``make mutants-ci``
+   killed                       67   every other row           ``make mutants-ci``
    equivalent (eqy, sequential) 2    M09, M84                  ``make mutant_eqy_M09``,
                                                                ``make mutant_eqy_M84``
    waived                       1    M69                       ``dv/mutants/waivers.txt``
@@ -2615,7 +2616,7 @@ The rows that survive their test are listed in the table below.
    Row  Unit and line      Change                        Status                       Reason or proof
    ==== ================== ============================= ============================ =====================================
    M09  ``wb_chan_regs``,  default of ``step_needed``    equivalent (eqy, sequential) ``make mutant_eqy_M09``, section 7.2
-        line 271           set to one
+        line 273           set to one
    M69  ``wb_acq_power``,  ``!rst_n || abort`` clear     waived                       Abort is set throughout reset, and
         line 51            made ``!rst_n && abort``                                   after an abort the stages behind
                                                                                       the sequencer stay clear until the
