@@ -13,6 +13,7 @@ module wb_rst_sync (
     output logic rd_live,
     output logic rd_peer_reset,
     output logic rd_peer_live,
+    output logic rd_peer_ready,
 
     // write domain
     input  logic wr_clk,
@@ -81,9 +82,16 @@ module wb_rst_sync (
   // The write side is known to be live once the acknowledge has dropped after
   // the release, because the write domain clears it only when its request
   // synchronizer is low again.
+  // rd_peer_ready is a copy for a status port, so that rd_peer_live stays off
+  // the block boundary.
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst_n) rd_peer_live <= 1'b0;
-    else rd_peer_live <= (state == HS_RUN) && !ack_sync && !down_sync;
+    if (!rd_rst_n) begin
+      rd_peer_live  <= 1'b0;
+      rd_peer_ready <= 1'b0;
+    end else begin
+      rd_peer_live  <= (state == HS_RUN) && !ack_sync && !down_sync;
+      rd_peer_ready <= (state == HS_RUN) && !ack_sync && !down_sync;
+    end
   end
 
   // ---------------------------------------------------------------------------

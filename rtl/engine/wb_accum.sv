@@ -50,6 +50,7 @@ module wb_accum
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc;
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc_next;
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] dump_value;
+  logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc_report;
 
   always_comb begin
     logic [ACC_W-1:0] pre_ext;
@@ -70,11 +71,15 @@ module wb_accum
     end
   end
 
+  // The visit end report takes a copy of the accumulators of its own, so the
+  // working registers stay off the block boundary.
   always_ff @(posedge clk) begin
     if (psum.next_first) begin
-      acc <= init_acc;
+      acc        <= init_acc;
+      acc_report <= init_acc;
     end else if (psum.tok_valid && psum.tok_block) begin
-      acc <= acc_next;
+      acc        <= acc_next;
+      acc_report <= acc_next;
     end
   end
 
@@ -119,6 +124,6 @@ module wb_accum
     end
   end
 
-  assign final_state.acc = acc;
+  assign final_state.acc = acc_report;
 
 endmodule

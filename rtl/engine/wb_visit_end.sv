@@ -42,10 +42,10 @@ module wb_visit_end
   // ===========================================================================
   // End token pipeline
   // ===========================================================================
-  logic [END_STAGES:1]            stage_valid;
-  logic [END_STAGES:1][PTR_W-1:0] stage_ptr;
-  logic [ CYCLE_W-1:0]            cycles_hold;
-  logic [   PTR_W-1:0]            wr_ptr;
+  logic [  END_STAGES:1]            stage_valid;
+  logic [END_STAGES-1:1][PTR_W-1:0] stage_ptr;
+  logic [   CYCLE_W-1:0]            cycles_hold;
+  logic [     PTR_W-1:0]            wr_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -56,7 +56,7 @@ module wb_visit_end
   end
 
   always_ff @(posedge clk) begin
-    stage_ptr <= {stage_ptr[END_STAGES-1:1], wr_ptr};
+    stage_ptr <= {stage_ptr[END_STAGES-2:1], wr_ptr};
     if (stage_valid[END_STAGES-2]) begin
       cycles_hold <= final_state.carr_cycles;
     end
@@ -120,11 +120,18 @@ module wb_visit_end
   // ===========================================================================
   // Visit end report
   // ===========================================================================
-  // The report is read from the entry in the cycle the accumulators are read,
-  // with the cycle count and the delay lines held from their own stages.
+  // The report leaves the block from registers that drive nothing else: the
+  // entry is taken a cycle before the accumulators are final, and the cycle
+  // count and the delay lines are held from their own stages.
   logic       [DLINE_LEN-1:0] track_hold;
   logic       [DLINE_LEN-1:0] data_hold;
   end_entry_t                 entry_out;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[END_STAGES-1]) begin
+      entry_out <= entry[stage_ptr[END_STAGES-1]];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[END_STAGES-1]) begin
@@ -132,8 +139,6 @@ module wb_visit_end
       data_hold  <= final_state.dline_data;
     end
   end
-
-  assign entry_out = entry[stage_ptr[END_STAGES]];
 
   always_comb begin
     end_dyn             = entry_out.dyn;

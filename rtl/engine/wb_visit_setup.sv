@@ -50,6 +50,7 @@ module wb_visit_setup
   // Setup slot
   // ===========================================================================
   logic                        slot_full;
+  logic                        slot_full_next;
   logic                        slot_fresh;
   logic                        mult_valid;
   logic      [       CH_W-1:0] slot_ch;
@@ -62,23 +63,31 @@ module wb_visit_setup
   logic                        accept;
   logic                        load;
 
-  assign start_ready = !slot_full;
-  assign accept      = start_valid && start_ready;
+  // The ready port has a register of its own, loaded from the slot's next
+  // state, so the slot register stays off the block boundary.
+  assign accept = start_valid && !slot_full;
+
+  always_comb begin
+    slot_full_next = slot_full;
+    if (accept) begin
+      slot_full_next = 1'b1;
+    end else if (load) begin
+      slot_full_next = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_full  <= 1'b0;
+      slot_full <= 1'b0;
+      start_ready <= 1'b1;
       slot_fresh <= 1'b0;
       mult_valid <= 1'b0;
-      load_tag   <= '0;
+      load_tag <= '0;
     end else begin
-      slot_fresh <= accept;
-      if (accept) begin
-        slot_full <= 1'b1;
-      end else if (load) begin
-        slot_full <= 1'b0;
-      end
-      mult_valid <= slot_full && !accept && !load;
+      slot_fresh  <= accept;
+      slot_full   <= slot_full_next;
+      start_ready <= !slot_full_next;
+      mult_valid  <= slot_full && !accept && !load;
       if (load) begin
         load_tag <= (load_tag == TAG_W'(INIT_DEPTH - 1)) ? '0 : load_tag + 1'b1;
       end

@@ -45,6 +45,9 @@ module wb_ingest
   logic    [NUM_BANDS-1:0][      BLOCK_W-1:0] raw_q;
   sample_t [NUM_BANDS-1:0][BLOCK_SAMPLES-1:0] conv;
   logic    [BLK_IDX_W-1:0]                    head;
+  logic    [BLK_IDX_W-1:0]                    head_next;
+  logic    [BLK_IDX_W-1:0]                    ring_head;
+  logic    [BLK_IDX_W-1:0]                    csr_head;
   logic                                       captured;
 
   logic                                       overflow_req_sync;
@@ -73,13 +76,13 @@ module wb_ingest
       .rd_live      (rd_live),
       .rd_peer_reset(rd_peer_reset),
       .rd_peer_live (rd_peer_live),
+      .rd_peer_ready(csr.capture_ready),
       .wr_clk       (adc_clk),
       .wr_rst_n     (adc_rst_n),
       .wr_ptr_rst_n (wr_ptr_rst_n),
       .wr_live      (wr_live)
   );
 
-  assign csr.capture_ready = rd_peer_live;
 
   wb_adc_capture #(
       .NUM_BANDS(NUM_BANDS)
@@ -142,13 +145,21 @@ module wb_ingest
     );
   end
 
+  // The head leaves the block to the engine and to the registers from copies
+  // of its own, so the counter stays off the block boundary.
+  assign head_next = head + BLK_IDX_W'(pop_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head     <= '0;
-      captured <= 1'b0;
+      head      <= '0;
+      ring_head <= '0;
+      csr_head  <= '0;
+      captured  <= 1'b0;
     end else begin
-      head     <= head + BLK_IDX_W'(pop_q);
-      captured <= captured || pop_q;
+      head      <= head_next;
+      ring_head <= head_next;
+      csr_head  <= head_next;
+      captured  <= captured || pop_q;
     end
   end
 
@@ -185,8 +196,8 @@ module wb_ingest
         .rd_data  (ring_rd_data[band])
     );
 
-    assign ring.head[band] = head;
-    assign csr.head[band]  = head;
+    assign ring.head[band] = ring_head;
+    assign csr.head[band]  = csr_head;
   end
 
   always_comb begin
