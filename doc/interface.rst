@@ -337,9 +337,9 @@ A host write to the config, rate, dynamic, loop or secondary row of a channel
 that is not INACTIVE gets an ERROR response and changes nothing. A host read of an
 active channel's row returns the bank copy, which is not coherent with a visit
 in flight. A shadow write while a commit is pending gets an ERROR response.
-``ACTIVE_LO`` and ``ACTIVE_HI`` (section 8.2) follow the state of ``STATUS`` in
-the same cycle, so a read of them just after an ENABLE or a DISABLE returns
-the state that a ``STATUS`` read returns.
+The bits of ``ACTIVE_LO`` and ``ACTIVE_HI`` (section 8.2) change in the same
+cycle as the state in ``STATUS``, so a read of them just after an ENABLE or a
+DISABLE returns the new state.
 
 5.2 Enable
 ----------
