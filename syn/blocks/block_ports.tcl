@@ -93,8 +93,6 @@ set ::wb_crossings {
                               visit_start_sec}}
   {400  wb_sched_block      {loop_rate_rdata loop_row_rdata}
                             wb_loop_block {loop_rate_rdata loop_row_rdata}}
-  {400  wb_sched_block      {regs_rdata}
-                            wb_host_block {regs_chan_rdata}}
   {400  wb_dump_block       {rec_rdata}
                             wb_loop_block {rec_rdata}}
   {400  wb_dump_block       {regs_rdata}
