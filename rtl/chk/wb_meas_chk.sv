@@ -32,6 +32,13 @@ module wb_meas_chk
     input logic                 host_turn,
     input logic                 host_read,
 
+    // port copies and the state they copy
+    input logic [   BLK_IDX_W-1:0] arm_blk,
+    input logic [SAMPLE_OFS_W-1:0] arm_sample,
+    input logic [   BLK_IDX_W-1:0] port_blk,
+    input logic [SAMPLE_OFS_W-1:0] port_sample,
+    input logic [NUM_CHANNELS-1:0] port_pending,
+
     // engine and scheduler
     input logic                    code_valid,
     input logic [        CH_W-1:0] code_ch,
@@ -113,6 +120,11 @@ module wb_meas_chk
   a_read_moved_once :
   assert property (disable iff (!rst_n) host_turn && !host_read |=> host_read)
   else $error("record read moved by a row write twice running");
+
+  a_port_copies :
+  assert property (disable iff (!rst_n) (port_blk == arm_blk) && (port_sample == arm_sample)
+                   && (port_pending == pending))
+  else $error("port register differs from the state it copies");
 
   a_counted_record :
   assert property (disable iff (!rst_n) 32'(rec_count) <= 32'($countones(row_write & row_valid)))

@@ -57,12 +57,11 @@ module wb_meas
 
   localparam int REC_W = $bits(rec_row_t);
 
-  typedef enum logic [2:0] {
-    BUS_IDLE   = 3'd0,
-    BUS_ARM    = 3'd1,
-    BUS_REC    = 3'd2,
-    BUS_DATA   = 3'd3,
-    BUS_STATUS = 3'd4
+  typedef enum logic [1:0] {
+    BUS_IDLE   = 2'd0,
+    BUS_REC    = 2'd1,
+    BUS_DATA   = 2'd2,
+    BUS_STATUS = 2'd3
   } bus_state_e;
 
   typedef enum logic [1:0] {
@@ -120,6 +119,14 @@ module wb_meas
   logic       [          PARTS-1:0][PART_CNT_W-1:0] start_part_q;
   logic                                             ev_meas_q;
 
+  // port copies
+  logic       [      BLK_IDX_W-1:0]                 port_blk_q;
+  logic       [   SAMPLE_OFS_W-1:0]                 port_sample_q;
+  logic       [   NUM_CHANNELS-1:0]                 port_pending_q;
+  logic                                             bus_done_q;
+  logic                                             bus_err_q;
+  logic       [               31:0]                 bus_rdata_q;
+
   bus_state_e                                       bus_state_q;
   logic                                             locked;
   logic                                             settled;
@@ -128,8 +135,9 @@ module wb_meas
   logic                                             arm_ok;
   logic                                             arm_far;
   logic                                             arm_accept;
+  logic                                             bus_start;
   logic                                             answer_now;
-  logic       [                1:0]                 rec_count;
+  logic       [                1:0]                 scan_count;
 
   assign locked   = armed_q && !done_q;
   assign settled  = (settle_q == '0);
@@ -138,24 +146,28 @@ module wb_meas
   // ===========================================================================
   // ARM check
   // ===========================================================================
-  // The difference to each head is split at bit 16 and registered in halves,
-  // so no 32-bit borrow chain runs from the ingest head in one cycle.
+  // The head is taken into a register every cycle, so the ARM is decided in
+  // the cycle of its request against a head one cycle old. The channels are
+  // armed at the end of that cycle, two cycles after the head that was
+  // compared, also while the head advances a block per cycle.
+  logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head_q;
   logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] arm_diff;
-  logic                                arm_load;
   logic [NUM_BANDS-1:0]                arm_near;
   logic [NUM_BANDS-1:0]                arm_behind;
   logic [NUM_BANDS-1:0]                arm_high_zero;
 
-  assign arm_load = (bus_state_q == BUS_IDLE) && regs.req && req_arm;
+  always_ff @(posedge clk) begin
+    head_q <= csr.head;
+  end
 
   for (genvar b = 0; b < NUM_BANDS; b++) begin : g_arm_diff
     wb_blk_diff #(
-        .REGISTERED(1'b1)
+        .REGISTERED(1'b0)
     ) u_arm_diff (
         .clk (clk),
-        .load(arm_load),
+        .load(1'b0),
         .blk (blk_q),
-        .head(csr.head[b]),
+        .head(head_q[b]),
         .diff(arm_diff[b])
     );
 
@@ -167,7 +179,7 @@ module wb_meas
   assign arm_ok = !locked && !scan_busy && (arm_near == '0) && (arm_behind == '0);
   assign arm_far = !arm_high_zero[0] || (arm_diff[0][HALF_W-1:0] >= HALF_W'(FAR_BLOCKS));
 
-  assign arm_accept = (bus_state_q == BUS_ARM) && arm_ok;
+  assign arm_accept = bus_start && req_arm && arm_ok;
 
   logic [POS_W-1:0] arm_ref;
 
@@ -345,6 +357,11 @@ module wb_meas
   logic                              host_turn;
   logic                              host_meets;
   logic                              host_read;
+  logic                              host_moved_q;
+  logic                              host_bypass;
+  logic                              single_write;
+  logic     [ ROW_W-1:0]             single_row;
+  rec_row_t                          single_rec;
   logic     [HALVES-1:0]             wr_en;
   logic     [HALVES-1:0][PAIR_W-1:0] wr_addr;
   rec_row_t [HALVES-1:0]             wr_data;
@@ -359,21 +376,33 @@ module wb_meas
   assign host_turn = (bus_state_q == BUS_REC) && (!scan_run_q || (yield_q == '0));
 
   // A read of the row written in this cycle moves to the next cycle, because
-  // the macro leaves such a read undefined. No row is written in two cycles
-  // running, so the read moves once at most. The engine and missed-record
+  // the macro leaves such a read undefined. The engine and missed-record
   // requests are compared without their flag checks to keep the flag
   // multiplexers off the read port. A request that writes nothing can then
   // move a read, which returns the same record one cycle later.
   assign host_meets = (s1_valid_q && (s1_pair_q == req_pair))
                       || (meas.rec_valid && (meas.rec_ch[ROW_W-1:0] == req_row))
                       || (sel_free && (sel_row_q == req_row));
-  assign host_read = host_turn && !host_meets;
+  assign host_read = host_turn && (host_moved_q || !host_meets);
   assign scan_step = scan_run_q && !host_read;
   assign scan_yield = scan_run_q && host_read;
 
+  // A moved read is made in the next cycle whatever meets it. An engine
+  // record can still write its row there, right after the scan's last write,
+  // so the read then takes the record from the write port and leaves the RAM.
+  assign host_bypass = host_moved_q && single_write && (single_row == req_row);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_moved_q <= 1'b0;
+    end else begin
+      host_moved_q <= host_turn && !host_read;
+    end
+  end
+
   // read ports: host, then scan
   for (genvar h = 0; h < HALVES; h++) begin : g_read
-    assign rd_en[h]   = scan_step || (host_read && (req_half == 1'(h)));
+    assign rd_en[h]   = scan_step || (host_read && !host_bypass && (req_half == 1'(h)));
     assign rd_addr[h] = host_read ? req_pair : scan_pair_q;
   end
 
@@ -387,6 +416,8 @@ module wb_meas
   logic     host_start;
   logic     host_old_q;
   logic     host_start_q;
+  logic     host_bypass_q;
+  rec_row_t host_bypass_rec_q;
   rec_row_t host_rec;
 
   assign host_ahead = scan_run_q && (req_pair >= scan_pair_q);
@@ -394,13 +425,15 @@ module wb_meas
 
   always_ff @(posedge clk) begin
     if (host_read) begin
-      host_old_q   <= host_ahead;
-      host_start_q <= host_start;
+      host_old_q    <= host_ahead;
+      host_start_q  <= host_start;
+      host_bypass_q <= host_bypass;
     end
+    if (host_bypass) host_bypass_rec_q <= single_rec;
   end
 
   always_comb begin
-    host_rec = rd_data[req_half];
+    host_rec = host_bypass_q ? host_bypass_rec_q : rd_data[req_half];
     if (host_start_q) begin
       host_rec        = '0;
       host_rec.valid  = 1'b1;
@@ -417,11 +450,8 @@ module wb_meas
   // ===========================================================================
   // Write ports: scan, then engine record, then missed record
   // ===========================================================================
-  rec_row_t             missed_rec;
-  rec_row_t             engine_rec;
-  logic                 single_write;
-  logic     [ROW_W-1:0] single_row;
-  rec_row_t             single_rec;
+  rec_row_t missed_rec;
+  rec_row_t engine_rec;
 
   always_comb begin
     missed_rec        = '0;
@@ -482,14 +512,12 @@ module wb_meas
     end
   end
 
-  // Records counted in this cycle. The single write is counted without the
-  // half select, and is never made while the scan writes.
+  // missed records stored by the scan in this cycle
   always_comb begin
-    rec_count = {1'b0, single_write};
+    scan_count = '0;
     if (s1_valid_q) begin
-      rec_count = '0;
       for (int h = 0; h < HALVES; h++) begin
-        if (s1_kind_q[h] == SCAN_MISSED) rec_count = rec_count + 1'b1;
+        if (s1_kind_q[h] == SCAN_MISSED) scan_count = scan_count + 1'b1;
       end
     end
   end
@@ -526,15 +554,34 @@ module wb_meas
     if (sel_write) pending_clr[sel_row_q] = 1'b1;
   end
 
+  // The port copy takes the same next state, so the engine sees a flag in
+  // the same cycle as the unit.
+  logic [NUM_CHANNELS-1:0] pending_next;
+
+  assign pending_next = arm_accept ? meas.active : (pending_q & ~pending_clr);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= '0;
-    end else if (arm_accept) begin
-      pending_q <= meas.active;
+      pending_q      <= '0;
+      port_pending_q <= '0;
     end else begin
-      pending_q <= pending_q & ~pending_clr;
+      pending_q      <= pending_next;
+      port_pending_q <= pending_next;
     end
   end
+
+  // ===========================================================================
+  // Record count
+  // ===========================================================================
+  // The single write is counted last, as the choice between two sums formed
+  // ahead of it, because its flag checks arrive late from the inputs. It is
+  // never made while the scan writes, and the START records count from the
+  // ARM, the scan only stores them.
+  logic [CNT_W-1:0] count_base;
+  logic [CNT_W-1:0] count_plus;
+
+  assign count_base = (settle_q[SETTLE-2] ? start_sum : written_q) + CNT_W'(scan_count);
+  assign count_plus = count_base + 1'b1;
 
   // ===========================================================================
   // Registers and status
@@ -562,9 +609,12 @@ module wb_meas
       arm_ref_q      <= '0;
       arm_ref_next_q <= '0;
       far_q          <= 1'b0;
+      port_blk_q     <= '0;
+      port_sample_q  <= '0;
     end else begin
       settle_q  <= {arm_accept, settle_q[SETTLE-1:1]};
       ev_meas_q <= 1'b0;
+      written_q <= single_write ? count_plus : count_base;
 
       if (answer_now && regs.we && !locked) begin
         if (req_ofs == MEAS_BLK) blk_q <= regs.wdata;
@@ -580,13 +630,8 @@ module wb_meas
         arm_ref_q      <= arm_ref;
         arm_ref_next_q <= arm_ref[POS_W-1:LOW_POS_W] + 1'b1;
         far_q          <= arm_far;
-      end
-
-      // the START records count from the ARM, the scan only stores them
-      if (settle_q[SETTLE-2]) begin
-        written_q <= start_sum + CNT_W'(rec_count);
-      end else begin
-        written_q <= written_q + CNT_W'(rec_count);
+        port_blk_q     <= blk_q;
+        port_sample_q  <= sample_q;
       end
 
       // the counts are loaded two cycles after the ARM
@@ -597,17 +642,27 @@ module wb_meas
     end
   end
 
-  assign meas.blk = arm_blk_q;
-  assign meas.sample = arm_sample_q;
-  assign meas.pending = pending_q;
+  assign meas.blk = port_blk_q;
+  assign meas.sample = port_sample_q;
+  assign meas.pending = port_pending_q;
   assign csr.ev_meas = ev_meas_q;
 
   // ===========================================================================
   // Bus
   // ===========================================================================
-  // Status reads wait for the counts, a constant three cycles.
-  assign answer_now = (bus_state_q == BUS_IDLE) && regs.req && !req_arm && !req_rec_read
-                      && !req_status_read;
+  // Every access is answered from the answer registers, one cycle after the
+  // cycle that decides it. A status read waits for the counts of an ARM,
+  // three cycles after it, and a record read for its turn at the RAM. The
+  // request is held in the answer cycle, so no access starts there.
+  logic        answer;
+  logic        answer_err;
+  logic [31:0] answer_rdata;
+  logic [31:0] rec_word;
+  logic [31:0] reg_word;
+  logic [31:0] status_word;
+
+  assign bus_start  = (bus_state_q == BUS_IDLE) && regs.req && !bus_done_q;
+  assign answer_now = bus_start && !req_rec_read && !(req_status_read && !settled);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -615,19 +670,15 @@ module wb_meas
     end else begin
       unique case (bus_state_q)
         BUS_IDLE: begin
-          if (regs.req && req_arm) bus_state_q <= BUS_ARM;
-          else if (regs.req && req_rec_read) bus_state_q <= BUS_REC;
-          else if (regs.req && req_status_read) bus_state_q <= BUS_STATUS;
+          if (bus_start && req_rec_read) bus_state_q <= BUS_REC;
+          else if (bus_start && req_status_read && !settled) bus_state_q <= BUS_STATUS;
         end
         BUS_REC:    if (host_read) bus_state_q <= BUS_DATA;
-        BUS_STATUS: if (settled && !arm_accept) bus_state_q <= BUS_IDLE;
+        BUS_STATUS: if (settled) bus_state_q <= BUS_IDLE;
         default:    bus_state_q <= BUS_IDLE;
       endcase
     end
   end
-
-  logic [31:0] rec_word;
-  logic [31:0] reg_word;
 
   always_comb begin
     case (req_word)
@@ -642,43 +693,60 @@ module wb_meas
     endcase
   end
 
+  assign status_word = {gen_q, 1'b0, written_q, 1'b0, armed_cnt_q, 6'd0, done_q, armed_q};
+
   always_comb begin
     reg_word = '0;
     if (req_ofs == MEAS_BLK) reg_word = blk_q;
     if (req_ofs == MEAS_SAMPLE) reg_word = 32'(sample_q);
+    if (req_ofs == MEAS_STATUS) reg_word = status_word;
   end
 
   always_comb begin
-    regs.done  = 1'b0;
-    regs.err   = 1'b0;
-    regs.rdata = '0;
+    answer       = 1'b0;
+    answer_err   = 1'b0;
+    answer_rdata = '0;
     unique case (bus_state_q)
       BUS_DATA: begin
-        regs.done  = 1'b1;
-        regs.rdata = rec_word;
-      end
-      BUS_ARM: begin
-        regs.done = 1'b1;
-        regs.err  = !arm_ok;
+        answer       = 1'b1;
+        answer_rdata = rec_word;
       end
       BUS_STATUS: begin
-        regs.done  = settled;
-        regs.rdata = {gen_q, 1'b0, written_q, 1'b0, armed_cnt_q, 6'd0, done_q, armed_q};
+        answer       = settled;
+        answer_rdata = status_word;
+      end
+      BUS_REC: begin
       end
       default: begin
         if (answer_now) begin
-          regs.done = 1'b1;
+          answer = 1'b1;
           if (req_error) begin
-            regs.err = 1'b1;
+            answer_err = 1'b1;
           end else if (regs.we) begin
-            if ((req_ofs == MEAS_BLK) || (req_ofs == MEAS_SAMPLE)) regs.err = locked;
-            if (req_ofs == MEAS_CMD) regs.err = 1'b1;
+            if ((req_ofs == MEAS_BLK) || (req_ofs == MEAS_SAMPLE)) answer_err = locked;
+            if (req_ofs == MEAS_CMD) answer_err = !arm_accept;
           end else begin
-            regs.rdata = reg_word;
+            answer_rdata = reg_word;
           end
         end
       end
     endcase
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_done_q  <= 1'b0;
+      bus_err_q   <= 1'b0;
+      bus_rdata_q <= '0;
+    end else begin
+      bus_done_q <= answer;
+      bus_err_q  <= answer && answer_err;
+      if (answer) bus_rdata_q <= answer_rdata;
+    end
+  end
+
+  assign regs.done  = bus_done_q;
+  assign regs.err   = bus_err_q;
+  assign regs.rdata = bus_rdata_q;
 
 endmodule

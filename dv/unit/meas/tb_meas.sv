@@ -14,8 +14,8 @@ module tb_meas;
   localparam int REC_WAIT_MAX = 8;
   // two rows per cycle, and at most one cycle in eight yielded to record reads
   localparam int SCAN_MAX = NUM_CHANNELS / 2 + (NUM_CHANNELS / 2 + 6) / 7 + 1;
-  localparam int REG_READ_WAIT_MAX = 1;
-  localparam int REG_WRITE_WAIT_MAX = 2;
+  localparam int REG_READ_WAIT_MAX = 2;
+  localparam int REG_WRITE_WAIT_MAX = 3;
   localparam logic [HADDR_W-1:0] BASE = MEAS_BASE;
 
   // ===========================================================================
@@ -820,7 +820,9 @@ module tb_meas;
   // write. The write port stays shut in the cycle after that write, so each
   // missed record is written in the cycle after its channel becomes INACTIVE,
   // but not before the second cycle after the scan's last write, and one row
-  // at a time, lowest channel first.
+  // at a time, lowest channel first. Where the stop comes before the scan
+  // reads the last pair, the last channel stops too, and the scan's last
+  // write stores its missed record. The count of records is read after them.
   task automatic case_stop_at_scan_end();
     int checked;
     begin_case();
@@ -829,8 +831,10 @@ module tb_meas;
       int offset;
       int stops;
       int stop_cycle;
-      offset = (round < 5) ? round : 2;
-      stops  = (round < 5) ? 1 : 3;
+      bit last_stops;
+      offset     = (round < 5) ? round : 2;
+      stops      = (round < 5) ? 1 : 3;
+      last_stops = (offset <= 1);
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         set_channel(ch, 1'b1, 1'b0, POS_W'(head));
         missed_write_cycle[ch] = -1;
@@ -847,6 +851,10 @@ module tb_meas;
         set_channel(ch, 1'b0, 1'b0, '0);
         expected[ch] = missed_record(MISS_DISABLE);
       end
+      if (last_stops) begin
+        set_channel(NUM_CHANNELS - 1, 1'b0, 1'b1, '0);
+        expected[NUM_CHANNELS-1] = missed_record(MISS_OVERRUN);
+      end
       wait_cycles(stops + 4);
       if (last_scan_cycle < 0) fail("no scan write seen");
       expect_eq($sformatf("round %0d scan's last write, cycles after the stop", round),
@@ -858,8 +866,15 @@ module tb_meas;
                   missed_write_cycle[ch] - stop_cycle, due + ch - stop_cycle);
         checked++;
       end
+      if (last_stops) begin
+        expect_eq($sformatf("round %0d last channel's missed record after the scan", round),
+                  missed_write_cycle[NUM_CHANNELS-1], -1);
+      end
+      written_cnt = stops + int'(last_stops);
+      check_status(1'b0, STATUS_WAIT_MAX);
+      check_record(NUM_CHANNELS - 1);
 
-      for (int ch = stops; ch < NUM_CHANNELS; ch++) begin
+      for (int ch = stops; ch < NUM_CHANNELS - int'(last_stops); ch++) begin
         set_channel(ch, 1'b0, 1'b0, '0);
         expected[ch] = missed_record(MISS_DISABLE);
       end
@@ -951,6 +966,252 @@ module tb_meas;
     end_case("meas_record_after_scan");
   endtask
 
+  // ===========================================================================
+  // Record count across missed records
+  // ===========================================================================
+  // Status reads run back to back while records are written. A read counts
+  // every record written before the cycle of its request and none written in
+  // or after the cycle of its answer. The write cycles are those of section
+  // 13.1: an engine record in the cycle it arrives, a missed record in the
+  // cycle after INACTIVE unless an engine record or a lower channel takes the
+  // port there.
+  localparam int COUNT_ROUNDS = 3;
+  localparam int COUNT_RECORDS = 5;
+
+  task automatic case_count_across_missed();
+    int reads;
+    begin_case();
+    reads = 0;
+    for (int round = 0; round < COUNT_ROUNDS; round++) begin
+      int   due         [COUNT_RECORDS];
+      int   read_first  [            $];
+      int   read_answer [            $];
+      int   read_count  [            $];
+      bit   events_done;
+      rec_t r;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+        missed_write_cycle[ch] = -1;
+      end
+      set_head(head + 70);
+      arm(head + 20, 3'($urandom_range(7)), NUM_CHANNELS, 0);
+      wait_cycles(SCAN_MAX + 4);
+      events_done = 1'b0;
+
+      fork
+        begin
+          // one stop alone
+          wait_cycles(3);
+          set_channel(0, 1'b0, 1'b0, '0);
+          expected[0] = missed_record(MISS_DISABLE);
+          due[0] = cycle + 1;
+
+          // a stop in the cycle before an engine record, which takes the port
+          wait_cycles(3);
+          fork
+            engine_record(2, r);
+            begin
+              @(negedge clk);
+              set_channel(1, 1'b0, 1'b1, '0);
+              expected[1] = missed_record(MISS_OVERRUN);
+              due[1] = cycle + 2;
+              due[2] = cycle + 1;
+            end
+          join
+          expected[2] = r;
+
+          // two stops in one cycle, lowest channel first
+          wait_cycles(2);
+          set_channel(3, 1'b0, 1'b0, '0);
+          set_channel(4, 1'b0, 1'b0, '0);
+          expected[3] = missed_record(MISS_DISABLE);
+          expected[4] = missed_record(MISS_DISABLE);
+          due[3] = cycle + 1;
+          due[4] = cycle + 2;
+          wait_cycles(4);
+          events_done = 1'b1;
+        end
+        begin
+          wait_cycles(round);
+          while (!events_done) begin
+            logic [31:0] word;
+            logic        err;
+            int          cycles;
+            access (1'b0, MEAS_STATUS, '0, word, err, cycles);
+            read_first.push_back(access_first);
+            read_answer.push_back(access_first + cycles - 1);
+            read_count.push_back(int'(word[22:16]));
+            expect_eq("error of a status read", err, 0);
+          end
+        end
+      join
+
+      expect_eq($sformatf("round %0d engine record, cycle", round), last_rec_cycle, due[2]);
+      foreach (due[ch]) begin
+        if (ch == 2) continue;
+        expect_eq($sformatf("round %0d ch %0d missed record, cycle", round, ch),
+                  missed_write_cycle[ch], due[ch]);
+      end
+      foreach (read_first[k]) begin
+        int written_before;
+        int by_answer;
+        written_before = 0;
+        by_answer = 0;
+        foreach (due[ch]) begin
+          if (due[ch] < read_first[k]) written_before++;
+          if (due[ch] < read_answer[k]) by_answer++;
+        end
+        if (read_count[k] < written_before || read_count[k] > by_answer) begin
+          fail($sformatf(
+               "round %0d status read at %0d counts %0d records, expected %0d to %0d",
+               round,
+               read_first[k],
+               read_count[k],
+               written_before,
+               by_answer
+               ));
+        end
+        reads++;
+      end
+      written_cnt = COUNT_RECORDS;
+      check_status(1'b0, STATUS_WAIT_MAX);
+
+      for (int ch = COUNT_RECORDS; ch < NUM_CHANNELS; ch++) begin
+        set_channel(ch, 1'b0, 1'b0, '0);
+        expected[ch] = missed_record(MISS_DISABLE);
+      end
+      written_cnt = NUM_CHANNELS;
+      wait_cycles(NUM_CHANNELS + 4);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end
+    $display("   status reads around record writes: %0d", reads);
+    end_case("meas_count_across_missed");
+  endtask
+
+  // ===========================================================================
+  // Head advancing a block per cycle
+  // ===========================================================================
+  // Every head advances a block per cycle, as while the sample FIFO drains a
+  // backlog after clk was held, band L5 one block ahead of band L1. An
+  // accepted ARM arms the channels no later than the cycle of its answer, and
+  // every head is then at least MEAS_MARGIN - HEAD_AGE_MAX blocks behind
+  // MEAS_BLK. An ARM refused for its index has some head less than
+  // MEAS_MARGIN blocks behind MEAS_BLK in the cycle of the answer.
+  localparam int HEAD_AGE_MAX = 2;
+  localparam int HEAD_FIRST = 4;
+  localparam int HEAD_STEPS = 18;
+  localparam int HEAD_TRIALS = 2 * HEAD_STEPS;
+  localparam int LOG_DEPTH = 1024;
+
+  bit                                     head_running;
+  logic [   NUM_BANDS-1:0][BLK_IDX_W-1:0] head_log     [LOG_DEPTH];
+  logic [NUM_CHANNELS-1:0]                pending_log  [LOG_DEPTH];
+
+  always @(negedge clk) begin
+    if (head_running) begin
+      for (int b = 0; b < NUM_BANDS; b++) csr.head[b] = csr.head[b] + 1'b1;
+      head = csr.head[0];
+    end
+    #0.8;
+    head_log[cycle%LOG_DEPTH]    = csr.head;
+    pending_log[cycle%LOG_DEPTH] = meas.pending;
+  end
+
+  // index minus a head as a signed distance
+  function automatic longint ahead_of(input logic [BLK_IDX_W-1:0] blk,
+                                      input logic [BLK_IDX_W-1:0] at);
+    return longint'(signed'(blk - at));
+  endfunction
+
+  task automatic case_head_advancing();
+    int accepted;
+    int refused;
+    int nearest;
+    begin_case();
+    accepted = 0;
+    refused  = 0;
+    nearest  = 1 << 30;
+    for (int b = 0; b < NUM_BANDS; b++) csr.head[b] = head + BLK_IDX_W'(b);
+    for (int trial = 0; trial < HEAD_TRIALS; trial++) begin
+      logic   [31:0] word;
+      logic          err;
+      int            cycles;
+      int            answer_cycle;
+      int            armed_cycle;
+      longint        at_answer;
+      longint        at_arm;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+      expect_eq("no pending flag ahead of the ARM", meas.pending, 0);
+      head_running = 1'b1;
+      meas_sample  = 3'($urandom_range(7));
+      reg_write(MEAS_SAMPLE, 32'(meas_sample), 1'b0, REG_WRITE_WAIT_MAX);
+      // one block more per trial, so every distance around the margin is met
+      meas_blk = head + BLK_IDX_W'(HEAD_FIRST + trial % HEAD_STEPS);
+      reg_write(MEAS_BLK, meas_blk, 1'b0, REG_WRITE_WAIT_MAX);
+      wait_cycles(trial / HEAD_STEPS);
+      access (1'b1, MEAS_CMD, MEAS_ARM, word, err, cycles);
+      answer_cycle = access_first + cycles - 1;
+      if (cycles + 1 > ARM_WAIT_MAX) fail($sformatf("ARM took %0d wait states", cycles + 1));
+
+      at_answer = 1 << 40;
+      for (int b = 0; b < NUM_BANDS; b++) begin
+        longint distance;
+        distance = ahead_of(meas_blk, head_log[answer_cycle%LOG_DEPTH][b]);
+        if (distance < at_answer) at_answer = distance;
+      end
+
+      if (err) begin
+        refused++;
+        if (at_answer >= MEAS_MARGIN) begin
+          fail($sformatf("ARM refused with every head %0d or more blocks behind MEAS_BLK", at_answer
+               ));
+        end
+        expect_eq("pending flags after a refused ARM", meas.pending, 0);
+      end else begin
+        accepted++;
+        gen++;
+        armed_cycle = -1;
+        for (int c = access_first; c <= answer_cycle; c++) begin
+          if (armed_cycle < 0 && pending_log[c%LOG_DEPTH] != '0) armed_cycle = c;
+        end
+        if (armed_cycle < 0) fail("channels not armed by the answer to the ARM");
+        else begin
+          at_arm = 1 << 40;
+          for (int b = 0; b < NUM_BANDS; b++) begin
+            longint distance;
+            distance = ahead_of(meas_blk, head_log[armed_cycle%LOG_DEPTH][b]);
+            if (distance < at_arm) at_arm = distance;
+          end
+          if (at_arm < nearest) nearest = int'(at_arm);
+          if (at_arm < MEAS_MARGIN - HEAD_AGE_MAX) begin
+            fail($sformatf("channels armed with a head %0d blocks behind MEAS_BLK", at_arm));
+          end
+        end
+
+        // the measurement ends with a missed record for every channel
+        armed_cnt = NUM_CHANNELS;
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          set_channel(ch, 1'b0, 1'b0, '0);
+          expected[ch] = missed_record(MISS_DISABLE);
+        end
+        written_cnt = NUM_CHANNELS;
+        wait_cycles(SCAN_MAX + NUM_CHANNELS + 4);
+        check_status(1'b1, STATUS_WAIT_MAX);
+      end
+      head_running = 1'b0;
+      set_head(head);
+      for (int b = 0; b < NUM_BANDS; b++) csr.head[b] = head + BLK_IDX_W'(b);
+    end
+    head_running = 1'b0;
+    set_head(head + NUM_BANDS);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    $display("   ARMs with the head advancing: %0d accepted, %0d refused, nearest head %0d behind",
+             accepted, refused, nearest);
+    expect_eq("ARMs accepted and refused", (accepted > 0) && (refused > 0), 1);
+    end_case("meas_head_advancing");
+  endtask
+
   // a core reset clears the status and keeps the records
   task automatic case_reset();
     logic [31:0] word;
@@ -1008,6 +1269,9 @@ module tb_meas;
       case_read_meets_write();
       case_read_meets_scan();
       case_stop_at_scan_end();
+      case_record_after_scan();
+      case_count_across_missed();
+      case_head_advancing();
       case_reset();
     end
 
