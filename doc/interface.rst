@@ -947,7 +947,9 @@ other fields of the row behave as in the large build.
                                   which the read would take the record RAM, the
                                   read is made one cycle later and returns the
                                   record after the write. A read is moved once at
-                                  most
+                                  most. A moved read whose row is written again
+                                  in the next cycle is made there and returns
+                                  the record of that write
    ============================== =================================================
 
 11. Timing
@@ -977,8 +979,8 @@ response adds its two cycles after the wait states.
    COMMIT                     33
    STATUS read                2
    CMD DISABLE                3
-   measurement register read  1
-   measurement register write 2
+   measurement register read  2
+   measurement register write 3
    MEAS_CMD ARM               3
    MEAS_STATUS read           4
    MEAS_REC word read         8
@@ -1209,6 +1211,18 @@ the previous ARM still runs (see below), or when (``MEAS_BLK`` - head) mod
 2^32 is not in [8, 2^31) for the head of any band of the build. A margin of
 8 blocks covers the prompt offset of up to 32 samples and the pipeline.
 
+The ARM is decided in the cycle in which its request reaches the measurement
+unit, against the head of each band as it was in the cycle before, and the
+channels are armed at the end of that cycle. While the sample FIFO drains a
+backlog after ``clk`` was held, a head can advance a block per cycle. The
+compared head is then at most two cycles older than the head of the cycle in
+which the pending flags first reach the engine, so every head is at least 6
+blocks behind ``MEAS_BLK`` there, and no visit has been issued the block that
+holds m - d_P, which is no earlier than ``MEAS_BLK`` - 4. The flags reach the
+engine no later than the unit's answer to the ARM, and an ARM whose
+``MEAS_BLK`` is 8 or more blocks ahead of every head in the cycle of that
+answer is accepted.
+
 An accepted ARM clears the VALID bit of every record, increments
 ``MEAS_STATUS.GEN``, and arms every channel that is not INACTIVE at that
 moment. A channel enabled later is not armed and gets no record. An armed
@@ -1271,8 +1285,8 @@ the cycle of the last write.
 A host record read takes the read ports of the record RAM in the cycle after
 its request. It has priority over the scan, and the scan then waits one
 cycle. After yielding, the scan keeps the ports for the next seven cycles, so
-a record read waits at most six cycles because the previous read ends one
-cycle after its own RAM read. The scan therefore loses at most one cycle in
+a record read waits at most five cycles because the previous read is answered
+two cycles after its own RAM read. The scan therefore loses at most one cycle in
 eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1 cycles
 of the ARM, 38 cycles at 64 channels, and an ARM written after that is not
 refused for the scan. A channel with a START record can be visited only once
@@ -1312,6 +1326,29 @@ addresses of the region get an ERROR response.
 
 ``MEAS_BLK`` and ``MEAS_SAMPLE`` writes while a measurement is armed and not
 done get an ERROR response.
+
+The unit answers every access on the register bus from its own registers, in
+the cycle after the cycle that decides it. The cycles of the answer are given
+below, counted from the cycle in which the request reaches the unit as cycle
+0.
+
+.. table:: Answer of the measurement unit
+
+   ================================ =========================================
+   Access                           Answered in cycle
+   ================================ =========================================
+   ``MEAS_BLK``, ``MEAS_SAMPLE``,   1
+   ``MEAS_CMD`` (ARM included),
+   writes of ``MEAS_STATUS`` and
+   ``MEAS_REC``, ERROR responses
+   ``MEAS_STATUS`` read             1, or the cycle after the counts of an ARM
+                                    are loaded (section 13.1)
+   ``MEAS_REC`` word read           2 after its RAM read, so 3 at the earliest
+   ================================ =========================================
+
+A ``MEAS_STATUS`` read returns the fields as they stand at the start of the
+cycle that decides it, so the records written before its request are counted
+and those written in or after the cycle of its answer are not.
 
 .. table:: Measurement record words
 

@@ -41,9 +41,8 @@ unit_meas: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
 	done; done; exit $$status
 
-# An engine record in the cycle after the scan's last write, which the checker
-# stops at its first failure, so it is a target of its own and the mutant
-# runs of unit_meas do not depend on it.
+# The engine records in the cycle after the scan's last write alone. unit_meas
+# runs the same case among the others.
 .PHONY: unit_meas_after_scan
 
 unit_meas_after_scan: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)

@@ -890,8 +890,8 @@ module tb_meas;
   // Engine records in the cycle after the scan's last write, each met by a
   // record read of its row. In the first rounds the read takes its turn with
   // the record. In the later ones the read is moved by the scan's last write
-  // first, so the record meets a read that has been moved once already, the
-  // case that a_read_moved_once rules out.
+  // first, so the record meets a read that has been moved once already. That
+  // read is made all the same, and returns the engine record.
   int   after_scan_meetings;
   int   second_moves;
   logic after_scan_q;
@@ -1253,8 +1253,7 @@ module tb_meas;
     wait_cycles(4);
     rst_n = 1'b1;
 
-    // The checker stops the run at its first failure, so the case that
-    // breaks the timing the unit relies on runs alone.
+    // one case alone for unit_meas_after_scan
     if ($test$plusargs("record_after_scan")) begin
       case_record_after_scan();
     end else begin
