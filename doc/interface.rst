@@ -1217,9 +1217,9 @@ channels are armed at the end of that cycle. While the sample FIFO drains a
 backlog after ``clk`` was held, a head can advance a block per cycle. The
 compared head is then at most two cycles older than the head of the cycle in
 which the pending flags first reach the engine, so every head is at least 6
-blocks behind ``MEAS_BLK`` there, and no visit has been issued the block that
-holds m - d_P, which is no earlier than ``MEAS_BLK`` - 4. The flags reach the
-engine no later than the unit's answer to the ARM, and an ARM whose
+blocks behind ``MEAS_BLK`` there, and the block that holds m - d_P, no
+earlier than ``MEAS_BLK`` - 4, has not been issued to a visit. The flags
+reach the engine no later than the unit's answer to the ARM, and an ARM whose
 ``MEAS_BLK`` is 8 or more blocks ahead of every head in the cycle of that
 answer is accepted.
 
@@ -1286,14 +1286,14 @@ A host record read takes the read ports of the record RAM in the cycle after
 its request. It has priority over the scan, and the scan then waits one
 cycle. After yielding, the scan keeps the ports for the next seven cycles, so
 a record read waits at most five cycles because the previous read is answered
-two cycles after its own RAM read. The scan therefore loses at most one cycle in
-eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1 cycles
-of the ARM, 38 cycles at 64 channels, and an ARM written after that is not
-refused for the scan. A channel with a START record can be visited only once
-the head has passed its start block, at least six blocks after the ARM check,
-and no record can arrive before the head has passed ``MEAS_BLK``. Six blocks
-take more than 80 core cycles because ``adc_clk`` runs at no more than half
-the ``clk`` frequency, more than twice the length of the scan.
+two cycles after its own RAM read. The scan therefore loses at most one cycle
+in eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1
+cycles of the ARM, 38 cycles at 64 channels, and an ARM written after that is
+not refused for the scan. A channel with a START record can be visited only
+once the head has passed its start block, at least six blocks after the ARM
+check, and no record can arrive before the head has passed ``MEAS_BLK``. Six
+blocks take more than 80 core cycles because ``adc_clk`` runs at no more than
+half the ``clk`` frequency, more than twice the length of the scan.
 
 A record read of a row that the scan has not yet written returns what the
 scan leaves there: the START record of a channel that has one, and otherwise

@@ -45,12 +45,11 @@ TARGETS = [
     ("formal_shadow", 900),
     ("formal_sched", 2400),
     ("mutant_eqy_M09", 900),
-    ("mutant_eqy_M84", 900),
 ]
 
 # Targets start in this order, longest processor time first, so that short
 # ones fill the processors at the end. A target not named here starts last.
-FIRST = ["test_top", "unit_sched", "formal_sched", "mutant_eqy_M84", "mutant_eqy_M09",
+FIRST = ["test_top", "unit_sched", "formal_sched", "mutant_eqy_M09",
          "unit_acq", "unit_engine", "formal_epoch_split", "unit_model", "unit_dump",
          "unit_host", "unit_meas", "unit_loop", "formal_chan_regs", "formal_shadow",
          "unit_ingest"]

@@ -119,7 +119,7 @@ module wb_meas
   logic       [          PARTS-1:0][PART_CNT_W-1:0] start_part_q;
   logic                                             ev_meas_q;
 
-  // port copies
+  // port registers
   logic       [      BLK_IDX_W-1:0]                 port_blk_q;
   logic       [   SAMPLE_OFS_W-1:0]                 port_sample_q;
   logic       [   NUM_CHANNELS-1:0]                 port_pending_q;
@@ -653,15 +653,18 @@ module wb_meas
   // Every access is answered from the answer registers, one cycle after the
   // cycle that decides it. A status read waits for the counts of an ARM,
   // three cycles after it, and a record read for its turn at the RAM. The
-  // request is held in the answer cycle, so no access starts there.
+  // request is held in the answer cycle, so no access starts there. That
+  // cycle is marked by a register of its own, because the done register
+  // drives the port alone.
   logic        answer;
   logic        answer_err;
   logic [31:0] answer_rdata;
   logic [31:0] rec_word;
   logic [31:0] reg_word;
   logic [31:0] status_word;
+  logic        answered_q;
 
-  assign bus_start  = (bus_state_q == BUS_IDLE) && regs.req && !bus_done_q;
+  assign bus_start  = (bus_state_q == BUS_IDLE) && regs.req && !answered_q;
   assign answer_now = bus_start && !req_rec_read && !(req_status_read && !settled);
 
   always_ff @(posedge clk) begin
@@ -715,8 +718,6 @@ module wb_meas
         answer       = settled;
         answer_rdata = status_word;
       end
-      BUS_REC: begin
-      end
       default: begin
         if (answer_now) begin
           answer = 1'b1;
@@ -735,10 +736,12 @@ module wb_meas
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      answered_q  <= 1'b0;
       bus_done_q  <= 1'b0;
       bus_err_q   <= 1'b0;
       bus_rdata_q <= '0;
     end else begin
+      answered_q <= answer;
       bus_done_q <= answer;
       bus_err_q  <= answer && answer_err;
       if (answer) bus_rdata_q <= answer_rdata;

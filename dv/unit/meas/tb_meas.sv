@@ -867,7 +867,7 @@ module tb_meas;
         checked++;
       end
       if (last_stops) begin
-        expect_eq($sformatf("round %0d last channel's missed record after the scan", round),
+        expect_eq($sformatf("round %0d last channel's missed record not left to the port", round),
                   missed_write_cycle[NUM_CHANNELS-1], -1);
       end
       written_cnt = stops + int'(last_stops);
