@@ -217,4 +217,9 @@ module wb_meas_chk
   assert property (disable iff (!rst_n) done_bus |=> !done_bus)
   else $error("two done pulses for one request");
 
+  // the request is removed at the end of its answer cycle
+  a_request_removed :
+  assert property (disable iff (!rst_n) done_bus |=> !req)
+  else $error("request still present in the cycle after its answer");
+
 endmodule
