@@ -34,8 +34,8 @@ module wb_dump_chk
 );
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
-  // cycles an access may spend without done, a record read included
-  localparam int ACCESS_CYCLES = 3;
+  // cycles from a request to its done, a moved record read included
+  localparam int ACCESS_CYCLES = 4;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -57,8 +57,15 @@ module wb_dump_chk
     else $error("data record in a build without the data arm");
   end
 
+  // the record is taken into a register, then written
   a_event :
-  assert property (disable iff (!rst_n) ev_result == $past(ch_valid && (track_valid || data_valid)))
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) |-> ev_result == $past(
+      ch_valid && (track_valid || data_valid), 2
+  ))
   else $error("result event does not follow the record");
 
   // ---------------------------------------------------------------------------
@@ -83,19 +90,34 @@ module wb_dump_chk
   // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
+  // A request is open from its first cycle to its done. The host may hold
+  // it a cycle longer before it drops it.
+  logic       answered_q;
+  logic       pending;
   logic [1:0] access_age_q;
 
+  assign pending = req && !answered_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || !req || done) access_age_q <= '0;
+    if (!rst_n || !req) answered_q <= 1'b0;
+    else if (done) answered_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !pending || done) access_age_q <= '0;
     else if (access_age_q != 2'd3) access_age_q <= access_age_q + 2'd1;
   end
 
   a_access_bound :
-  assert property (disable iff (!rst_n) req |-> done || (32'(access_age_q) < ACCESS_CYCLES - 1))
+  assert property (disable iff (!rst_n) pending |-> done || (32'(access_age_q) < ACCESS_CYCLES - 1))
   else $error("register access not done within %0d cycles", ACCESS_CYCLES);
 
+  a_answer_registered :
+  assert property (disable iff (!rst_n) pending && !$past(pending) |-> !done)
+  else $error("register access answered in the cycle of its request");
+
   a_request_hold :
-  assert property (disable iff (!rst_n) req && !done |=> req && $stable(
+  assert property (disable iff (!rst_n) pending && !done |=> req && $stable(
       we
   ) && $stable(
       addr
@@ -105,8 +127,8 @@ module wb_dump_chk
   else $error("register request changed before done");
 
   a_done_with_req :
-  assert property (disable iff (!rst_n) done |-> req)
-  else $error("done without a request");
+  assert property (disable iff (!rst_n) done |-> pending)
+  else $error("done without an open request");
 
   a_single_done :
   assert property (disable iff (!rst_n) done |=> !done)

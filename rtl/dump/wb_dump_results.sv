@@ -28,11 +28,38 @@ module wb_dump_results
   localparam int DATA_WORDS = HDR_WORDS + DATA_VALS;
   localparam int WORD_W = 5;
   localparam int BITMAP_W = 32;
+  localparam int HALVES = 2;
 
   localparam logic [1:0] REGION_GLOBAL = 2'b00;
   localparam logic [1:0] REGION_CHAN = 2'b01;
   localparam logic [2:0] PAGE_SEL_TRACK = 3'b100;
   localparam logic [2:0] PAGE_SEL_DATA = 3'b101;
+
+  // ---------------------------------------------------------------------------
+  // Dump input register
+  // ---------------------------------------------------------------------------
+  // Records are taken into registers before they reach the buffers, so the
+  // write that can move a host read is known from a register when the loop
+  // assist's grant is made.
+  logic                   track_write_q;
+  logic                   data_write_q;
+  logic [       CH_W-1:0] write_ch_q;
+  logic [TRACK_REC_W-1:0] track_in_q;
+  logic [ DATA_REC_W-1:0] data_in_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_write_q <= 1'b0;
+      data_write_q  <= 1'b0;
+      write_ch_q    <= '0;
+    end else begin
+      track_write_q <= dump.ch_valid && dump.track_valid;
+      data_write_q  <= HAS_DATA && dump.ch_valid && dump.data_valid;
+      write_ch_q    <= dump.ch;
+    end
+    track_in_q <= {dump.track_vals, dump.track_hdr};
+    data_in_q  <= {dump.data_vals, dump.data_hdr};
+  end
 
   // ---------------------------------------------------------------------------
   // Request decode
@@ -64,36 +91,50 @@ module wb_dump_results
                        || (req_global == REG_DATA_READY_LO) || (req_global == REG_DATA_READY_HI));
 
   // ---------------------------------------------------------------------------
-  // Request sequencing
+  // Request register
   // ---------------------------------------------------------------------------
-  // A record read is granted a RAM slot and answered one cycle later. Every
-  // other access is answered in the cycle it is seen.
-  logic                 busy_q;
-  stream_e              busy_stream_q;
-  logic    [WORD_W-1:0] busy_word_q;
-  logic                 ev_result_q;
+  // A request is taken in its first cycle and held by the host until done.
+  // A record read waits in a register for its RAM slot in the next cycle,
+  // and every other access is answered from registers in the next cycle.
+  logic                 req_seen_q;
+  logic                 read_pending_q;
+  stream_e              read_stream_q;
+  logic    [  CH_W-1:0] read_ch_q;
+  logic    [WORD_W-1:0] read_word_q;
+  logic                 read_first_q;
 
   logic                 open;
   logic                 read_record;
+  logic                 answer_now;
   logic                 track_grant;
   logic                 data_grant;
-  logic                 answer_now;
 
-  assign open        = regs.req && !busy_q;
+  assign open        = regs.req && !req_seen_q;
   assign read_record = open && req_record && !regs.we;
   assign answer_now  = open && !read_record;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q        <= 1'b0;
-      busy_stream_q <= STREAM_TRACK;
-      busy_word_q   <= '0;
+      req_seen_q     <= 1'b0;
+      read_pending_q <= 1'b0;
     end else begin
-      busy_q <= track_grant || data_grant;
-      if (track_grant || data_grant) begin
-        busy_stream_q <= data_grant ? STREAM_DATA : STREAM_TRACK;
-        busy_word_q   <= req_word;
-      end
+      req_seen_q <= regs.req;
+      if (read_record) read_pending_q <= 1'b1;
+      else if (track_grant || data_grant) read_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_stream_q <= STREAM_TRACK;
+      read_ch_q     <= '0;
+      read_word_q   <= '0;
+      read_first_q  <= 1'b0;
+    end else if (read_record) begin
+      read_stream_q <= req_data ? STREAM_DATA : STREAM_TRACK;
+      read_ch_q     <= req_ch;
+      read_word_q   <= req_word;
+      read_first_q  <= (req_word == '0);
     end
   end
 
@@ -133,12 +174,10 @@ module wb_dump_results
   // ---------------------------------------------------------------------------
   // Tracking stream
   // ---------------------------------------------------------------------------
-  logic [TRACK_REC_W-1:0] track_record;
-  logic [TRACK_REC_W-1:0] loop_record;
-  logic                   track_write;
-  logic                   loop_grant;
-
-  assign track_write = dump.ch_valid && dump.track_valid;
+  logic [     HALVES-1:0][TRACK_REC_W-1:0] track_half_record;
+  logic [TRACK_REC_W-1:0]                  loop_record;
+  logic                                    track_half;
+  logic                                    loop_grant;
 
   wb_dump_stream #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -146,27 +185,28 @@ module wb_dump_results
   ) u_track (
       .clk        (clk),
       .rst_n      (rst_n),
-      .wr_valid   (track_write),
-      .wr_ch      (dump.ch),
-      .wr_record  ({dump.track_vals, dump.track_hdr}),
-      .rd_req     (read_record && req_track),
-      .rd_ch      (req_ch),
-      .rd_first   (req_word == '0),
+      .wr_valid   (track_write_q),
+      .wr_ch      (write_ch_q),
+      .wr_record  (track_in_q),
+      .rd_req     (read_pending_q && (read_stream_q == STREAM_TRACK)),
+      .rd_ch      (read_ch_q),
+      .rd_first   (read_first_q),
       .rd_grant   (track_grant),
-      .rd_record  (track_record),
+      .rd_half    (track_half),
+      .half_record(track_half_record),
       .loop_req   (loop.req),
       .loop_ch    (loop.ch),
       .loop_grant (loop_grant),
       .loop_record(loop_record),
       .ready_clr  (track_clr),
-      .ready      (track_ready)
+      .ready_next (track_ready)
   );
 
   // ---------------------------------------------------------------------------
   // Data stream
   // ---------------------------------------------------------------------------
-  logic [DATA_REC_W-1:0] data_record;
-  logic                  data_write;
+  logic [HALVES-1:0][DATA_REC_W-1:0] data_half_record;
+  logic                              data_half;
 
   if (HAS_DATA) begin : g_data
     // The loop assist reads tracking records only.
@@ -175,28 +215,27 @@ module wb_dump_results
     logic [DATA_REC_W-1:0] unused_record;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign data_write = dump.ch_valid && dump.data_valid;
-
     wb_dump_stream #(
         .NUM_CHANNELS(NUM_CHANNELS),
         .RECORD_W    (DATA_REC_W)
     ) u_data (
         .clk        (clk),
         .rst_n      (rst_n),
-        .wr_valid   (data_write),
-        .wr_ch      (dump.ch),
-        .wr_record  ({dump.data_vals, dump.data_hdr}),
-        .rd_req     (read_record && req_data),
-        .rd_ch      (req_ch),
-        .rd_first   (req_word == '0),
+        .wr_valid   (data_write_q),
+        .wr_ch      (write_ch_q),
+        .wr_record  (data_in_q),
+        .rd_req     (read_pending_q && (read_stream_q == STREAM_DATA)),
+        .rd_ch      (read_ch_q),
+        .rd_first   (read_first_q),
         .rd_grant   (data_grant),
-        .rd_record  (data_record),
+        .rd_half    (data_half),
+        .half_record(data_half_record),
         .loop_req   (1'b0),
         .loop_ch    ('0),
         .loop_grant (unused_grant),
         .loop_record(unused_record),
         .ready_clr  (data_clr),
-        .ready      (data_ready)
+        .ready_next (data_ready)
     );
   end else begin : g_no_data
     // The engine of a build without the data arm leaves these inputs idle.
@@ -204,11 +243,11 @@ module wb_dump_results
     logic unused_data;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_data = ^{dump.data_valid, dump.data_hdr, dump.data_vals, data_clr};
-    assign data_write  = 1'b0;
-    assign data_grant  = 1'b0;
-    assign data_record = '0;
-    assign data_ready  = '0;
+    assign unused_data      = ^{data_in_q, data_clr};
+    assign data_grant       = 1'b0;
+    assign data_half        = 1'b0;
+    assign data_half_record = '0;
+    assign data_ready       = '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -228,38 +267,37 @@ module wb_dump_results
   // ---------------------------------------------------------------------------
   // Record words
   // ---------------------------------------------------------------------------
-  logic [31:0] track_word;
-  logic [31:0] data_word;
+  // Every word of both halves is wired out of the RAM data, and one one-hot
+  // select from registers picks the answer. Record read data thus passes a
+  // single select level on its way to the host.
+  logic [HALVES-1:0][TRACK_WORDS-1:0][31:0] track_word;
+  logic [HALVES-1:0][ DATA_WORDS-1:0][31:0] data_word;
 
-  always_comb begin
-    dump_hdr_t header;
+  function automatic logic [31:0] value_word(logic [ACC_W-1:0] value);
+    return {{(32 - ACC_W) {value[ACC_W-1]}}, value};
+  endfunction
 
-    header     = dump_hdr_t'(track_record[HDR_W-1:0]);
-    track_word = '0;
-    if (busy_word_q == WORD_W'(0)) track_word = 32'({header.offset, header.seq});
-    if (busy_word_q == WORD_W'(1)) track_word = header.blk;
-    for (int v = 0; v < TRACK_VALS; v++) begin
-      if (busy_word_q == WORD_W'(HDR_WORDS + v)) begin
-        track_word = {
-          {(32 - ACC_W) {track_record[HDR_W+v*ACC_W+ACC_W-1]}}, track_record[HDR_W+v*ACC_W+:ACC_W]
-        };
-      end
+  for (genvar half = 0; half < HALVES; half++) begin : g_words
+    dump_hdr_t track_header;
+    dump_hdr_t data_header;
+
+    assign track_header = dump_hdr_t'(track_half_record[half][HDR_W-1:0]);
+    assign data_header = dump_hdr_t'(data_half_record[half][HDR_W-1:0]);
+
+    assign track_word[half][0] = 32'({track_header.offset, track_header.seq});
+    assign track_word[half][1] = track_header.blk;
+    for (genvar v = 0; v < TRACK_VALS; v++) begin : g_track_value
+      assign track_word[half][HDR_WORDS+v] = value_word(
+          track_half_record[half][HDR_W+v*ACC_W+:ACC_W]
+      );
     end
-  end
 
-  always_comb begin
-    dump_hdr_t header;
-
-    header    = dump_hdr_t'(data_record[HDR_W-1:0]);
-    data_word = '0;
-    if (busy_word_q == WORD_W'(0)) data_word = 32'({header.offset, header.seq});
-    if (busy_word_q == WORD_W'(1)) data_word = header.blk;
-    for (int v = 0; v < DATA_VALS; v++) begin
-      if (busy_word_q == WORD_W'(HDR_WORDS + v)) begin
-        data_word = {
-          {(32 - ACC_W) {data_record[HDR_W+v*ACC_W+ACC_W-1]}}, data_record[HDR_W+v*ACC_W+:ACC_W]
-        };
-      end
+    assign data_word[half][0] = 32'({data_header.offset, data_header.seq});
+    assign data_word[half][1] = data_header.blk;
+    for (genvar v = 0; v < DATA_VALS; v++) begin : g_data_value
+      assign data_word[half][HDR_WORDS+v] = value_word(
+          data_half_record[half][HDR_W+v*ACC_W+:ACC_W]
+      );
     end
   end
 
@@ -267,24 +305,59 @@ module wb_dump_results
   // Response
   // ---------------------------------------------------------------------------
   // Record writes are ignored with OKAY, as for every read-only register.
-  always_comb begin
-    regs.done  = busy_q || answer_now;
-    regs.err   = 1'b0;
-    regs.rdata = '0;
-    if (busy_q) begin
-      regs.rdata = (busy_stream_q == STREAM_DATA) ? data_word : track_word;
-    end else if (answer_now) begin
-      regs.err   = !(req_record || req_ready);
-      regs.rdata = (req_ready && !regs.we) ? ready_rdata : '0;
+  logic                               done_q;
+  logic                               err_q;
+  logic [      31:0]                  rdata_q;
+  logic [HALVES-1:0][TRACK_WORDS-1:0] track_select_q;
+  logic [HALVES-1:0][ DATA_WORDS-1:0] data_select_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q         <= 1'b0;
+      err_q          <= 1'b0;
+      rdata_q        <= '0;
+      track_select_q <= '0;
+      data_select_q  <= '0;
+    end else begin
+      done_q  <= answer_now || track_grant || data_grant;
+      err_q   <= answer_now && !(req_record || req_ready);
+      rdata_q <= (answer_now && req_ready && !regs.we) ? ready_rdata : '0;
+      for (int half = 0; half < HALVES; half++) begin
+        for (int w = 0; w < TRACK_WORDS; w++) begin
+          track_select_q[half][w] <= track_grant && (track_half == 1'(half))
+                                     && (read_word_q == WORD_W'(w));
+        end
+        for (int w = 0; w < DATA_WORDS; w++) begin
+          data_select_q[half][w] <= data_grant && (data_half == 1'(half))
+                                    && (read_word_q == WORD_W'(w));
+        end
+      end
     end
   end
+
+  always_comb begin
+    regs.rdata = rdata_q;
+    for (int half = 0; half < HALVES; half++) begin
+      for (int w = 0; w < TRACK_WORDS; w++) begin
+        regs.rdata = regs.rdata | ({32{track_select_q[half][w]}} & track_word[half][w]);
+      end
+      for (int w = 0; w < DATA_WORDS; w++) begin
+        regs.rdata = regs.rdata | ({32{data_select_q[half][w]}} & data_word[half][w]);
+      end
+    end
+  end
+
+  assign regs.done = done_q;
+  assign regs.err  = err_q;
 
   // ---------------------------------------------------------------------------
   // Result event
   // ---------------------------------------------------------------------------
+  logic ev_result_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) ev_result_q <= 1'b0;
-    else ev_result_q <= track_write || data_write;
+    else ev_result_q <= track_write_q || data_write_q;
   end
 
   assign csr.ev_result = ev_result_q;

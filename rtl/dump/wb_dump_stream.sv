@@ -10,17 +10,18 @@ module wb_dump_stream
     input logic clk,
     input logic rst_n,
 
-    // records from the engine
+    // records from the dump input register
     input logic                wr_valid,
     input logic [    CH_W-1:0] wr_ch,
     input logic [RECORD_W-1:0] wr_record,
 
-    // host read
-    input  logic                rd_req,
-    input  logic [    CH_W-1:0] rd_ch,
-    input  logic                rd_first,
-    output logic                rd_grant,
-    output logic [RECORD_W-1:0] rd_record,
+    // host read from the request register
+    input  logic                          rd_req,
+    input  logic [CH_W-1:0]               rd_ch,
+    input  logic                          rd_first,
+    output logic                          rd_grant,
+    output logic                          rd_half,
+    output logic [     1:0][RECORD_W-1:0] half_record,
 
     // loop assist read
     input  logic                loop_req,
@@ -30,7 +31,7 @@ module wb_dump_stream
 
     // ready flags
     input  logic [NUM_CHANNELS-1:0] ready_clr,
-    output logic [NUM_CHANNELS-1:0] ready
+    output logic [NUM_CHANNELS-1:0] ready_next
 );
 
   localparam int HALVES = 2;
@@ -43,11 +44,10 @@ module wb_dump_stream
   logic                                  latch_valid_q;
   logic [        CH_W-1:0]               latch_ch_q;
   logic                                  latch_half_q;
-  logic                                  rd_half_q;
   logic                                  loop_half_q;
+  logic [NUM_CHANNELS-1:0]               ready_d;
 
   logic                                  wr_half;
-  logic                                  rd_half;
   logic                                  loop_half;
   logic                                  rd_collide;
 
@@ -80,9 +80,8 @@ module wb_dump_stream
   // record can fall on the row being written, and the macro leaves such a
   // read undefined, so it moves to the next cycle. The next record of that
   // channel goes to the other half, so it moves once at most.
-  // The write of the same channel goes to the half not visible now, so the
-  // halves are compared at the read channel. The write channel then meets
-  // only the channel compare on its way to the loop assist's grant.
+  // The write and the host read both come from registers of the results
+  // unit, so the loop assist's grant sees only its own request beside them.
   assign rd_collide = wr_valid && (wr_ch == rd_ch) && (rd_half != visible_all[rd_ch]);
   assign rd_grant   = rd_req && !rd_collide;
 
@@ -115,7 +114,7 @@ module wb_dump_stream
     );
   end
 
-  assign rd_record   = ram_rdata[rd_half_q];
+  assign half_record = ram_rdata;
   assign loop_record = ram_rdata[loop_half_q];
 
   // ---------------------------------------------------------------------------
@@ -123,41 +122,37 @@ module wb_dump_stream
   // ---------------------------------------------------------------------------
   // The flip and the ready flag take effect at the edge that writes the
   // record, so a read in the next cycle already finds the new row. A new
-  // record wins over a host clear in the same cycle.
+  // record wins over a host clear in the same cycle. Ready reads take the
+  // next state, since they are answered one edge later.
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
     logic hit;
 
     assign hit = wr_valid && (wr_ch == CH_W'(ch));
+    assign ready_d[ch] = hit || (ready_q[ch] && !ready_clr[ch]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         visible_q[ch] <= 1'b0;
         ready_q[ch]   <= 1'b0;
-      end else if (hit) begin
-        visible_q[ch] <= !visible_q[ch];
-        ready_q[ch]   <= 1'b1;
-      end else if (ready_clr[ch]) begin
-        ready_q[ch] <= 1'b0;
+      end else begin
+        ready_q[ch] <= ready_d[ch];
+        if (hit) visible_q[ch] <= !visible_q[ch];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // First-word latch and read halves
+  // First-word latch and loop half
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       latch_valid_q <= 1'b0;
       latch_ch_q    <= '0;
       latch_half_q  <= 1'b0;
-      rd_half_q     <= 1'b0;
-    end else if (rd_grant) begin
-      rd_half_q <= rd_half;
-      if (rd_first) begin
-        latch_valid_q <= 1'b1;
-        latch_ch_q    <= rd_ch;
-        latch_half_q  <= rd_half;
-      end
+    end else if (rd_grant && rd_first) begin
+      latch_valid_q <= 1'b1;
+      latch_ch_q    <= rd_ch;
+      latch_half_q  <= rd_half;
     end
   end
 
@@ -166,6 +161,6 @@ module wb_dump_stream
     else if (loop_grant) loop_half_q <= loop_half;
   end
 
-  assign ready = ready_q;
+  assign ready_next = ready_d;
 
 endmodule

@@ -15,9 +15,17 @@ module tb_dump
   localparam int TRACK_ARMS = HAS_DATA ? NUM_ARMS - 1 : NUM_ARMS;
   localparam int HDR_W = $bits(dump_hdr_t);
   localparam int TRACK_REC_W = HDR_W + 2 * TRACK_ARMS * ACC_W;
-  // Record reads at the unit boundary: the host read is answered one cycle
-  // after its slot and waits for it at most HOST_SLOT_WAIT cycles, the loop
-  // read is granted within LOOP_SLOT_WAIT cycles of its request.
+  // Latencies at the unit boundary (interface specification, section 7.1).
+  // A record is written at the edge that ends the cycle after it is
+  // presented. A host record read takes its RAM slot in the cycle after its
+  // request and is answered in the cycle after the slot, and a slot moved by
+  // a write waits HOST_SLOT_WAIT cycles more. Every other access is answered
+  // in the cycle after its request. A loop read is granted within
+  // LOOP_SLOT_WAIT cycles of its request.
+  localparam int RECORD_DELAY = 1;
+  localparam int READ_SLOT = 1;
+  localparam int RECORD_ANSWER = 2;
+  localparam int ANSWER = 1;
   localparam int HOST_SLOT_WAIT = 1;
   localparam int LOOP_SLOT_WAIT = 1;
   localparam int MAX_VALS = 10;
@@ -100,8 +108,8 @@ module tb_dump
     return 32'(rec.vals[word-2]);
   endfunction
 
-  // Record index k of a channel is visible since shown + 1 gone the next
-  // record is shown.
+  // Record index k of a channel is written at the edge that ends cycle
+  // shown, and it is visible from shown + 1 until the next record is shown.
   function automatic bit visible_during(int stream, int ch, int k, longint first, longint last);
     longint since;
     longint gone;
@@ -169,7 +177,7 @@ module tb_dump
       rec.vals[v] = 0;
       if (v < num_vals(stream)) rec.vals[v] = int'(signed'(24'($urandom())));
     end
-    rec.shown = cycle;
+    rec.shown = cycle + RECORD_DELAY;
     return rec;
   endfunction
 
@@ -236,10 +244,10 @@ module tb_dump
     end
   end
 
-  // Event output: high exactly in the cycle after a record was taken.
+  // Event output: high exactly in the cycle after a record was written.
   always @(negedge clk) begin
     if (rst_n && cycle > 2) begin
-      if (csr.ev_result !== shown_at.exists(cycle - 1))
+      if (csr.ev_result !== shown_at.exists(cycle - 1 - RECORD_DELAY))
         fail("ev_result out of step with the records");
     end
   end
@@ -341,6 +349,16 @@ module tb_dump
     end
   end
 
+  // A loop read of a channel requested a number of cycles after the next
+  // falling edge. It is set just after an edge, so the client takes it at
+  // the edge after.
+  task automatic force_loop(int ch, int delay);
+    @(negedge clk);
+    repeat (delay - 1) @(negedge clk);
+    #1;
+    loop_force_ch = ch;
+  endtask
+
   task automatic loop_stop();
     loop_on = 1'b0;
     while (loop_pending || loop_check) @(negedge clk);
@@ -419,20 +437,26 @@ module tb_dump
       fail($sformatf("record read s%0d c%0d w%0d got ERROR", stream, ch, word));
       return;
     end
-    if (last - first - 1 > HOST_SLOT_WAIT) begin
-      fail($sformatf("record read waited %0d cycles, bound %0d", last - first - 1, HOST_SLOT_WAIT));
+    if (last - first < RECORD_ANSWER) begin
+      fail($sformatf("record read answered after %0d cycles", last - first));
     end
-    if (last - first - 1 > 0) host_waited++;
-    if (last - first - 1 > records_between(first, last)) begin
+    if (last - first - RECORD_ANSWER > HOST_SLOT_WAIT) begin
+      fail($sformatf(
+           "record read waited %0d cycles, bound %0d", last - first - RECORD_ANSWER, HOST_SLOT_WAIT
+           ));
+    end
+    if (last - first - RECORD_ANSWER > 0) host_waited++;
+    if (last - first - RECORD_ANSWER > records_between(first, last)) begin
       fail($sformatf(
            "record read waited %0d cycles with %0d records in the way",
-           last - first,
+           last - first - RECORD_ANSWER,
            records_between(
                first, last
            )
            ));
     end
-    if (last - first - 1 > max_extra_wait) max_extra_wait = int'(last - first - 1);
+    if (last - first - RECORD_ANSWER > max_extra_wait)
+      max_extra_wait = int'(last - first - RECORD_ANSWER);
 
     size  = history[stream][ch].size();
     found = 1'b0;
@@ -495,7 +519,8 @@ module tb_dump
     access (1'b0, HADDR_W'(offset), '0, rdata, err, first, last, aborted);
     if (aborted) return;
     if (err) fail("ready read got ERROR");
-    if (last != first) fail("ready read took wait states");
+    if (last - first != ANSWER)
+      fail($sformatf("ready read answered after %0d cycles", last - first));
     for (int b = 0; b < 32; b++) begin
       int ch;
       bit expect_bit;
@@ -520,10 +545,13 @@ module tb_dump
     access (1'b1, HADDR_W'(offset), mask, rdata, err, first, last, aborted);
     if (aborted) return;
     if (err) fail("ready clear got ERROR");
+    if (last - first != ANSWER)
+      fail($sformatf("ready clear answered after %0d cycles", last - first));
+    // the clear takes effect at the edge that ends its request's first cycle
     for (int b = 0; b < 32; b++) begin
       int ch = 32 * high + b;
       if (mask[b] && ch < NUM_CHANNELS && (stream == TRACK || HAS_DATA))
-        last_clear[stream][ch] = last;
+        last_clear[stream][ch] = first;
     end
   endtask
 
@@ -535,6 +563,9 @@ module tb_dump
     longint        last;
     access (write, addr, 32'hffff_ffff, rdata, err, first, last, aborted);
     if (!aborted && !err) fail($sformatf("access to %05h not refused", addr));
+    if (!aborted && last - first != ANSWER) begin
+      fail($sformatf("refused access to %05h answered after %0d cycles", addr, last - first));
+    end
   endtask
 
   task automatic do_reset(int cycles);
@@ -697,6 +728,7 @@ module tb_dump
       access (1'b1, record_addr(TRACK, 1 % NUM_CHANNELS, 0), 32'h1234_5678, rdata, err, first, last,
               aborted);
       if (err) fail("write to a record word was refused");
+      if (last - first != ANSWER) fail("write to a record word not answered in the next cycle");
     end
     for (int w = 0; w < num_words(TRACK); w++) read_word(TRACK, 1 % NUM_CHANNELS, w, value);
     verdict("errors", start_errors);
@@ -777,9 +809,10 @@ module tb_dump
                                       : (high ? REG_DATA_READY_HI : REG_DATA_READY_LO));
   endfunction
 
-  // A ready clear in the cycle of a record of the same channel and stream
-  // leaves the bit set, whether it was set before or not. The other bits of
-  // the mask are cleared.
+  // A ready clear taken in the cycle in which a record of the same channel
+  // and stream is written leaves the bit set, whether it was set before or
+  // not. The other bits of the mask are cleared. The record is presented one
+  // cycle ahead of the clear, since it is written a cycle after that.
   task automatic test_ready_meet();
     int start_errors;
     int meetings;
@@ -808,7 +841,10 @@ module tb_dump
           present(ch, (s == DATA) ? ch : other);
           idle_after();
         end
-        clear_ready(s, ch / 32, mask);
+        begin
+          repeat (RECORD_DELAY) @(negedge clk);
+          clear_ready(s, ch / 32, mask);
+        end
       join
       if (last_clear[s][ch] != history[s][ch][$].shown) fail("ready clear did not meet the record");
       else meetings++;
@@ -860,7 +896,8 @@ module tb_dump
           end
           read_word(s, ch, 0, value);
         join
-        if (history[s][ch][$].shown != word_first) fail("word 0 did not meet the record");
+        if (history[s][ch][$].shown != word_first + READ_SLOT)
+          fail("word 0 did not meet the record");
         else met_first++;
       end else begin
         read_word(s, ch, 0, value);
@@ -891,7 +928,7 @@ module tb_dump
           read_word(s, ch, word, value);
         join
         newest = history[s][ch].size() - 1;
-        if (history[s][ch][newest].shown != word_first) begin
+        if (history[s][ch][newest].shown != word_first + READ_SLOT) begin
           fail("later word did not meet the record");
           continue;
         end
@@ -909,8 +946,8 @@ module tb_dump
                "s%0d c%0d word %0d not from seq %0d", s, ch, word, history[s][ch][expect_index].seq
                ));
         end
-        if (word_last - word_first - 1 != expect_wait) begin
-          fail($sformatf("later word waited %0d cycles", word_last - word_first - 1));
+        if (word_last - word_first - RECORD_ANSWER != expect_wait) begin
+          fail($sformatf("later word waited %0d cycles", word_last - word_first - RECORD_ANSWER));
         end
       end
 
@@ -934,10 +971,10 @@ module tb_dump
     verdict("record_meet", start_errors);
   endtask
 
-  // A host record read and a loop read in the same cycle. On the same half
+  // A loop read in the slot cycle of a host record read. On the same half
   // the host goes first and the loop read is granted in the next cycle, and
   // on the other half both are granted at once. A record of a third channel
-  // in the same cycle delays neither.
+  // written in the same cycle delays neither.
   task automatic test_loop_meet();
     int          start_errors;
     int          same_half;
@@ -973,7 +1010,6 @@ module tb_dump
 
       @(posedge clk);
       loop_forced_wait = -1;
-      loop_force_ch    = b;
       fork
         begin
           if (c >= 0) begin
@@ -982,13 +1018,14 @@ module tb_dump
           end
         end
         read_word(TRACK, a, word, value);
+        force_loop(b, READ_SLOT);
       join
       while (loop_pending || loop_check) @(negedge clk);
-      if (loop_first != word_first) begin
-        fail("loop read and host read not in the same cycle");
+      if (loop_first != word_first + READ_SLOT) begin
+        fail("loop read not in the slot cycle of the host read");
         continue;
       end
-      if (word_last - word_first - 1 != 0) fail("host record read delayed by a loop read");
+      if (word_last - word_first != RECORD_ANSWER) fail("host record read delayed by a loop read");
       if (want_same) begin
         same_half++;
         if (loop_forced_wait != 1) begin
@@ -1006,6 +1043,108 @@ module tb_dump
              same_half, other_half);
     if (same_half == 0 || other_half == 0) fail("a meeting was not reached");
     verdict("loop_meet", start_errors);
+  endtask
+
+  // A later word read whose latched row is written in its slot cycle, with a
+  // loop read requested in that cycle or in the next. The write moves the
+  // host read by a cycle and it returns the new record. A loop read in the
+  // slot cycle is granted at once on either half. A loop read in the next
+  // cycle meets the moved host read and waits a cycle on the host's half.
+  task automatic test_three_meet();
+    int          start_errors;
+    int          met          [2][2];
+    logic [31:0] value;
+    start_errors = errors;
+    met          = '{default: 0};
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (history[TRACK][ch].size() == 0) present(ch, -1);
+    end
+    idle_after();
+    for (int round = 0; round < 200; round++) begin
+      int a;
+      int b;
+      int word;
+      int offset;
+      int latched_half;
+      int loop_half;
+      int newest;
+      bit want_same;
+      bit same;
+      int expect_loop_wait;
+      int candidates[$];
+      a = $urandom_range(NUM_CHANNELS - 1);
+      word = $urandom_range(1, num_words(TRACK) - 1);
+      offset = $urandom_range(1);
+      want_same = ($urandom_range(1) == 0);
+
+      // word 0 latches the visible half, and one record moves it to the
+      // other half, so the next record of the channel writes the latched one
+      read_word(TRACK, a, 0, value);
+      if (value != expected_word(history[TRACK][a][$], 0)) begin
+        fail("word 0 is not the newest record");
+        continue;
+      end
+      latched_half = history[TRACK][a].size() % 2;
+      present(a, -1);
+      idle_after();
+
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if ((history[TRACK][ch].size() % 2 == latched_half) == want_same) candidates.push_back(ch);
+      end
+      if (candidates.size() == 0) continue;
+      b = candidates[$urandom_range(candidates.size()-1)];
+
+      @(posedge clk);
+      loop_forced_wait = -1;
+      fork
+        begin
+          present(a, -1);
+          idle_after();
+        end
+        read_word(TRACK, a, word, value);
+        force_loop(b, READ_SLOT + offset);
+      join
+      while (loop_pending || loop_check) @(negedge clk);
+
+      newest = history[TRACK][a].size() - 1;
+      if (history[TRACK][a][newest].shown != word_first + READ_SLOT) begin
+        fail("later word did not meet the record");
+        continue;
+      end
+      if (loop_first != word_first + READ_SLOT + offset) begin
+        fail("loop read not in the cycle chosen");
+        continue;
+      end
+      if (word_last - word_first != RECORD_ANSWER + 1) begin
+        fail($sformatf("moved record read answered after %0d cycles", word_last - word_first));
+      end
+      if (value != expected_word(history[TRACK][a][newest], word)) begin
+        fail($sformatf("moved read of c%0d word %0d not from the new record", a, word));
+      end
+      // the half visible to the loop read when it is requested, which for
+      // the host's own channel is the latched one again after the write
+      loop_half = 0;
+      foreach (history[TRACK][b][k]) if (history[TRACK][b][k].shown < loop_first) loop_half ^= 1;
+      same = (loop_half == latched_half);
+      expect_loop_wait = (offset == 1 && same) ? 1 : 0;
+      if (loop_forced_wait != expect_loop_wait) begin
+        fail($sformatf(
+             "loop read %0d cycles after the slot, %s half, granted after %0d cycles, expected %0d",
+             offset,
+             same ? "same" : "other",
+             loop_forced_wait,
+             expect_loop_wait
+             ));
+      end
+      met[offset][same]++;
+    end
+    $display("   moved record reads with a loop read in the slot cycle: %0d same half, %0d other",
+             met[0][1], met[0][0]);
+    $display("   moved record reads with a loop read in the next cycle: %0d same half, %0d other",
+             met[1][1], met[1][0]);
+    if (met[0][0] == 0 || met[0][1] == 0 || met[1][0] == 0 || met[1][1] == 0)
+      fail("a meeting was not reached");
+    verdict("three_meet", start_errors);
   endtask
 
   // Reset with a read waiting and records arriving, then an access in the
@@ -1049,6 +1188,11 @@ module tb_dump
     regs.addr = HADDR_W'(REG_TRACK_READY_LO);
     first     = cycle;
     #(HALF_PERIOD - 1);
+    if (regs.done) fail("first access after reset answered in the cycle of its request");
+    repeat (ANSWER) begin
+      @(negedge clk);
+      #(HALF_PERIOD - 1);
+    end
     if (!regs.done || regs.err || regs.rdata != '0) fail("first access after reset failed");
     @(negedge clk);
     regs.req = 1'b0;
@@ -1100,6 +1244,7 @@ module tb_dump
     test_ready_meet();
     test_record_meet();
     test_loop_meet();
+    test_three_meet();
     test_reset();
 
     $display("channels %0d, arms %0d: %0d record reads, %0d torn, longest extra wait %0d cycles",
