@@ -93,13 +93,14 @@ module wb_dump_stream_chk
   // ---------------------------------------------------------------------------
   // Read slots
   // ---------------------------------------------------------------------------
-  a_host_one_cycle :
-  assert property (disable iff (!rst_n) rd_req && !rd_grant |=> rd_grant)
-  else $error("host record read waited more than one cycle");
+  a_host_one_slot :
+  assert property (disable iff (!rst_n) rd_req |=> !rd_req)
+  else $error("host record read in its slot for two cycles running");
 
-  a_host_spaced :
-  assert property (disable iff (!rst_n) rd_grant |=> !rd_req)
-  else $error("host record reads granted in two cycles running");
+  a_host_refused_on_write :
+  assert property (disable iff (!rst_n) rd_req && !rd_grant |-> wr_valid && (wr_ch == rd_ch)
+      && (wr_half == rd_half))
+  else $error("host record read refused without a write of its row");
 
   a_loop_one_cycle :
   assert property (disable iff (!rst_n) loop_req && !loop_grant |=> loop_grant)

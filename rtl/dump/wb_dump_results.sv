@@ -94,8 +94,9 @@ module wb_dump_results
   // Request register
   // ---------------------------------------------------------------------------
   // A request is taken in its first cycle and held by the host until done.
-  // A record read waits in a register for its RAM slot in the next cycle,
-  // and every other access is answered from registers in the next cycle.
+  // A record read is taken into a register and reads its RAM in the next
+  // cycle, its slot, and it is answered in the cycle after that. Every other
+  // access is answered from registers in the cycle after its request.
   logic                 req_seen_q;
   logic                 read_pending_q;
   stream_e              read_stream_q;
@@ -106,12 +107,24 @@ module wb_dump_results
   logic                 open;
   logic                 read_record;
   logic                 answer_now;
+  logic                 track_read;
+  logic                 data_read;
   logic                 track_grant;
   logic                 data_grant;
+  logic                 track_forward;
+  logic                 data_forward;
 
-  assign open        = regs.req && !req_seen_q;
-  assign read_record = open && req_record && !regs.we;
-  assign answer_now  = open && !read_record;
+  assign open          = regs.req && !req_seen_q;
+  assign read_record   = open && req_record && !regs.we;
+  assign answer_now    = open && !read_record;
+
+  // A later word whose row is written in its slot cannot read the macro,
+  // so it takes the word from the dump input register, which holds the
+  // record being written. The read port is then left to the loop assist.
+  assign track_read    = read_pending_q && (read_stream_q == STREAM_TRACK);
+  assign data_read     = read_pending_q && (read_stream_q == STREAM_DATA);
+  assign track_forward = track_read && !track_grant;
+  assign data_forward  = data_read && !data_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,8 +132,7 @@ module wb_dump_results
       read_pending_q <= 1'b0;
     end else begin
       req_seen_q <= regs.req;
-      if (read_record) read_pending_q <= 1'b1;
-      else if (track_grant || data_grant) read_pending_q <= 1'b0;
+      read_pending_q <= read_record;
     end
   end
 
@@ -188,7 +200,7 @@ module wb_dump_results
       .wr_valid   (track_write_q),
       .wr_ch      (write_ch_q),
       .wr_record  (track_in_q),
-      .rd_req     (read_pending_q && (read_stream_q == STREAM_TRACK)),
+      .rd_req     (track_read),
       .rd_ch      (read_ch_q),
       .rd_first   (read_first_q),
       .rd_grant   (track_grant),
@@ -224,7 +236,7 @@ module wb_dump_results
         .wr_valid   (data_write_q),
         .wr_ch      (write_ch_q),
         .wr_record  (data_in_q),
-        .rd_req     (read_pending_q && (read_stream_q == STREAM_DATA)),
+        .rd_req     (data_read),
         .rd_ch      (read_ch_q),
         .rd_first   (read_first_q),
         .rd_grant   (data_grant),
@@ -243,7 +255,7 @@ module wb_dump_results
     logic unused_data;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign unused_data      = ^{data_in_q, data_clr};
+    assign unused_data      = ^{data_clr, data_read};
     assign data_grant       = 1'b0;
     assign data_half        = 1'b0;
     assign data_half_record = '0;
@@ -270,12 +282,12 @@ module wb_dump_results
   // Every word of both halves is wired out of the RAM data, and one one-hot
   // select from registers picks the answer. Record read data thus passes a
   // single select level on its way to the host.
-  logic [HALVES-1:0][TRACK_WORDS-1:0][31:0] track_word;
-  logic [HALVES-1:0][ DATA_WORDS-1:0][31:0] data_word;
-
   function automatic logic [31:0] value_word(logic [ACC_W-1:0] value);
     return {{(32 - ACC_W) {value[ACC_W-1]}}, value};
   endfunction
+
+  logic [HALVES-1:0][TRACK_WORDS-1:0][31:0] track_word;
+  logic [HALVES-1:0][ DATA_WORDS-1:0][31:0] data_word;
 
   for (genvar half = 0; half < HALVES; half++) begin : g_words
     dump_hdr_t track_header;
@@ -302,6 +314,39 @@ module wb_dump_results
   end
 
   // ---------------------------------------------------------------------------
+  // Words of the record being written
+  // ---------------------------------------------------------------------------
+  logic [TRACK_WORDS-1:0][31:0] track_in_word;
+  logic [ DATA_WORDS-1:0][31:0] data_in_word;
+  logic [           31:0]       forward_word;
+
+  always_comb begin
+    dump_hdr_t track_header;
+    dump_hdr_t data_header;
+
+    track_header     = dump_hdr_t'(track_in_q[HDR_W-1:0]);
+    data_header      = dump_hdr_t'(data_in_q[HDR_W-1:0]);
+    track_in_word[0] = 32'({track_header.offset, track_header.seq});
+    track_in_word[1] = track_header.blk;
+    data_in_word[0]  = 32'({data_header.offset, data_header.seq});
+    data_in_word[1]  = data_header.blk;
+    for (int v = 0; v < TRACK_VALS; v++) begin
+      track_in_word[HDR_WORDS+v] = value_word(track_in_q[HDR_W+v*ACC_W+:ACC_W]);
+    end
+    for (int v = 0; v < DATA_VALS; v++) begin
+      data_in_word[HDR_WORDS+v] = value_word(data_in_q[HDR_W+v*ACC_W+:ACC_W]);
+    end
+
+    forward_word = '0;
+    for (int w = 0; w < TRACK_WORDS; w++) begin
+      if (track_forward && (read_word_q == WORD_W'(w))) forward_word = track_in_word[w];
+    end
+    for (int w = 0; w < DATA_WORDS; w++) begin
+      if (data_forward && (read_word_q == WORD_W'(w))) forward_word = data_in_word[w];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Response
   // ---------------------------------------------------------------------------
   // Record writes are ignored with OKAY, as for every read-only register.
@@ -319,9 +364,9 @@ module wb_dump_results
       track_select_q <= '0;
       data_select_q  <= '0;
     end else begin
-      done_q  <= answer_now || track_grant || data_grant;
+      done_q  <= answer_now || read_pending_q;
       err_q   <= answer_now && !(req_record || req_ready);
-      rdata_q <= (answer_now && req_ready && !regs.we) ? ready_rdata : '0;
+      rdata_q <= ((answer_now && req_ready && !regs.we) ? ready_rdata : '0) | forward_word;
       for (int half = 0; half < HALVES; half++) begin
         for (int w = 0; w < TRACK_WORDS; w++) begin
           track_select_q[half][w] <= track_grant && (track_half == 1'(half))

@@ -78,15 +78,15 @@ module wb_dump_stream
   // ---------------------------------------------------------------------------
   // Writes have their own port and never wait. A later word of a latched
   // record can fall on the row being written, and the macro leaves such a
-  // read undefined, so it moves to the next cycle. The next record of that
-  // channel goes to the other half, so it moves once at most.
-  // The write and the host read both come from registers of the results
-  // unit, so the loop assist's grant sees only its own request beside them.
+  // read undefined, so it is not granted and the results unit answers it
+  // from the record being written. The write and the host read both come
+  // from registers of the results unit, so the loop assist's grant sees only
+  // its own request beside them.
   assign rd_collide = wr_valid && (wr_ch == rd_ch) && (rd_half != visible_all[rd_ch]);
   assign rd_grant   = rd_req && !rd_collide;
 
-  // The host goes first. It is never granted in two cycles running, so the
-  // loop assist waits one cycle at most.
+  // The host goes first. Its read holds the slot for one cycle and never in
+  // two cycles running, so the loop assist waits one cycle at most.
   assign loop_grant = loop_req && !(rd_grant && (rd_half == loop_half));
 
   // ---------------------------------------------------------------------------

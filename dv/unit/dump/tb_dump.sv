@@ -18,15 +18,14 @@ module tb_dump
   // Latencies at the unit boundary (interface specification, section 7.1).
   // A record is written at the edge that ends the cycle after it is
   // presented. A host record read takes its RAM slot in the cycle after its
-  // request and is answered in the cycle after the slot, and a slot moved by
-  // a write waits HOST_SLOT_WAIT cycles more. Every other access is answered
-  // in the cycle after its request. A loop read is granted within
-  // LOOP_SLOT_WAIT cycles of its request.
+  // request and is answered in the cycle after the slot, also when a write
+  // meets it there. Every other access is answered in the cycle after its
+  // request. A loop read is granted within LOOP_SLOT_WAIT cycles of its
+  // request.
   localparam int RECORD_DELAY = 1;
   localparam int READ_SLOT = 1;
   localparam int RECORD_ANSWER = 2;
   localparam int ANSWER = 1;
-  localparam int HOST_SLOT_WAIT = 1;
   localparam int LOOP_SLOT_WAIT = 1;
   localparam int MAX_VALS = 10;
   localparam int HALF_PERIOD = 5;
@@ -77,19 +76,17 @@ module tb_dump
     longint      shown;
   } record_t;
 
-  record_t     history        [STREAMS] [NUM_CHANNELS] [$];
-  int unsigned next_seq       [STREAMS] [NUM_CHANNELS];
-  longint      last_clear     [STREAMS] [NUM_CHANNELS];
-  bit          latch_valid    [STREAMS];
-  int          latch_ch       [STREAMS];
-  int          latch_index    [STREAMS];
-  bit          shown_at       [longint];
+  record_t     history       [STREAMS] [NUM_CHANNELS] [$];
+  int unsigned next_seq      [STREAMS] [NUM_CHANNELS];
+  longint      last_clear    [STREAMS] [NUM_CHANNELS];
+  bit          latch_valid   [STREAMS];
+  int          latch_ch      [STREAMS];
+  int          latch_index   [STREAMS];
+  bit          shown_at      [longint];
 
   int          errors;
   int          torn_reads;
   int          record_reads;
-  int          max_extra_wait;
-  int          host_waited;
   int          loop_reads;
   int          loop_waited;
   int          max_loop_wait;
@@ -406,13 +403,6 @@ module tb_dump
            + HADDR_W'(4 * word);
   endfunction
 
-  // Stream records of each stream that were taken while a read waited.
-  function automatic int records_between(longint first, longint last);
-    int count = 0;
-    for (longint t = first; t < last; t++) if (shown_at.exists(t)) count++;
-    return count;
-  endfunction
-
   // request and completion cycles of the last record word read
   longint word_first;
   longint word_last;
@@ -437,26 +427,10 @@ module tb_dump
       fail($sformatf("record read s%0d c%0d w%0d got ERROR", stream, ch, word));
       return;
     end
-    if (last - first < RECORD_ANSWER) begin
-      fail($sformatf("record read answered after %0d cycles", last - first));
-    end
-    if (last - first - RECORD_ANSWER > HOST_SLOT_WAIT) begin
+    if (last - first != RECORD_ANSWER) begin
       fail($sformatf(
-           "record read waited %0d cycles, bound %0d", last - first - RECORD_ANSWER, HOST_SLOT_WAIT
-           ));
+           "record read answered after %0d cycles, expected %0d", last - first, RECORD_ANSWER));
     end
-    if (last - first - RECORD_ANSWER > 0) host_waited++;
-    if (last - first - RECORD_ANSWER > records_between(first, last)) begin
-      fail($sformatf(
-           "record read waited %0d cycles with %0d records in the way",
-           last - first - RECORD_ANSWER,
-           records_between(
-               first, last
-           )
-           ));
-    end
-    if (last - first - RECORD_ANSWER > max_extra_wait)
-      max_extra_wait = int'(last - first - RECORD_ANSWER);
 
     size  = history[stream][ch].size();
     found = 1'b0;
@@ -770,15 +744,13 @@ module tb_dump
   endtask
 
   // Dump writes, loop reads and host reads on the tracking RAMs at once. After
-  // word 0 the channel dumps once, and a later word is then read in the cycle
-  // of its next dump, which writes the latched row and moves the host slot.
+  // word 0 the channel dumps once, and a later word then meets its next
+  // dump in its slot, which writes the latched row.
   task automatic test_contention();
     int          start_errors;
-    int          host_before;
     int          loop_before;
     logic [31:0] value;
     start_errors = errors;
-    host_before  = host_waited;
     loop_before  = loop_waited;
     noise_rate   = 100;
     noise_on     = 1'b1;
@@ -799,7 +771,6 @@ module tb_dump
     noise_on = 1'b0;
     loop_stop();
     repeat (2) @(posedge clk);
-    if (host_waited == host_before) fail("no host record read had to wait");
     if (loop_waited == loop_before) fail("no loop record read had to wait");
     verdict("contention", start_errors);
   endtask
@@ -862,9 +833,9 @@ module tb_dump
   // Record reads in the cycle of a record of the same channel and stream.
   // Word 0 takes the old or the new record, and every later word comes from
   // the half it latched. A later word read in the cycle of a record into the
-  // other half returns the latched record at once. A record into the latched
-  // half comes with every second dump, and a later word read in its cycle
-  // waits one cycle and returns the new record.
+  // other half returns the latched record. A record into the latched half
+  // comes with every second dump, and a later word read in its cycle returns
+  // the new record. Neither waits.
   task automatic test_record_meet();
     int          start_errors;
     int          met_first;
@@ -918,7 +889,6 @@ module tb_dump
         int word;
         int newest;
         int expect_index;
-        int expect_wait;
         word = $urandom_range(1, num_words(s) - 1);
         fork
           begin
@@ -934,20 +904,15 @@ module tb_dump
         end
         if ((newest - base) % 2 == 0) begin
           expect_index = newest;
-          expect_wait  = 1;
           met_latched++;
         end else begin
           expect_index = newest - 1;
-          expect_wait  = 0;
           met_other++;
         end
         if (value != expected_word(history[s][ch][expect_index], word)) begin
           fail($sformatf(
                "s%0d c%0d word %0d not from seq %0d", s, ch, word, history[s][ch][expect_index].seq
                ));
-        end
-        if (word_last - word_first - RECORD_ANSWER != expect_wait) begin
-          fail($sformatf("later word waited %0d cycles", word_last - word_first - RECORD_ANSWER));
         end
       end
 
@@ -1046,10 +1011,9 @@ module tb_dump
   endtask
 
   // A later word read whose latched row is written in its slot cycle, with a
-  // loop read requested in that cycle or in the next. The write moves the
-  // host read by a cycle and it returns the new record. A loop read in the
-  // slot cycle is granted at once on either half. A loop read in the next
-  // cycle meets the moved host read and waits a cycle on the host's half.
+  // loop read requested in that cycle or in the next. The host read returns
+  // the new record without a wait and leaves the RAM to the loop read, which
+  // is granted at once on either half in either cycle.
   task automatic test_three_meet();
     int          start_errors;
     int          met          [2][2];
@@ -1115,18 +1079,15 @@ module tb_dump
         fail("loop read not in the cycle chosen");
         continue;
       end
-      if (word_last - word_first != RECORD_ANSWER + 1) begin
-        fail($sformatf("moved record read answered after %0d cycles", word_last - word_first));
-      end
       if (value != expected_word(history[TRACK][a][newest], word)) begin
-        fail($sformatf("moved read of c%0d word %0d not from the new record", a, word));
+        fail($sformatf("read of c%0d word %0d not from the record written in its slot", a, word));
       end
       // the half visible to the loop read when it is requested, which for
       // the host's own channel is the latched one again after the write
       loop_half = 0;
       foreach (history[TRACK][b][k]) if (history[TRACK][b][k].shown < loop_first) loop_half ^= 1;
       same = (loop_half == latched_half);
-      expect_loop_wait = (offset == 1 && same) ? 1 : 0;
+      expect_loop_wait = 0;
       if (loop_forced_wait != expect_loop_wait) begin
         fail($sformatf(
              "loop read %0d cycles after the slot, %s half, granted after %0d cycles, expected %0d",
@@ -1138,9 +1099,9 @@ module tb_dump
       end
       met[offset][same]++;
     end
-    $display("   moved record reads with a loop read in the slot cycle: %0d same half, %0d other",
+    $display("   reads meeting a write, loop read in the slot cycle: %0d same half, %0d other",
              met[0][1], met[0][0]);
-    $display("   moved record reads with a loop read in the next cycle: %0d same half, %0d other",
+    $display("   reads meeting a write, loop read in the next cycle: %0d same half, %0d other",
              met[1][1], met[1][0]);
     if (met[0][0] == 0 || met[0][1] == 0 || met[1][0] == 0 || met[1][1] == 0)
       fail("a meeting was not reached");
@@ -1211,16 +1172,14 @@ module tb_dump
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    errors         = 0;
-    torn_reads     = 0;
-    record_reads   = 0;
-    max_extra_wait = 0;
-    host_waited    = 0;
-    loop_reads     = 0;
-    loop_waited    = 0;
-    max_loop_wait  = 0;
-    passed         = 0;
-    failed         = 0;
+    errors        = 0;
+    torn_reads    = 0;
+    record_reads  = 0;
+    loop_reads    = 0;
+    loop_waited   = 0;
+    max_loop_wait = 0;
+    passed        = 0;
+    failed        = 0;
     for (int s = 0; s < STREAMS; s++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) next_seq[s][c] = $urandom_range(65535);
     end
@@ -1247,8 +1206,8 @@ module tb_dump
     test_three_meet();
     test_reset();
 
-    $display("channels %0d, arms %0d: %0d record reads, %0d torn, longest extra wait %0d cycles",
-             NUM_CHANNELS, NUM_ARMS, record_reads, torn_reads, max_extra_wait);
+    $display("channels %0d, arms %0d: %0d record reads, %0d torn", NUM_CHANNELS, NUM_ARMS,
+             record_reads, torn_reads);
     $display("loop record reads %0d, %0d waited, longest wait %0d cycles", loop_reads, loop_waited,
              max_loop_wait);
     $display("%0d passed, %0d failed", passed, failed);
