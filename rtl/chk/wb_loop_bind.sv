@@ -16,7 +16,7 @@ bind wb_loop_assist wb_loop_chk #(
     .fetch(state_q == SEQ_FETCH),
     .drop(stopping_now),
     .reading(state_q == SEQ_READ),
-    .writing(writing),
+    .writing(state_q == SEQ_WRITE),
     .update_end(update_end),
     .idle(state_q == SEQ_IDLE),
     .hw_mode(u_core.hw_mode),

@@ -86,7 +86,8 @@ module wb_loop_assist
   // Sequencer
   // ---------------------------------------------------------------------------
   seq_state_e state_q;
-  entry_t     entry_q;
+  logic       carr_applied_q;
+  logic       code_applied_q;
   logic       rate_pending_q;
   logic       loop_pending_q;
   logic       rec_pending_q;
@@ -100,6 +101,7 @@ module wb_loop_assist
   logic       loop_req_q;
   logic       rec_req_q;
   logic       done_q;
+  logic       write_load_q;
 
   logic       stopping_now;
   logic       rate_load;
@@ -127,13 +129,18 @@ module wb_loop_assist
   assign reads_done   = rate_got_q && loop_got_q && rec_got_q;
   assign core_start   = (state_q == SEQ_READ) && reads_done && hw_mode;
 
-  // a request is withdrawn in the cycle after its grant
-  assign writes_left  = rate_req_q || loop_req_q;
+  // A request is withdrawn in the cycle after its grant. The request flops
+  // drive only their ports, so the sequencer reads the same state from the
+  // pending flags and registered grants.
+  assign writes_left  = (rate_pending_q && !rate_gnt_q) || (loop_pending_q && !loop_gnt_q);
 
   // Pending requests
-  // A new request wins over the grant of the one before.
+  // A new request wins over the grant of the one before. The last fields of
+  // the new rows are final at the edge that ends the core's last step, so
+  // the writes start a cycle later with the rows taken into the port
+  // registers.
   assign read_start   = (state_q == SEQ_FETCH) && pop_valid && !stopping_now;
-  assign write_start  = (state_q == SEQ_COMPUTE) && core_done;
+  assign write_start  = write_load_q;
   assign rate_pending = read_start || write_start || (rate_pending_q && !rate_gnt_q);
   assign loop_pending = read_start || write_start || (loop_pending_q && !loop_gnt_q);
   assign rec_pending  = read_start || (rec_pending_q && !rec_gnt_q);
@@ -154,8 +161,10 @@ module wb_loop_assist
       loop_req_q     <= 1'b0;
       rec_req_q      <= 1'b0;
       done_q         <= 1'b0;
+      write_load_q   <= 1'b0;
     end else begin
       done_q         <= 1'b0;
+      write_load_q   <= (state_q == SEQ_COMPUTE) && core_done;
       rate_gnt_q     <= rate_port.gnt;
       loop_gnt_q     <= loop_port.gnt;
       rec_gnt_q      <= rec.gnt;
@@ -207,7 +216,7 @@ module wb_loop_assist
         end
 
         SEQ_WRITE: begin
-          if (!writes_left) begin
+          if (!write_start && !writes_left) begin
             done_q  <= 1'b1;
             state_q <= SEQ_IDLE;
           end
@@ -219,7 +228,10 @@ module wb_loop_assist
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == SEQ_FETCH) && pop_valid) entry_q <= pop_entry;
+    if ((state_q == SEQ_FETCH) && pop_valid) begin
+      carr_applied_q <= pop_entry.carr_applied;
+      code_applied_q <= pop_entry.code_applied;
+    end
   end
 
   // The last write grant ends the update. Only the checker and the testbench
@@ -228,8 +240,13 @@ module wb_loop_assist
   logic update_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign update_end = (state_q == SEQ_WRITE) && (rate_port.req || loop_port.req)
-                      && (!rate_port.req || rate_port.gnt) && (!loop_port.req || loop_port.gnt);
+  logic rate_open;
+  logic loop_open;
+
+  assign rate_open = rate_pending_q && !rate_gnt_q;
+  assign loop_open = loop_pending_q && !loop_gnt_q;
+  assign update_end = (state_q == SEQ_WRITE) && (rate_open || loop_open)
+                      && (!rate_open || rate_port.gnt) && (!loop_open || loop_port.gnt);
 
   // ---------------------------------------------------------------------------
   // Update
@@ -257,8 +274,8 @@ module wb_loop_assist
       .seq_in      (rec.rdata[SEQ_W-1:0]),
       .if_word     (if_word),
       .start       (core_start),
-      .carr_applied(entry_q.carr_applied),
-      .code_applied(entry_q.code_applied),
+      .carr_applied(carr_applied_q),
+      .code_applied(code_applied_q),
       .hw_mode     (hw_mode),
       .busy        (),
       .done        (core_done),
@@ -270,26 +287,62 @@ module wb_loop_assist
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Ports
+  // Port registers
   // ---------------------------------------------------------------------------
-  logic writing;
+  // Every output leaves a register of its own. The channel is loaded with
+  // each request and the rows when the writes start.
+  logic                 rate_we_q;
+  logic                 loop_we_q;
+  logic      [CH_W-1:0] rate_ch_q;
+  logic      [CH_W-1:0] loop_ch_q;
+  logic      [CH_W-1:0] rec_ch_q;
+  logic      [CH_W-1:0] done_ch_q;
+  rate_row_t            rate_wdata_q;
+  loop_row_t            loop_wdata_q;
 
-  assign writing         = (state_q == SEQ_WRITE);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate_we_q <= 1'b0;
+      loop_we_q <= 1'b0;
+      rate_ch_q <= '0;
+      loop_ch_q <= '0;
+      rec_ch_q  <= '0;
+      done_ch_q <= '0;
+    end else begin
+      if (read_start || write_start) begin
+        rate_we_q <= write_start;
+        loop_we_q <= write_start;
+      end
+      if (read_start) begin
+        rate_ch_q <= pop_entry.ch;
+        loop_ch_q <= pop_entry.ch;
+        rec_ch_q  <= pop_entry.ch;
+      end
+      if ((state_q == SEQ_FETCH) && pop_valid) done_ch_q <= pop_entry.ch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_start) begin
+      rate_wdata_q <= rate_new;
+      loop_wdata_q <= loop_new;
+    end
+  end
 
   assign rate_port.req   = rate_req_q;
-  assign rate_port.we    = writing;
-  assign rate_port.ch    = entry_q.ch;
-  assign rate_port.wdata = rate_new;
+  assign rate_port.we    = rate_we_q;
+  assign rate_port.ch    = rate_ch_q;
+  assign rate_port.wdata = rate_wdata_q;
 
   assign loop_port.req   = loop_req_q;
-  assign loop_port.we    = writing;
-  assign loop_port.ch    = entry_q.ch;
-  assign loop_port.wdata = loop_new;
+  assign loop_port.we    = loop_we_q;
+  assign loop_port.ch    = loop_ch_q;
+  assign loop_port.wdata = loop_wdata_q;
 
   assign rec.req         = rec_req_q;
-  assign rec.ch          = entry_q.ch;
+  assign rec.ch          = rec_ch_q;
 
   assign req.done_valid  = done_q;
-  assign req.done_ch     = entry_q.ch;
+  assign req.done_ch     = done_ch_q;
 
 endmodule

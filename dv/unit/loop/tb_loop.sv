@@ -336,10 +336,10 @@ module tb_loop
   // A request already in service finishes its writes when its channel starts
   // to stop.
   always @(posedge clk) begin
-    if (rst_n && u_dut.rec.req && !chan_drop[u_dut.entry_q.ch] && $urandom_range(
+    if (rst_n && u_dut.rec.req && !chan_drop[u_dut.rec.ch] && $urandom_range(
             0, 199
-        ) == 0 && !req.stopping[u_dut.entry_q.ch]) begin
-      req.stopping[u_dut.entry_q.ch] <= 1'b1;
+        ) == 0 && !req.stopping[u_dut.rec.ch]) begin
+      req.stopping[u_dut.rec.ch] <= 1'b1;
       late_stops++;
     end
   end
