@@ -700,7 +700,7 @@ before the first dump of its stream after the reset returns undefined
 values, and its ready bit is clear.
 
 Each half of a stream is a RAM with one write port and one read port. Dump
-records use the write port and are never delayed. The host and the loop
+records use the write port and never wait for it. The host and the loop
 assist share the read port of each half.
 
 The loop assist reads whole tracking records through its own port, which is
@@ -722,6 +722,40 @@ are listed below, with directions seen from the result unit.
    rdata  out       291 (large),   {values, header} of the tracking record
                     195 (small)
    ====== ========= ============== ==========================================
+
+7.1 Timing
+----------
+
+The result unit takes every dump and every register bus request into its own
+registers before they reach the record RAMs. A dump is written in the cycle
+after the engine presents it. A host record read reads the RAM in the cycle
+after its request, its slot, and is answered in the cycle after the slot.
+The loop assist's grant depends only on its request, its channel and these
+registers.
+
+A later record word whose row is written in its slot cannot read the RAM.
+It returns the word of the record being written, which is the record the
+row holds from the next cycle on, and it leaves the read port to the loop
+assist. Every other access is answered from registers in the cycle after its
+request. A ready register read returns the bits as they stand after the
+edge that ends the request's first cycle, and a ready register write takes
+effect at that edge. The latencies at the ports of the result unit are
+listed in the table below, in ``clk`` cycles from the cycle of the first
+event to the cycle of the second.
+
+.. table:: Result unit latencies
+
+   ================================================== =======
+   From, to                                           Cycles
+   ================================================== =======
+   dump presented, record visible with its ready bit  2
+   set and ``ev_result`` high
+   record word read request, ``done``                 2
+   ready register read or write, record word write or 1
+   refused access request, ``done``
+   loop read request, ``gnt``                         0 or 1
+   loop read ``gnt``, ``rvalid``                      1
+   ================================================== =======
 
 8. Register map
 ===============
@@ -913,15 +947,19 @@ other fields of the row behave as in the large build.
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
                                   delivered
-   host record read and dump      the dump is written at once and the first-word
-                                  rule of section 7 applies. A read of word 0 in
-                                  the cycle of a dump of its channel and stream
-                                  may take the old or the new record. A later
-                                  word whose row is written in the same cycle is
-                                  read one cycle later
+   host record read and dump      the dump is written without delay and the
+                                  first-word rule of section 7 applies. A read of
+                                  word 0 whose slot is the cycle in which a dump
+                                  of its channel and stream is written may take
+                                  the old or the new record. A later word whose
+                                  row is written in its slot returns the record
+                                  being written, without a wait (section 7.1)
    loop record read and host      the host goes first when both read the same
-   record read                    half, and the loop read is granted in the next
-                                  cycle. Dumps do not delay either read
+   record read                    half in the host read's slot, and the loop read
+                                  is granted in the next cycle. A host read that
+                                  returns the record being written leaves the
+                                  read port to the loop read. Dumps do not delay
+                                  either read
    ENABLE and a running visit     cannot meet, because ENABLE is refused unless
                                   the channel is INACTIVE
    ENABLE and a missed record not the ENABLE gets an ERROR response and changes
@@ -989,10 +1027,8 @@ response adds its two cycles after the wait states.
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
 that the engine leaves free. A row word write is a read and a write of the
 row, and ENABLE reads the config, rate, dynamic and secondary rows. A record
-word read waits one cycle at most in the result unit, when the dump in that
-cycle writes the row of a latched record. The next dump of the same channel
-writes the other half, so the wait is not repeated. A loop record read is
-granted within one cycle of its request. A measurement record read during the
+word read does not wait in the result unit (section 7.1). A loop record read
+is granted within one cycle of its request. A measurement record read during the
 scan after an ARM waits at most six cycles for the record RAM (section 13.1),
 and the ARM itself takes a fixed number of cycles whatever the channel count.
 A measurement record read whose row is written in the cycle in which it would
