@@ -1401,7 +1401,7 @@ that check it.
                                                         (``record_meet``)
    two dumps of one stream within a record read 10      ``unit_dump`` (``record_meet``)
    loop record read and host record read        7, 10   ``record_contend``, ``unit_dump``
-                                                        (``loop_meet``)
+                                                        (``loop_meet``, ``three_meet``)
    ARM and the scan of the previous ARM         13.1    ``meas_scan_arm``
    disable and a measurement latch              10      ``meas_race``, ``meas_visit_disable``
    host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
@@ -1453,20 +1453,24 @@ of the interface specification. The cases are listed in the table below.
                                                   later words come from the half it took. One to
                                                   three later words each meet the next record. A
                                                   word read in the cycle of a record into the
-                                                  other half returns the latched record without
-                                                  a wait, and one read in the cycle of a record
-                                                  into the latched half (the second dump after
-                                                  word 0) waits one cycle and returns the new
-                                                  record. A last word read alone comes from the
-                                                  latched half
-   ``loop_meet``                       unit_dump  200 loop reads in the cycle of a host read of
-                                                  word 0 or a later word, two thirds of them on
-                                                  the host's half. On the same half the host
+                                                  other half returns the latched record, and one
+                                                  read in the cycle of a record into the latched
+                                                  half (the second dump after word 0) returns
+                                                  the new record. Neither waits. A last word read
+                                                  alone comes from the latched half
+   ``loop_meet``                       unit_dump  200 loop reads in the slot cycle of a host read
+                                                  of word 0 or a later word, two thirds of them
+                                                  on the host's half. On the same half the host
                                                   read is served at once and the loop read is
                                                   granted one cycle later, and on the other half
                                                   both are served at once. A record of a third
                                                   channel in the same cycle, in about half of
                                                   the rounds, changes neither
+   ``three_meet``                      unit_dump  200 later words whose latched row is written in
+                                                  their slot, each with a loop read of either
+                                                  half in the slot cycle or the next. The host
+                                                  read returns the new record without a wait and
+                                                  every loop read is granted at once
    ``meas_read_meets_write``           unit_meas  One read of a random word per channel after
                                                   each of two ARMs, meeting an engine record and
                                                   then a missed record of its row. A write in
