@@ -98,7 +98,7 @@ module wb_dump_results
   // cycle, its slot, and it is answered in the cycle after that. Every other
   // access is answered from registers in the cycle after its request.
   logic                 req_seen_q;
-  logic                 read_pending_q;
+  logic                 read_slot_q;
   stream_e              read_stream_q;
   logic    [  CH_W-1:0] read_ch_q;
   logic    [WORD_W-1:0] read_word_q;
@@ -106,7 +106,7 @@ module wb_dump_results
 
   logic                 open;
   logic                 read_record;
-  logic                 answer_now;
+  logic                 answer_next;
   logic                 track_read;
   logic                 data_read;
   logic                 track_grant;
@@ -116,23 +116,23 @@ module wb_dump_results
 
   assign open          = regs.req && !req_seen_q;
   assign read_record   = open && req_record && !regs.we;
-  assign answer_now    = open && !read_record;
+  assign answer_next   = open && !read_record;
 
   // A later word whose row is written in its slot cannot read the macro,
   // so it takes the word from the dump input register, which holds the
   // record being written. The read port is then left to the loop assist.
-  assign track_read    = read_pending_q && (read_stream_q == STREAM_TRACK);
-  assign data_read     = read_pending_q && (read_stream_q == STREAM_DATA);
+  assign track_read    = read_slot_q && (read_stream_q == STREAM_TRACK);
+  assign data_read     = read_slot_q && (read_stream_q == STREAM_DATA);
   assign track_forward = track_read && !track_grant;
   assign data_forward  = data_read && !data_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_seen_q     <= 1'b0;
-      read_pending_q <= 1'b0;
+      req_seen_q  <= 1'b0;
+      read_slot_q <= 1'b0;
     end else begin
-      req_seen_q <= regs.req;
-      read_pending_q <= read_record;
+      req_seen_q  <= regs.req;
+      read_slot_q <= read_record;
     end
   end
 
@@ -169,7 +169,7 @@ module wb_dump_results
   assign track_ready_all = MAX_CHANNELS'(track_ready);
   assign data_ready_all  = MAX_CHANNELS'(data_ready);
 
-  assign ready_write     = answer_now && req_ready && regs.we;
+  assign ready_write     = answer_next && req_ready && regs.we;
   assign clr_mask        = req_global[2] ? {regs.wdata, BITMAP_W'(0)} : MAX_CHANNELS'(regs.wdata);
   assign track_clr       = (ready_write && !req_global[3]) ? clr_mask[NUM_CHANNELS-1:0] : '0;
   assign data_clr        = (ready_write && req_global[3]) ? clr_mask[NUM_CHANNELS-1:0] : '0;
@@ -364,9 +364,9 @@ module wb_dump_results
       track_select_q <= '0;
       data_select_q  <= '0;
     end else begin
-      done_q  <= answer_now || read_pending_q;
-      err_q   <= answer_now && !(req_record || req_ready);
-      rdata_q <= ((answer_now && req_ready && !regs.we) ? ready_rdata : '0) | forward_word;
+      done_q  <= answer_next || read_slot_q;
+      err_q   <= answer_next && !(req_record || req_ready);
+      rdata_q <= ((answer_next && req_ready && !regs.we) ? ready_rdata : '0) | forward_word;
       for (int half = 0; half < HALVES; half++) begin
         for (int w = 0; w < TRACK_WORDS; w++) begin
           track_select_q[half][w] <= track_grant && (track_half == 1'(half))
