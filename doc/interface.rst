@@ -947,7 +947,7 @@ other fields of the row behave as in the large build.
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
                                   delivered
-   host record read and dump      the dump is written without delay and the
+   host record read and dump      the dump never waits for the read, and the
                                   first-word rule of section 7 applies. A read of
                                   word 0 whose slot is the cycle in which a dump
                                   of its channel and stream is written may take
