@@ -78,7 +78,7 @@ set ::wb_crossings {
                             wb_ingest_block {ring_rd_en ring_rd_band ring_rd_addr}}
   {1167 wb_engine_block     {code_req code_addr}
                             wb_code_ram_block {code_req code_addr}}
-  {1167 wb_acq*block        {code_req code_addr}
+  {1000 wb_acq*block        {code_req code_addr}
                             wb_code_ram_block {acq_req acq_addr}}
   {400  wb_ingest_block     {ring_rd_data}
                             wb_engine_block {ring_rd_data}}
@@ -93,8 +93,6 @@ set ::wb_crossings {
                               visit_start_sec}}
   {400  wb_sched_block      {loop_rate_rdata loop_row_rdata}
                             wb_loop_block {loop_rate_rdata loop_row_rdata}}
-  {400  wb_sched_block      {regs_rdata}
-                            wb_host_block {regs_chan_rdata}}
   {400  wb_dump_block       {rec_rdata}
                             wb_loop_block {rec_rdata}}
   {400  wb_dump_block       {regs_rdata}
