@@ -954,11 +954,26 @@ other fields of the row behave as in the large build.
 ==========
 
 Reads of global registers complete with zero wait states. Writes whose value
-is checked, and every access routed to a unit, insert wait states. The bounds
-on the wait states are given in the table below. The top-level tests of
-``make test_top`` measure every bound of the table, the measurement accesses
-in the measurement tests and the others in the ``wait_states`` tests. An ERROR
-response adds its two cycles after the wait states.
+is checked, and every access routed to a unit, insert wait states and pass the
+internal register bus, which is registered on both sides. The slave decodes
+the target in the address phase and sends the request from a register, in the
+first cycle of the data phase for a read and in the second for a write,
+because the write data arrives in the data phase. The target answers from its
+own registers, no earlier than the cycle after the request, and the slave
+takes the answer into the registers that drive ``HREADYOUT``, ``HRESP`` and
+``HRDATA``, so the data phase ends in the cycle after the answer. A routed
+read therefore has at least two wait states and a write at least three. The
+checked writes of ``CTRL`` and ``THRESHOLD`` are answered in the same way by
+the global registers, which check the data in the last wait state. The
+request, address and write data are held until the cycle of the answer and
+removed at its end. The next request to any target follows no earlier than
+two cycles after an answer, so a target never sees a request in the cycle
+after its answer.
+
+The bounds on the wait states are given in the table below. The top-level
+tests of ``make test_top`` measure every bound of the table, the measurement
+accesses in the measurement tests and the others in the ``wait_states``
+tests. An ERROR response adds its two cycles after the wait states.
 
 .. table:: Wait-state bounds
 
@@ -966,9 +981,9 @@ response adds its two cycles after the wait states.
    Access                     Wait states, at most
    ========================== =========================================
    global register read       0
-   global register write      2
-   ready register read        1
-   ready register write       2
+   global register write      3
+   ready register read        2
+   ready register write       3
    record word read           3
    row word read              8
    row word write             14
@@ -977,8 +992,8 @@ response adds its two cycles after the wait states.
    COMMIT                     33
    STATUS read                2
    CMD DISABLE                3
-   measurement register read  1
-   measurement register write 2
+   measurement register read  2
+   measurement register write 3
    MEAS_CMD ARM               3
    MEAS_STATUS read           4
    MEAS_REC word read         8
