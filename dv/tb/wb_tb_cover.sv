@@ -830,11 +830,15 @@ bind wb_gnss_top wb_tb_cover #(
     .irq_error        (irq_error),
     .front_take       (u_host.u_ahb.take),
     .front_error      (u_host.u_ahb.bad_form || u_host.u_ahb.look_error),
-    .bus_req          (u_host.bus.req),
-    .bus_done         (u_host.bus.done),
-    .bus_err          (u_host.bus.err),
-    .bus_addr         (u_host.bus.addr),
-    .bus_wdata        (u_host.bus.wdata),
+    .bus_req          (u_host.u_ahb.unit_req_q != '0),
+    .bus_done         (u_host.u_ahb.answer_done),
+    .bus_err          (u_host.u_ahb.answer_err),
+    .bus_addr         (chan_regs.req ? chan_regs.addr : result_regs.req ? result_regs.addr
+        : code_regs.req ? code_regs.addr : meas_regs.req ? meas_regs.addr
+        : acq_regs.req ? acq_regs.addr : u_host.checked.addr),
+    .bus_wdata        (chan_regs.req ? chan_regs.wdata : result_regs.req ? result_regs.wdata
+        : code_regs.req ? code_regs.wdata : meas_regs.req ? meas_regs.wdata
+        : acq_regs.req ? acq_regs.wdata : u_host.checked.wdata),
     .chan_req         (chan_regs.req),
     .chan_page_ok     (u_sched.u_regs.req_page_ok),
     .chan_row         (u_sched.u_regs.req_row),

@@ -5,7 +5,8 @@ module wb_host_chk
   import wb_pkg::*;
   import wb_regs_pkg::*;
 #(
-    parameter int NUM_BANDS = 2
+    parameter int NUM_BANDS = 2,
+    parameter int UNITS     = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,31 +23,32 @@ module wb_host_chk
     input logic        HRESP,
     input logic [31:0] HRDATA,
 
-    // front end
+    // zero-wait accesses
     input logic [HADDR_W-1:0] look_addr,
     input logic               look_fast,
     input logic               fast_we,
     input logic [HADDR_W-1:0] fast_addr,
     input logic [       31:0] fast_wdata,
-    input logic               bus_req,
-    input logic               bus_we,
-    input logic [HADDR_W-1:0] bus_addr,
-    input logic [       31:0] bus_wdata,
-    input logic               bus_done,
 
-    // internal slaves
-    input logic chan_req,
-    input logic chan_done,
-    input logic results_req,
-    input logic results_done,
-    input logic code_req,
-    input logic code_done,
+    // register bus, one entry for each target
+    input logic [UNITS-1:0]              unit_req,
+    input logic [UNITS-1:0]              unit_we,
+    input logic [UNITS-1:0][HADDR_W-1:0] unit_addr,
+    input logic [UNITS-1:0][       31:0] unit_wdata,
+    input logic [UNITS-1:0]              unit_done,
 
     // control and status
     input logic                             ctrl_run,
     input logic                             run,
     input logic                             capture_ready,
-    input logic [NUM_BANDS-1:0][FREQ_W-1:0] if_word
+    input logic [NUM_BANDS-1:0][       1:0] fmt,
+    input logic [NUM_BANDS-1:0][       1:0] fmt_port,
+    input logic [ THRESH_W-1:0]             threshold,
+    input logic [ THRESH_W-1:0]             threshold_port,
+    input logic [NUM_BANDS-1:0][FREQ_W-1:0] if_word,
+    input logic [NUM_BANDS-1:0][FREQ_W-1:0] if_word_port,
+    input logic                             worst_lag_write,
+    input logic                             worst_lag_clr
 );
 
   default clocking cb @(posedge clk);
@@ -60,7 +62,7 @@ module wb_host_chk
   else $error("slave not idle after a reset cycle");
 
   a_reset_no_access :
-  assert property (!rst_n |=> !bus_req && !fast_we)
+  assert property (!rst_n |=> (unit_req == '0) && !fast_we)
   else $error("internal access started in reset");
 
   // ---------------------------------------------------------------------------
@@ -81,39 +83,56 @@ module wb_host_chk
   // ---------------------------------------------------------------------------
   // Register bus
   // ---------------------------------------------------------------------------
-  a_bus_hold :
-  assert property (disable iff (!rst_n) bus_req && !bus_done |=> bus_req && $stable(
-      bus_we
-  ) && $stable(
-      bus_addr
-  ) && $stable(
-      bus_wdata
-  ))
-  else $error("register request changed before done");
+  a_one_target :
+  assert property (disable iff (!rst_n) $onehot0(unit_req))
+  else $error("request sent to two targets");
 
-  a_bus_done_with_req :
-  assert property (disable iff (!rst_n) bus_done |-> bus_req)
-  else $error("done without a request");
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    a_hold :
+    assert property (disable iff (!rst_n) unit_req[unit] && !unit_done[unit] |=> unit_req[unit]
+        && $stable(
+        unit_we[unit]
+    ) && $stable(
+        unit_addr[unit]
+    ) && $stable(
+        unit_wdata[unit]
+    ))
+    else $error("register request %0d changed before its answer", unit);
 
-  a_bus_release :
-  assert property (disable iff (!rst_n) bus_done |=> !bus_req)
-  else $error("request held after done");
+    a_done_with_req :
+    assert property (disable iff (!rst_n) unit_done[unit] |-> unit_req[unit])
+    else $error("target %0d answered without a request", unit);
 
-  a_one_slave :
-  assert property (disable iff (!rst_n) $onehot0({chan_req, results_req, code_req}))
-  else $error("request routed to two slaves");
+    // The target answers from its own registers, so never in the first cycle.
+    a_answer_registered :
+    assert property (disable iff (!rst_n) $rose(unit_req[unit]) |-> !unit_done[unit])
+    else $error("target %0d answered in the cycle of its request", unit);
 
-  a_chan_done :
-  assert property (disable iff (!rst_n) chan_done |-> chan_req)
-  else $error("channel slave done without a request");
+    // The data phase ends, or its ERROR begins, in the cycle after the answer,
+    // and no target sees a request in that cycle.
+    a_answer_taken :
+    assert property (disable iff (!rst_n) unit_req[unit] && unit_done[unit] |=> (unit_req == '0)
+        && (HREADYOUT || HRESP))
+    else $error("answer of target %0d not taken in the next cycle", unit);
+  end
 
-  a_results_done :
-  assert property (disable iff (!rst_n) results_done |-> results_req)
-  else $error("results slave done without a request");
+  a_no_wait_without_req :
+  assert property (disable iff (!rst_n) !HREADYOUT && !HRESP && $past(
+      !HREADYOUT && !HRESP
+  ) |-> (unit_req != '0))
+  else $error("wait state without a register request");
 
-  a_code_done :
-  assert property (disable iff (!rst_n) code_done |-> code_req)
-  else $error("code RAM slave done without a request");
+  // ---------------------------------------------------------------------------
+  // Ports driven by copies of registers
+  // ---------------------------------------------------------------------------
+  a_port_copies :
+  assert property (disable iff (!rst_n) (fmt_port == fmt) && (threshold_port == threshold)
+      && (if_word_port == if_word))
+  else $error("a port register differs from the register it copies");
+
+  a_worst_lag_clr :
+  assert property (disable iff (!rst_n) worst_lag_clr == worst_lag_write)
+  else $error("WORST_LAG clear not in the data phase of its write");
 
   // ---------------------------------------------------------------------------
   // Capture start and register read-back
@@ -139,7 +158,7 @@ module wb_host_chk
     a_if_read_after_write :
     assert property (disable iff (!rst_n)
         fast_we && (fast_addr == IF_ADDR) && read_taken && (look_addr == IF_ADDR)
-        |=> (HRDATA == fast_wdata_q) && (if_word[band] == fast_wdata_q))
+        |=> (HRDATA == fast_wdata_q) && (if_word_port[band] == fast_wdata_q))
     else $error("IF word read in a write's data phase did not return the written word");
   end
 

@@ -42,20 +42,20 @@ module wb_host
 );
 
   logic [HADDR_W-1:0] look_addr;
-  logic               look_write;
-  logic               look_fast;
-  logic               look_error;
   logic [       31:0] look_rdata;
-  logic               fast_we;
-  logic [HADDR_W-1:0] fast_addr;
+  logic               fast_start;
   logic [       31:0] fast_wdata;
 
-  wb_reg_if bus ();
+  wb_reg_if checked ();
 
   // ---------------------------------------------------------------------------
   // Bus front end
   // ---------------------------------------------------------------------------
-  wb_ahb_slave u_ahb (
+  wb_ahb_slave #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_ARMS    (NUM_ARMS),
+      .CODE_SLOTS  (CODE_SLOTS)
+  ) u_ahb (
       .clk       (clk),
       .rst_n     (rst_n),
       .HSEL      (HSEL),
@@ -71,18 +71,19 @@ module wb_host
       .HRESP     (HRESP),
       .HRDATA    (HRDATA),
       .look_addr (look_addr),
-      .look_write(look_write),
-      .look_fast (look_fast),
-      .look_error(look_error),
       .look_rdata(look_rdata),
-      .fast_we   (fast_we),
-      .fast_addr (fast_addr),
+      .fast_start(fast_start),
       .fast_wdata(fast_wdata),
-      .bus       (bus.master)
+      .checked   (checked.master),
+      .chan      (chan),
+      .results   (results),
+      .code      (code),
+      .meas      (meas),
+      .acq       (acq)
   );
 
   // ---------------------------------------------------------------------------
-  // Registers and decode
+  // Global registers
   // ---------------------------------------------------------------------------
   wb_host_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -93,19 +94,10 @@ module wb_host
       .clk       (clk),
       .rst_n     (rst_n),
       .look_addr (look_addr),
-      .look_write(look_write),
-      .look_fast (look_fast),
-      .look_error(look_error),
       .look_rdata(look_rdata),
-      .fast_we   (fast_we),
-      .fast_addr (fast_addr),
+      .fast_start(fast_start),
       .fast_wdata(fast_wdata),
-      .bus       (bus.slave),
-      .chan      (chan),
-      .results   (results),
-      .code      (code),
-      .meas      (meas),
-      .acq       (acq),
+      .checked   (checked.slave),
       .csr       (csr),
       .irq_result(irq_result),
       .irq_meas  (irq_meas),

@@ -15,6 +15,19 @@ module tb_host
   localparam int HALF_PERIOD = 5;
   localparam int WATCHDOG = 300000;
 
+  // Wait states of an access to a target that answers in the cycle after its
+  // request, from the interface specification, section 11
+  localparam int ROUTED_READ_WAITS = 2;
+  localparam int ROUTED_WRITE_WAITS = 3;
+  localparam int CHECKED_WRITE_WAITS = 3;
+
+  // bounds of the wait-state table for the accesses answered at once
+  localparam int BOUND_GLOBAL_WRITE = 3;
+  localparam int BOUND_READY_READ = 2;
+  localparam int BOUND_READY_WRITE = 3;
+  localparam int BOUND_MEAS_READ = 2;
+  localparam int BOUND_MEAS_WRITE = 3;
+
   // register offsets, from the register map
   localparam int A_ID = 'h000;
   localparam int A_BUILD = 'h004;
@@ -117,55 +130,62 @@ module tb_host
 
   int max_latency;
   int latency[SLAVES];
+  int protocol_errors[SLAVES];
+  int protocol_seen[SLAVES];
 
   tb_reg_slave #(
       .SALT(1)
   ) u_chan (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .max_latency(max_latency),
-      .latency    (latency[0]),
-      .regs       (chan.slave)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .max_latency    (max_latency),
+      .latency        (latency[0]),
+      .protocol_errors(protocol_errors[0]),
+      .regs           (chan.slave)
   );
 
   tb_reg_slave #(
       .SALT(2)
   ) u_results (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .max_latency(max_latency),
-      .latency    (latency[1]),
-      .regs       (results.slave)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .max_latency    (max_latency),
+      .latency        (latency[1]),
+      .protocol_errors(protocol_errors[1]),
+      .regs           (results.slave)
   );
 
   tb_reg_slave #(
       .SALT(3)
   ) u_code (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .max_latency(max_latency),
-      .latency    (latency[2]),
-      .regs       (code.slave)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .max_latency    (max_latency),
+      .latency        (latency[2]),
+      .protocol_errors(protocol_errors[2]),
+      .regs           (code.slave)
   );
 
   tb_reg_slave #(
       .SALT(4)
   ) u_meas (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .max_latency(max_latency),
-      .latency    (latency[3]),
-      .regs       (meas.slave)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .max_latency    (max_latency),
+      .latency        (latency[3]),
+      .protocol_errors(protocol_errors[3]),
+      .regs           (meas.slave)
   );
 
   tb_reg_slave #(
       .SALT(5)
   ) u_acq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .max_latency(max_latency),
-      .latency    (latency[4]),
-      .regs       (acq.slave)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .max_latency    (max_latency),
+      .latency        (latency[4]),
+      .protocol_errors(protocol_errors[4]),
+      .regs           (acq.slave)
   );
 
   always #(HALF_PERIOD) clk = !clk;
@@ -422,7 +442,7 @@ module tb_host
       end
       T_CHECKED: begin
         expect_error = !write_ok(int'(x.addr[17:0]), x.wdata);
-        if (error != expect_error || waits != 2) begin
+        if (error != expect_error || waits != CHECKED_WRITE_WAITS) begin
           fail($sformatf("%h <= %h: error %0b waits %0d", x.addr, x.wdata, error, waits));
         end
         if (!error) model_write(int'(x.addr[17:0]), x.wdata);
@@ -433,7 +453,7 @@ module tb_host
           served[slave].delete();
         end else begin
           s = served[slave].pop_front();
-          expect_waits = (x.write ? 2 : 1) + s.latency;
+          expect_waits = (x.write ? ROUTED_WRITE_WAITS : ROUTED_READ_WAITS) + s.latency;
           if (s.addr != {14'd0, x.addr[17:0]} || s.write != x.write
               || (x.write && s.wdata != x.wdata)) begin
             fail($sformatf("%h: slave saw %0b %h %h", x.addr, s.write, s.addr, s.wdata));
@@ -616,6 +636,10 @@ module tb_host
         meet_events(address_phase);
       drive_events();
       // slave log
+      for (int k = 0; k < SLAVES; k++) begin
+        if (protocol_errors[k] > protocol_seen[k]) fail($sformatf("slave %0d protocol", k));
+        protocol_seen[k] = protocol_errors[k];
+      end
       if (chan.done)
         served[0].push_back('{chan.we, 32'(chan.addr), chan.wdata, chan.rdata, chan.err, latency[0]
                             });
@@ -966,6 +990,7 @@ module tb_host
   // reset, and an access in the first cycle after reset.
   task automatic test_reset();
     int       start;
+    longint   first_id;
     outcome_t result;
     start = errors;
     max_latency = 0;
@@ -980,9 +1005,25 @@ module tb_host
       reset_left = 3;
       wait (reset_left == 0);
       // this address phase goes out in the first cycle after reset
-      void'(push(A_IRQ_MASK, 1'b0, '0));
       max_latency = 0;
+      case (round)
+        0: first_id = push(A_IRQ_MASK, 1'b0, '0);
+        1: first_id = push('h1_0008, 1'b0, '0);
+        2: first_id = push('h3_4010, 1'b1, 32'h0123_4567);
+        default: first_id = push(A_THRESHOLD, 1'b1, 32'd9);
+      endcase
       drain();
+      if (!outcome.exists(first_id) || outcome[first_id].error) begin
+        fail("first access after reset refused");
+      end else if (round == 0 && outcome[first_id].rdata != 32'd0) begin
+        fail("IRQ_MASK not reset");
+      end else if (round == 1 && outcome[first_id].rdata != 32'h7777_0000) begin
+        fail("first read after reset returned wrong data");
+      end
+      if (round == 3) begin
+        access (A_THRESHOLD, 1'b0, '0, result);
+        if (result.rdata != 32'd9) fail("first write after reset not taken");
+      end
       access ('h1_0008, 1'b0, '0, result);
       if (result.error || result.rdata != 32'h7777_0000) fail("row word changed across reset");
       access ('h1_0004, 1'b0, '0, result);
@@ -1105,6 +1146,122 @@ module tb_host
     verdict("w1c_meet", start);
   endtask
 
+  // Accesses that a target used to answer in the cycle of the request now
+  // take one cycle more. With targets that answer in the cycle after the
+  // request, each kind must meet its bound of the wait-state table.
+  task automatic test_bounds();
+    int     start;
+    longint ids   [$];
+    int     bound [$];
+    string  what  [$];
+    start = errors;
+    max_latency = 0;
+
+    // each slave draws its next latency at an answer, so one access each
+    // first
+    void'(push(A_READY_FIRST, 1'b0, '0));
+    void'(push('h3_0000, 1'b0, '0));
+    drain();
+
+    repeat (20) begin
+      ids.push_back(push(A_THRESHOLD, 1'b1, 1 + $urandom_range(63), .gap($urandom_range(1))));
+      bound.push_back(BOUND_GLOBAL_WRITE);
+      what.push_back("global register write");
+      ids.push_back(push(A_READY_FIRST + 4 * $urandom_range(3), 1'b0, '0, .gap($urandom_range(1))));
+      bound.push_back(BOUND_READY_READ);
+      what.push_back("ready register read");
+      ids.push_back(
+          push(A_READY_FIRST + 4 * $urandom_range(3), 1'b1, $urandom(), .gap($urandom_range(1))));
+      bound.push_back(BOUND_READY_WRITE);
+      what.push_back("ready register write");
+      ids.push_back(push('h3_0000 + 4 * $urandom_range(3), 1'b0, '0, .gap($urandom_range(1))));
+      bound.push_back(BOUND_MEAS_READ);
+      what.push_back("measurement register read");
+      ids.push_back(push('h3_0000 + 4 * $urandom_range(3), 1'b1, $urandom(), .gap($urandom_range(1))
+                    ));
+      bound.push_back(BOUND_MEAS_WRITE);
+      what.push_back("measurement register write");
+    end
+    drain();
+    foreach (ids[k]) begin
+      if (!outcome.exists(ids[k])) fail({what[k], ": no outcome"});
+      else if (outcome[ids[k]].waits > bound[k]) begin
+        fail($sformatf("%s: %0d wait states, bound %0d", what[k], outcome[ids[k]].waits, bound[k]));
+      end
+    end
+    verdict("bounds", start);
+  endtask
+
+  // A read whose address phase is the last cycle of a write's data phase
+  // returns the written value, for every target.
+  task automatic test_write_read();
+    int            start;
+    longint        reads [$];
+    logic   [31:0] values[$];
+    start = errors;
+    for (int lat = 0; lat <= 3; lat++) begin
+      max_latency = lat;
+      repeat (20) begin
+        logic [31:0] addr;
+        logic [31:0] value;
+        case ($urandom_range(
+            6
+        ))
+          0: addr = 'h1_0000 + $urandom_range(NUM_CHANNELS - 1) * 'h400 + 4 * $urandom_range(13);
+          1: addr = A_READY_FIRST + 4 * $urandom_range(3);
+          2: addr = 'h2_0000 + 64 * $urandom_range(100) + 4 * $urandom_range(13);
+          3: addr = 'h3_0000 + 64 * $urandom_range(100) + 4 * $urandom_range(13);
+          4: addr = 'h3_4000 + 64 * $urandom_range(100) + 4 * $urandom_range(13);
+          5: addr = A_THRESHOLD;
+          default: addr = A_CTRL;
+        endcase
+        value = $urandom();
+        if (addr == A_THRESHOLD) value = 1 + $urandom_range(63);
+        if (addr == A_CTRL) value = {27'd0, 2'($urandom_range(2)), 2'($urandom_range(2)), 1'b0};
+        if (addr == A_CTRL && NUM_BANDS == 1) value[4:3] = 2'd0;
+        void'(push(addr, 1'b1, value, .gap($urandom_range(2))));
+        reads.push_back(push(addr, 1'b0, '0));
+        values.push_back(value);
+      end
+      drain();
+    end
+    foreach (reads[k]) begin
+      if (outcome[reads[k]].error || outcome[reads[k]].rdata !== values[k]) begin
+        fail($sformatf(
+             "read after write returned %h, written %h", outcome[reads[k]].rdata, values[k]));
+      end
+    end
+    verdict("write_read", start);
+  endtask
+
+  // Accesses to two different targets back to back, in both directions,
+  // with slave errors among them. Each target sees only its own access.
+  task automatic test_back_to_back();
+    int          start;
+    logic [31:0] pool  [6];
+    start = errors;
+    for (int lat = 0; lat <= 3; lat++) begin
+      max_latency = lat;
+      repeat (60) begin
+        int first;
+        int second;
+        first   = $urandom_range(5);
+        second  = (first + 1 + $urandom_range(4)) % 6;
+        pool[0] = 'h1_0000 + 4 * $urandom_range(15);
+        pool[1] = A_READY_FIRST + 4 * $urandom_range(3);
+        pool[2] = 'h2_0000 + 4 * $urandom_range(15);
+        pool[3] = 'h3_0000 + 4 * $urandom_range(15);
+        pool[4] = 'h3_4000 + 4 * $urandom_range(15);
+        pool[5] = A_THRESHOLD;
+        void'(push(pool[first], $urandom_range(1), 1 + $urandom_range(63)));
+        void'(push(pool[second], $urandom_range(1), 1 + $urandom_range(63)));
+      end
+      drain();
+    end
+    read_globals();
+    verdict("back_to_back", start);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1127,6 +1284,7 @@ module tb_host
     hready_prev          = 1'b1;
     hresp_prev           = 1'b0;
     max_waits            = '{default: 0};
+    protocol_seen        = '{default: 0};
     csr.head             = '0;
     csr.active           = '0;
     csr.worst_lag        = '0;
@@ -1142,6 +1300,9 @@ module tb_host
     test_errors();
     test_capture_ready();
     test_waits();
+    test_bounds();
+    test_write_read();
+    test_back_to_back();
     test_w1c_meet();
     test_random(3000);
     test_reset();
