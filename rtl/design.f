@@ -33,6 +33,7 @@ rtl/common/wb_rst_sync.sv
 rtl/common/wb_sync_2ff.sv
 rtl/common/wb_add_split.sv
 rtl/common/wb_blk_diff.sv
+rtl/common/wb_port_reg.sv
 rtl/ingest/wb_adc_capture.sv
 rtl/ingest/wb_async_fifo.sv
 rtl/ingest/wb_ingest.sv

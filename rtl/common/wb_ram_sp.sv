@@ -79,7 +79,6 @@ module wb_ram_sp #(
 
   logic [MACRO_ADDR_W-1:0]            macro_addr;
   logic [       ROW_W-1:0]            row_sel;
-  logic [       ROW_W-1:0]            row_sel_q;
   logic [       PAD_W-1:0]            wdata_pad;
   logic [        ROWS-1:0][PAD_W-1:0] rdata_rows;
 
@@ -230,11 +229,31 @@ module wb_ram_sp #(
   // Read data select
   // ---------------------------------------------------------------------------
   // The select only steers data of the previous read, so it needs no reset.
-  always_ff @(posedge clk) begin
-    if (en) row_sel_q <= row_sel;
-  end
+  // It is kept one-hot, so the read data leaves the macros through one AND-OR
+  // level, as the read data side of a block boundary allows.
+  if (ROWS > 1) begin : g_select
+    logic [ ROWS-1:0] row_hot_q;
+    logic [PAD_W-1:0] rdata_sel;
 
-  assign rdata = rdata_rows[row_sel_q][WIDTH-1:0];
+    always_ff @(posedge clk) begin
+      if (en) begin
+        for (int row = 0; row < ROWS; row++) begin
+          row_hot_q[row] <= (row_sel == ROW_W'(row));
+        end
+      end
+    end
+
+    always_comb begin
+      rdata_sel = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        rdata_sel = rdata_sel | (rdata_rows[row] & {PAD_W{row_hot_q[row]}});
+      end
+    end
+
+    assign rdata = rdata_sel[WIDTH-1:0];
+  end else begin : g_single
+    assign rdata = rdata_rows[0][WIDTH-1:0];
+  end
 
 `else
 

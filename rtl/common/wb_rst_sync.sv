@@ -84,15 +84,22 @@ module wb_rst_sync (
   // synchronizer is low again.
   // rd_peer_ready is a copy for a status port, so that rd_peer_live stays off
   // the block boundary.
+  logic peer_live_next;
+
+  assign peer_live_next = (state == HS_RUN) && !ack_sync && !down_sync;
+
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst_n) begin
-      rd_peer_live  <= 1'b0;
-      rd_peer_ready <= 1'b0;
-    end else begin
-      rd_peer_live  <= (state == HS_RUN) && !ack_sync && !down_sync;
-      rd_peer_ready <= (state == HS_RUN) && !ack_sync && !down_sync;
-    end
+    if (!rd_rst_n) rd_peer_live <= 1'b0;
+    else rd_peer_live <= peer_live_next;
   end
+
+  wb_port_reg u_peer_ready (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .en   (1'b1),
+      .d    (peer_live_next),
+      .q    (rd_peer_ready)
+  );
 
   // ---------------------------------------------------------------------------
   // Write domain

@@ -75,13 +75,22 @@ module wb_accum
   // working registers stay off the block boundary.
   always_ff @(posedge clk) begin
     if (psum.next_first) begin
-      acc        <= init_acc;
-      acc_report <= init_acc;
+      acc <= init_acc;
     end else if (psum.tok_valid && psum.tok_block) begin
-      acc        <= acc_next;
-      acc_report <= acc_next;
+      acc <= acc_next;
     end
   end
+
+  wb_port_reg #(
+      .WIDTH    (ACC_ROW_W),
+      .HAS_RESET(1'b0)
+  ) u_acc_report (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (psum.next_first || (psum.tok_valid && psum.tok_block)),
+      .d    (psum.next_first ? init_acc : acc_next),
+      .q    (acc_report)
+  );
 
   // ===========================================================================
   // B4 -> B5: dump records

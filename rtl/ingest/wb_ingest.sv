@@ -151,17 +151,33 @@ module wb_ingest
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head      <= '0;
-      ring_head <= '0;
-      csr_head  <= '0;
-      captured  <= 1'b0;
+      head     <= '0;
+      captured <= 1'b0;
     end else begin
-      head      <= head_next;
-      ring_head <= head_next;
-      csr_head  <= head_next;
-      captured  <= captured || pop_q;
+      head     <= head_next;
+      captured <= captured || pop_q;
     end
   end
+
+  wb_port_reg #(
+      .WIDTH(BLK_IDX_W)
+  ) u_ring_head (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (head_next),
+      .q    (ring_head)
+  );
+
+  wb_port_reg #(
+      .WIDTH(BLK_IDX_W)
+  ) u_csr_head (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (head_next),
+      .q    (csr_head)
+  );
 
   // ---------------------------------------------------------------------------
   // Snapshot stream

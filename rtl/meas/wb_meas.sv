@@ -562,11 +562,9 @@ module wb_meas
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q      <= '0;
-      port_pending_q <= '0;
+      pending_q <= '0;
     end else begin
-      pending_q      <= pending_next;
-      port_pending_q <= pending_next;
+      pending_q <= pending_next;
     end
   end
 
@@ -609,8 +607,6 @@ module wb_meas
       arm_ref_q      <= '0;
       arm_ref_next_q <= '0;
       far_q          <= 1'b0;
-      port_blk_q     <= '0;
-      port_sample_q  <= '0;
     end else begin
       settle_q  <= {arm_accept, settle_q[SETTLE-1:1]};
       ev_meas_q <= 1'b0;
@@ -630,8 +626,6 @@ module wb_meas
         arm_ref_q      <= arm_ref;
         arm_ref_next_q <= arm_ref[POS_W-1:LOW_POS_W] + 1'b1;
         far_q          <= arm_far;
-        port_blk_q     <= blk_q;
-        port_sample_q  <= sample_q;
       end
 
       // the counts are loaded two cycles after the ARM
@@ -641,6 +635,36 @@ module wb_meas
       end
     end
   end
+
+  wb_port_reg #(
+      .WIDTH(BLK_IDX_W)
+  ) u_port_blk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arm_accept),
+      .d    (blk_q),
+      .q    (port_blk_q)
+  );
+
+  wb_port_reg #(
+      .WIDTH(SAMPLE_OFS_W)
+  ) u_port_sample (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (arm_accept),
+      .d    (sample_q),
+      .q    (port_sample_q)
+  );
+
+  wb_port_reg #(
+      .WIDTH(NUM_CHANNELS)
+  ) u_port_pending (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (pending_next),
+      .q    (port_pending_q)
+  );
 
   assign meas.blk = port_blk_q;
   assign meas.sample = port_sample_q;
@@ -737,16 +761,22 @@ module wb_meas
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       answered_q  <= 1'b0;
-      bus_done_q  <= 1'b0;
       bus_err_q   <= 1'b0;
       bus_rdata_q <= '0;
     end else begin
       answered_q <= answer;
-      bus_done_q <= answer;
       bus_err_q  <= answer && answer_err;
       if (answer) bus_rdata_q <= answer_rdata;
     end
   end
+
+  wb_port_reg u_bus_done (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (answer),
+      .q    (bus_done_q)
+  );
 
   assign regs.done  = bus_done_q;
   assign regs.err   = bus_err_q;

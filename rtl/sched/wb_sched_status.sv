@@ -251,20 +251,43 @@ module wb_sched_status
     // Boundary copies, one register for each receiver, loaded from the next
     // state so that they change in the same cycle as the status.
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        host_active[c]   <= 1'b0;
-        meas_active[c]   <= 1'b0;
-        meas_overrun[c]  <= 1'b0;
-        meas_pos[c]      <= '0;
-        loop_stopping[c] <= 1'b0;
-      end else begin
-        host_active[c]   <= (own_d != OWN_INACTIVE);
-        meas_active[c]   <= (own_d != OWN_INACTIVE);
-        meas_overrun[c]  <= (cause_d == CAUSE_OVERRUN);
-        meas_pos[c]      <= pos_d;
-        loop_stopping[c] <= stopping_d;
-      end
+      if (!rst_n) meas_overrun[c] <= 1'b0;
+      else meas_overrun[c] <= (cause_d == CAUSE_OVERRUN);
     end
+
+    wb_port_reg u_host_active (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .d    (own_d != OWN_INACTIVE),
+        .q    (host_active[c])
+    );
+
+    wb_port_reg u_meas_active (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .d    (own_d != OWN_INACTIVE),
+        .q    (meas_active[c])
+    );
+
+    wb_port_reg #(
+        .WIDTH(POS_BITS)
+    ) u_meas_pos (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .d    (pos_d),
+        .q    (meas_pos[c])
+    );
+
+    wb_port_reg u_loop_stopping (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .d    (stopping_d),
+        .q    (loop_stopping[c])
+    );
   end
 
   assign own      = own_q;
@@ -315,15 +338,26 @@ module wb_sched_status
   // Boundary copies for the host. The sample copy is loaded with the value
   // that the sample takes in the next cycle, so both show the same sample.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      worst_lag     <= '0;
-      lag_sample    <= '0;
-      overrun_event <= 1'b0;
-    end else begin
-      worst_lag     <= worst_d;
-      lag_sample    <= sample_d;
-      overrun_event <= |overrun;
-    end
+    if (!rst_n) lag_sample <= '0;
+    else lag_sample <= sample_d;
   end
+
+  wb_port_reg #(
+      .WIDTH(POS_BITS)
+  ) u_worst_lag (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (worst_d),
+      .q    (worst_lag)
+  );
+
+  wb_port_reg u_overrun_event (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (|overrun),
+      .q    (overrun_event)
+  );
 
 endmodule

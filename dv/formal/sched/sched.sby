@@ -60,6 +60,7 @@ files.f
 ../../../rtl/if/wb_visit_if.sv
 ../../../rtl/if/wb_bank_if.sv
 ../../../rtl/common/wb_ram_1r1w.sv
+../../../rtl/common/wb_port_reg.sv
 ../../../rtl/sched/wb_sched_status.sv
 ../../../rtl/sched/wb_sched_select.sv
 ../../../rtl/sched/wb_sched_visit.sv

@@ -82,12 +82,10 @@ module tb_acq
       .clk            (clk),
       .rst_n          (rst_n),
       .engine_req     (engine_code.req),
-      .engine_we      (engine_code.we),
       .engine_port_gnt(engine_code.gnt),
       .engine_gnt     (u_code_ram.engine_gnt),
       .engine_rvalid  (engine_code.rvalid),
       .acq_req        (code.req),
-      .acq_we         (code.we),
       .acq_port_gnt   (code.gnt),
       .acq_gnt        (u_code_ram.acq_gnt),
       .acq_rvalid     (code.rvalid),
@@ -105,8 +103,6 @@ module tb_acq
   int unsigned        preload_ofs          [$];
   logic        [31:0] preload_val          [$];
 
-  assign engine_code.we    = 1'b0;
-  assign engine_code.wdata = '0;
 
   always @(posedge clk) begin
     engine_code.req  <= rst_n && ($urandom_range(99) < engine_percent);

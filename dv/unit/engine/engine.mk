@@ -46,6 +46,7 @@ ENGINE_RTL := \
 	$(ENGINE_SRC)/rtl/engine/wb_mixer.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_correlator.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_accum.sv \
+	$(ENGINE_SRC)/rtl/common/wb_port_reg.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_visit_end.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_meas_latch.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_engine.sv \

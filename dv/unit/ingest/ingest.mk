@@ -11,6 +11,7 @@ endif
 INGEST_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv \
                 rtl/if/wb_csr_if.sv rtl/if/wb_ring_rd_if.sv rtl/if/wb_snap_if.sv \
                 rtl/common/wb_sync_2ff.sv rtl/common/wb_rst_sync.sv \
+                rtl/common/wb_port_reg.sv \
                 rtl/common/wb_ram_1r1w.sv rtl/common/wb_regfile_2clk.sv \
                 rtl/ingest/wb_async_fifo.sv rtl/ingest/wb_adc_capture.sv \
                 rtl/ingest/wb_sample_fmt.sv rtl/ingest/wb_sample_ring.sv \
