@@ -11,7 +11,7 @@ PYTHON     ?= python3
 VBUILD     := $(PYTHON) dv/vbuild.py --verilator $(VERILATOR)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model formal synth pnr lint-blocks lint-regs mutants mutants-ci regs clean
+.PHONY: all lint elab test model formal synth pnr pnr-check lint-blocks lint-regs mutants mutants-ci regs clean
 .DEFAULT_GOAL := all
 
 all: lint elab test
@@ -65,10 +65,14 @@ formal:
 synth:
 	bash syn/run_synth.sh
 
-# Layout of the hardened blocks, for example make pnr BLOCK=engine
+# Layout of the hardened blocks, for example make pnr BLOCK=engine, and the
+# port checks of their synthesized netlists without layout
 BLOCK ?=
 pnr:
 	bash syn/run_pnr.sh $(BLOCK)
+
+pnr-check:
+	bash syn/run_pnr.sh --check $(BLOCK)
 
 # A wrapper carries one side of each interface and a block uses only part of
 # the shared packages, so unused signals and parameters are not reported here.

@@ -78,17 +78,37 @@ the same reason.
 
 ``make pnr`` lays out every block of section 4, the engine and
 ``sched_small`` one after the other on four cores and the others two at a
-time on two cores each, and times each routed block at both corners. For
-every block it prints
-to ``build/pnr_report.txt`` the setup WNS and TNS at WC, the hold WNS and TNS at
-BC, the clock skew, the cells, macros, utilization and core area, the DRC and
-antenna violations after routing, and the time and peak memory of every
-step. The top is not assembled yet, so the report covers the blocks only. ``make pnr BLOCK=engine`` runs one block, and
-``bash syn/run_pnr.sh --report engine`` reads a finished layout again. The
-host, the loop assist and the measurement unit are not in the default list
-and are laid out one at a time (``make pnr BLOCK=host`` and so on). The
-target fails when a step fails, when a report or a section of one is missing
-or cannot be parsed, and when a figure misses its target.
+time on two cores each, and times each routed block at both corners.
+``make pnr BLOCK=engine`` runs one block, and ``bash syn/run_pnr.sh --report
+engine`` times a finished layout again against the budget file as it
+stands. The top is not assembled yet, so the report covers the blocks only.
+For every block it prints the following to ``build/pnr_report.txt``:
+
+* a hash of the sources that the layout was built from and of the same
+  files in the checkout, and a hash of the budget file that the block was
+  timed against and of the checkout's,
+* the paths from an input port to an output port and the outputs that are
+  not driven straight from a register (section 3),
+* the setup WNS and TNS at WC, the hold WNS and TNS at BC, the clock skew,
+  the cells, macros, utilization and core area, and the DRC and antenna
+  violations after routing,
+* the time and peak memory of every step.
+
+The sources are the files of the block's file list, ``syn/config.mk``,
+``syn/blocks/block.mk``, ``syn/blocks/block.sdc``,
+``syn/blocks/cts_ports.tcl``, the budget file
+``syn/blocks/block_ports.tcl`` and the files of ``syn/blocks/<block>/``.
+Their hashes are written to ``sources.sha256`` in the block's work folder
+when the layout starts. The target fails when a step fails, when a report or
+a section of one is missing or cannot be parsed, when a figure misses its
+target, when a port check of section 3 fails, and when the sources or the
+budget file differ from the checkout.
+
+``bash syn/run_pnr.sh --check <block>...`` (``make pnr-check
+BLOCK=<block>``) synthesizes each block with the flow's settings into
+``build/check_<block>``, times the netlist at WC and runs the same port and
+source checks without layout, in a few minutes a block. It writes
+``build/check_report.txt`` and fails as ``make pnr`` does.
 
 2. Flow settings
 ================
@@ -135,18 +155,111 @@ once with the WC libraries for setup and once with the BC libraries for hold.
 3. Boundary budget
 ==================
 
-Every path between two blocks is split into three shares of the 1,667 ps
-cycle, as listed below.
+Every signal between two blocks leaves a register of its sender through at
+most a port buffer, and a register that drives a port drives nothing else.
+No path runs from an input port of a block to one of its output ports without
+a register in between. A crossing is split into the sender's side, from the
+clock at the sender's flops to its port, 200 ps of top-level wire and the
+receiver's side, which keeps the rest of the 1,667 ps cycle. The exceptions
+are the rows of ``wb_crossings`` in ``syn/blocks/block_ports.tcl``, each
+written once with its sender's side. That one figure sets the output delay of
+the sending block (the cycle less the side) and the input delay of the
+receiving block (the side plus the wire).
 
-.. table:: Boundary budget of a block-to-block path
+The budget of every crossing is listed below. A port that the receiving
+block names differently is given in parentheses.
 
-   ============================== ========
-   Share                          Time
-   ============================== ========
-   Inside the driving block       733 ps
-   Top-level wire                 200 ps
-   Inside the receiving block     734 ps
-   ============================== ========
+.. table:: Budget of the crossings between blocks
+
+   ================================== ========= ========= ========= ====== =========
+   Ports of the sender                Sender    Receiver  Sender's  Wire   Receiver's
+                                                          side             side
+   ================================== ========= ========= ========= ====== =========
+   every other port                   any       any       200 ps    200 ps 1,267 ps
+   ``loop_rate_gnt``,                 sched     loop      1,317 ps  200 ps 150 ps
+   ``loop_row_gnt``
+   ``rec_gnt``                        dump      loop      1,317 ps  200 ps 150 ps
+   ``ring_rd_en``, ``ring_rd_band``,  engine    ingest    1,267 ps  200 ps 200 ps
+   ``ring_rd_addr``
+   ``code_req``, ``code_addr``        engine    code_ram  1,167 ps  200 ps 300 ps
+   ``code_req``, ``code_addr``        acq,      code_ram  1,167 ps  200 ps 300 ps
+   (``acq_req``, ``acq_addr``)        acq_front
+   ``ring_rd_data``                   ingest    engine    400 ps    200 ps 1,067 ps
+   ``code_rdata``                     code_ram  engine    400 ps    200 ps 1,067 ps
+   ``acq_rdata`` (``code_rdata``)     code_ram  acq,      400 ps    200 ps 1,067 ps
+                                                acq_front
+   ``regs_rdata``                     code_ram  host      400 ps    200 ps 1,067 ps
+   (``regs_code_rdata``)
+   ``visit_start_cfg``,               sched     engine    400 ps    200 ps 1,067 ps
+   ``visit_start_dyn``,
+   ``visit_start_acc``,
+   ``visit_start_sec``
+   ``loop_rate_rdata``,               sched     loop      400 ps    200 ps 1,067 ps
+   ``loop_row_rdata``
+   ``regs_rdata``                     sched     host      400 ps    200 ps 1,067 ps
+   (``regs_chan_rdata``)
+   ``rec_rdata``                      dump      loop      400 ps    200 ps 1,067 ps
+   ``regs_rdata``                     dump      host      400 ps    200 ps 1,067 ps
+   (``regs_results_rdata``)
+   ================================== ========= ========= ========= ====== =========
+
+A flip-flop of the library takes about 107 ps from its clock to its Q at WC
+(DFFHQx4 at the loop assist's request ports), and the port buffer adds 30 to
+36 ps, so no sender's side is under 200 ps.
+
+Read data leaves a RAM macro through at most one level of select. The macros
+take about 218 ps from their clock to their read data, so read data has a
+sender's side of 400 ps.
+
+A request to a RAM macro in another block may be logic in its sender,
+because the macro registers it. The engine's code window needs about 914 ps
+up to ``code_addr``, and the code RAM needs about 250 ps after its port to
+reach the macro, so the code RAM request keeps 1,167 ps in the engine and
+300 ps in the code RAM. The acquisition unit's code request to the second
+port of the code RAM has the same sides. The sample ring request runs from
+the engine's ``visit_stop_mask`` input through its channel select to
+``ring_rd_en``, ``ring_rd_band`` and ``ring_rd_addr``. It has 1,267 ps in the
+engine, which leaves 867 ps between the two ports after the scheduler's
+side and the wire, and 200 ps in the ingest, which holds only the select of
+the ring macros.
+
+The loop assist's bank and record grants are answered in the cycle of the
+request. A request leaves the loop assist's request registers, passes one
+level of arbiter in the scheduler's state banks or in the dump unit, and
+returns into the loop assist's grant registers through at most one gate. The
+arbiters thus have 917 ps between their request and grant ports, and the
+loop assist 150 ps from its grant ports to its grant registers. A registered
+grant would add a cycle to each of its bank and record accesses.
+
+The paths from an input port to an output port that are agreed are listed
+below. They are kept in ``wb_port_paths`` of ``syn/blocks/block_ports.tcl``,
+and a path between any other pair of ports fails the checks.
+
+.. table:: Agreed paths from an input port to an output port
+
+   ============ ========================================= ==========================
+   Block        Inputs                                    Outputs
+   ============ ========================================= ==========================
+   engine       ``visit_stop_mask``                       ``ring_rd_en``,
+                                                          ``ring_rd_band``,
+                                                          ``ring_rd_addr``,
+                                                          ``code_req``, ``code_addr``
+   sched,       ``loop_rate_req``, ``loop_rate_we``,      ``loop_rate_gnt``,
+   sched_small  ``loop_rate_ch``, ``loop_row_req``,       ``loop_row_gnt``
+                ``loop_row_we``, ``loop_row_ch``
+   dump         ``rec_req``, ``rec_ch``                   ``rec_gnt``
+   ============ ========================================= ==========================
+
+The rule is checked on the netlist by ``syn/sta.tcl``, on the routed block by
+``make pnr`` and on the synthesized block by ``bash syn/run_pnr.sh --check
+<block>``. Every path from an input port to an output port is listed by pair
+of buses, with the number of bit pairs and the delay between the ports. The
+driver of every output is followed back through buffers and inverters,
+because a flop of the library with only a QN output is followed by an
+inverter. An output fails when it reaches logic, an input port, a macro or
+no driver, or when its register also feeds logic other than its own next
+value, unless it is a sender's port of ``wb_crossings``. An output tied to a
+constant has no path to time, so it is listed as tied and passes.
 
 The top balances every flop of the chip to one insertion delay. Each
 block's abstract carries its own clock tree delay, which the top's timing
@@ -160,160 +273,21 @@ whose arrival is nearest the tree's mean insertion delay
 (``set_input_delay -reference_pin``), just before the step's timing repair.
 The repair, every later step and the sign-off timing of ``make pnr`` then
 time the ports as the top will, with the tree's own delay at WC and at BC.
-The delays on every port are listed below.
+The delays of a port on the default row are listed below.
 
-.. table:: Port delays of a block, from the clock at its flops
+.. table:: Port delays of a block on the default row, from the clock at its flops
 
    ============ ================================ ================================
    Port         Maximum delay                    Minimum delay
    ============ ================================ ================================
-   Input        933 ps                           50 ps
-   Output       933 ps                           50 ps
+   Input        400 ps                           50 ps
+   Output       1,467 ps                         50 ps
    ============ ================================ ================================
-
-An input thus keeps 734 ps inside the block and an output 733 ps from the
-clock at its flops, whatever the block's own tree. The earlier model added
-a fixed 300 ps for the neighbour's insertion to every delay. The second
-engine run's tree had 367.5 ps of insertion at WC and less at BC, so that
-model held register-to-output paths at BC to a hold time the neighbour does
-not need, and they failed it by 45 ps.
 
 The host block's AHB ports and interrupt outputs are ports of the chip, so
 its own SDC (``syn/blocks/host/host.sdc``) gives them the top's delays of
 500 ps maximum and 50 ps minimum from the clock port, and the clock tree step
-and the sign-off timing set them again after the block share.
-
-Some ports have a known far side, so they get that side's own delay in place
-of the 933 ps share, as listed below. These budgets are set in
-``syn/blocks/block_ports.tcl`` and apply to every block that has such a port.
-A block that drives a register-driven port gets the matching output budget,
-so the scheduler is held to its side of the budget when it is laid out.
-
-.. table:: Agreed port budgets
-
-   ======================= ================ ============================= ==============================
-   Ports                   Far side         Budget                        External delay (max)
-   ======================= ================ ============================= ==============================
-   ``visit_stop_mask``     scheduler        100 ps clock to output and    input 300 ps, output on the
-                           stopping         200 ps of wire                scheduler 1,567 ps
-                           register
-   ``visit_start_rate``    scheduler        as above                      as above
-                           visit
-                           context
-                           register
-                           (``ctx_rate_q``)
-   ``meas_sample``         measurement      as above                      input 300 ps
-                           unit's
-                           ``arm_sample_q``
-   ``mix_valid``,          acquisition      200 ps clock to output and    input 400 ps on the
-   ``mix_flags``,          mixer's          200 ps of wire                correlators, output on the
-   ``mix_ctx``,            output                                         mixer 1,467 ps
-   ``mix_i``, ``mix_q``    stage
-   ``taps``                replica          as above                      input 400 ps on the
-                           stream's                                       correlators, output on a
-                           tap                                            replica stream 1,467 ps
-                           registers
-   ``data_valid``,         acquisition      as above                      input 400 ps on the mixer,
-   ``data_block``,         sequencer's                                    output on the sequencer
-   ``data_first``,         data stage                                     1,467 ps
-   ``data_flags``,         and
-   ``data_ctx``,           frequency
-   ``stream_mult``         multiples
-   ``loop_rate_req``,      loop             200 ps clock to output and    input 400 ps on the
-   ``loop_row_req``,       assist's         200 ps of wire                scheduler and the dump unit,
-   ``rec_req``,            request                                        output on the loop assist
-   ``rec_ch``              registers and                                  1,467 ps
-                           its queue entry
-                           register
-                           (``entry_q``)
-   ``loop_rate_gnt``,      loop             200 ps of wire and 150 ps to  output 350 ps on the
-   ``loop_row_gnt``,       assist's         the register through at most  scheduler and the dump unit,
-   ``rec_gnt``             grant            one gate                      input on the loop assist
-                           registers                                      1,517 ps
-   ``regs_wdata``,         host's           200 ps clock to output and    input 400 ps on every
-   ``regs_*_wdata``        write data       200 ps of wire                receiving block, output on
-                           register                                       the host 1,467 ps
-                           (``wdata_q``)
-   ``csr_if_word``         host's IF word   200 ps clock to output and    input 400 ps on the loop
-                           registers        200 ps of wire                assist, output on the host
-                           (``if_word_q``)                                1,467 ps
-   ``meas_rec_*``          engine's         200 ps clock to output and    input 400 ps on the
-                           measurement      200 ps of wire                measurement unit, output on
-                           latch output                                   the engine 1,467 ps
-                           registers
-   ``meas_pos``            scheduler's      as above                      input 400 ps on the
-                           position                                       measurement unit, output on
-                           registers                                      the scheduler 1,467 ps
-                           (``pos_q``)
-   ``csr_head``            ingest's head    as above                      input 400 ps on every
-                           register                                       receiving block, output on
-                                                                          the ingest 1,467 ps
-   ``regs_addr``,          host's address   as above                      input 400 ps on every
-   ``regs_we``,            and direction                                  receiving block, output on
-   ``regs_*_addr``,        registers                                      the host 1,467 ps
-   ``regs_*_we``           (``addr_q``,
-                           ``we_q``)
-   ``regs_req``,           host's           300 ps clock to output        input 500 ps on every
-   ``regs_*_req``          request          through the target decode     receiving block, output on
-                           register         and 200 ps of wire            the host 1,367 ps
-                           (``req_q``)
-   ``regs_done``,          host's state     200 ps of wire and 150 ps to  output 350 ps on every
-   ``regs_err``,           and read data    the registers through the     answering block, input on
-   ``regs_rdata``,         registers        target select                 the host 1,517 ps
-   ``regs_*_done``,        (``state_q``,
-   ``regs_*_err``,         ``hrdata_q``)
-   ``regs_*_rdata``
-   ``dump_ch_valid``,      engine's dump    200 ps clock to output and    input 400 ps on the dump
-   ``dump_ch``,            registers        200 ps of wire                unit, output on the engine
-   ``dump_track_*``,       (``wb_accum``)                                 1,467 ps
-   ``dump_data_*``
-   ``ring_rd_en``,         RAM macro        200 ps of wire, 150 ps of     400 ps
-   ``ring_rd_band``,                        select and 50 ps of setup
-   ``ring_rd_addr``,
-   ``code_req``,
-   ``code_we``,
-   ``code_addr``,
-   ``code_wdata``                                                         output on the engine,
-                                                                          1,467 ps input on the block
-                                                                          that holds the macro
-   ======================= ================ ============================= ==============================
-
-The loop assist's bank and record ports are granted in the cycle of the
-request, by one level of the arbiter in the scheduler's state banks and in
-the dump unit. The loop assist launches each request from a register, holds
-it until its grant and takes the grant into a register, so the path from
-its request register through the arbiter to its grant register is timed as
-an agreed budget rather than registered in the arbiter. A registered grant
-would add a cycle to each of its bank and record accesses. The host's write
-data leaves the AHB slave's data register and reaches every unit, so it has
-a budget of its own. A register in the scheduler's input path would add a
-cycle to ``CMD`` DISABLE, whose wait is at its bound of the wait-state table.
-The IF words leave the host's IF word registers and pass through the loop
-assist's carrier sum into a multiplier operand register, which missed the
-general share by 71.6 ps in the routed loop assist, so they have a budget of
-the same kind. The measurement unit's inputs from the engine's record, the
-scheduler's positions, the ingest's head and the host's address reach its
-record RAM write ports, its start compare and its counts, and missed the
-general share by up to 228 ps after its clock tree step. Each comes straight
-from a register of its sender, so each has the same 200 ps side.
-
-A register of the library takes about 107 ps from its clock to its Q at WC
-(DFFHQx4 at the loop assist's request ports), and the output buffer of the
-port adds 30 to 36 ps, so a side of 100 ps cannot be met by a register alone.
-The loop assist's requests therefore have 200 ps, which leaves the
-scheduler's and the dump unit's arbiters 917 ps. The 100 ps sides of
-``visit_stop_mask``, ``visit_start_rate`` and ``meas_sample`` have the same
-problem but are unchanged, because the engine has been laid out against
-them.
-
-The register bus answers an access in the cycle of its request, so a path
-runs from the host's request and address registers through the decode of
-the answering unit and back into the host's state and read data registers.
-A ready register read of the dump unit is answered that way, at its bound of
-one wait state, and a register on either side would add a second. These
-paths therefore have agreed budgets on both sides. The host must keep its
-side within them when it is laid out, 300 ps from the clock to its request
-ports and 150 ps from its answer ports to its registers.
+and the sign-off timing set them again after the block's budget.
 
 The ingest block has the ADC clock as well as the core clock. Its SDC
 (``syn/blocks/ingest/ingest.sdc``) sources ``block.sdc`` and adds the ADC
@@ -325,29 +299,6 @@ other port gets the core budget of this section from a flop of the core
 clock's tree. The sign-off timing lists the setup slack of the ADC domain and
 of each crossing and the hold slack of the ADC domain, and ``make pnr`` fails
 when one of them is missing or negative.
-
-The stop mask and the start rate leave the scheduler straight from their
-registers, and the sample and code RAM ports of the engine reach a RAM macro
-through one level of select logic in the ingest and code RAM blocks. In
-those blocks these inputs reach the macro pins and a few input registers
-only, and the port select of the code RAM comes from registers (section 4).
-The measurement unit misses its side of ``meas_sample`` (section 4). The top
-must keep these far sides as they are: a register or a second level of logic
-between one of these registers and the engine, or between the engine and the
-sample ring or code RAM macros, breaks the budget.
-
-With the general share, the second engine run needed 784 ps from
-``visit_stop_mask`` to the tracking code window, 914 ps to ``code_addr`` and
-497 ps on the feedthrough from ``visit_stop_mask`` to ``ring_rd_en``. The
-feedthrough runs from the scheduler's register through the engine's channel
-select into the sample ring's macro enable, so with the agreed budgets it
-has 967 ps inside the engine.
-
-The flow's timing repair aims at a margin of 20 ps for setup
-(``SETUP_SLACK_MARGIN``) and 60 ps for hold (``HOLD_SLACK_MARGIN``), because
-the repair after global routing is skipped and the routed parasitics move
-the slack. The second engine run lost 58 ps of hold slack between the clock
-tree step and the routed netlist.
 
 4. Results
 ==========

@@ -5,7 +5,8 @@
 """Run the test targets and print 'N passed, M failed'.
 
 A target that is listed in dv/known_issues.txt may fail without failing the
-run, and its failure is printed as known. Any other failure, a missing target
+run, and its failure is printed as known. A target fails when its exit code
+and its case lines disagree. Any other failure, a missing target
 or a time-out fails the run. Targets run side by side, as many as there are
 processors (--jobs or WB_TEST_JOBS to change), and their results are printed
 in the order of the list. The wall and processor time of every target and
@@ -137,6 +138,8 @@ def write_case_times(run_dir):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("targets", nargs="*", metavar="TARGET",
+                        help="run only these targets of the list")
     parser.add_argument("--jobs", type=int,
                         default=int(os.environ.get("WB_TEST_JOBS", "0")) or processors())
     parser.add_argument("--write-case-times", metavar="RUN_DIR", nargs="?",
@@ -144,19 +147,24 @@ def main():
                         help="write dv/tb/top_times.txt from the top-level runs in RUN_DIR "
                              "and run nothing")
     args = parser.parse_args()
+    unknown = set(args.targets) - {name for name, _ in TARGETS}
+    if unknown:
+        parser.error(f"not a test target: {' '.join(sorted(unknown))}")
     sys.stdout.reconfigure(line_buffering=True)
     if args.write_case_times:
         return write_case_times(args.write_case_times)
 
     known = known_issues()
+    targets = [(name, limit) for name, limit in TARGETS
+               if not args.targets or name in args.targets]
     passed = failed = known_failed = 0
-    order = sorted(TARGETS, key=lambda t: FIRST.index(t[0]) if t[0] in FIRST else len(FIRST))
+    order = sorted(targets, key=lambda t: FIRST.index(t[0]) if t[0] in FIRST else len(FIRST))
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs))
     futures = {target: pool.submit(run, target, timeout, max(1, args.jobs))
                for target, timeout in order}
     times = []
     top_cases = []
-    for target, _ in TARGETS:
+    for target, _ in targets:
         out, code, seconds, cpu = futures[target].result()
         times.append((target, seconds, cpu))
         cases = [m.groups() for m in map(RESULT.match, out.splitlines()) if m]
@@ -174,12 +182,19 @@ def main():
                 else:
                     failed += 1
                     print(f"FAIL  {target}:{name}")
+            # the exit code must agree with the case lines
             if code != 0 and not any(v == "FAIL" for v, _ in cases):
                 failed += 1
                 print(f"FAIL  {target} (exit {code}, see build/logs/{target}.log)")
+            if code == 0 and any(v == "FAIL" for v, _ in cases):
+                failed += 1
+                print(f"FAIL  {target} (exit 0 after a failing case)")
         elif summary:
             good, bad = (int(x) for x in summary[-1].groups())
             passed += good
+            if bad and code == 0:
+                failed += 1
+                print(f"FAIL  {target} (exit 0 after {bad} failed)")
             if bad or code != 0:
                 if target in known:
                     known_failed += max(bad, 1)

@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 # =============================================================================
-# pnr_report.py : timing, size and run figures of laid-out blocks
+# pnr_report.py : port checks, timing and run figures of blocks
 # =============================================================================
+import hashlib
 import json
 import re
 import sys
 from pathlib import Path
 
+ROOT = Path(__file__).resolve().parents[1]
+BUDGET_FILE = "syn/blocks/block_ports.tcl"
 CLOCK_PERIOD_PS = 1667
 MEMORY_LIMIT_KB = 24 * 1024 * 1024
 
@@ -87,6 +90,101 @@ def read_step(path):
             elapsed = int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
             return elapsed, int(memory)
     raise ReportError(f"{path}: no run-time line")
+
+
+def read_hashes(path):
+    if not path.is_file():
+        raise ReportError(f"{path} missing")
+    hashes = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2 or not re.fullmatch(r"[0-9a-f]{64}", fields[0]):
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        hashes[fields[1]] = fields[0]
+    if not hashes:
+        raise ReportError(f"{path} empty")
+    return hashes
+
+
+def digest(hashes):
+    text = "".join(f"{value}  {name}\n" for name, value in hashes.items())
+    return hashlib.sha256(text.encode()).hexdigest()[:12]
+
+
+# The sources recorded when the layout or synthesis started and the budget
+# file recorded when it was timed, against the checkout.
+def source_checks(work):
+    built = read_hashes(work / "sources.sha256")
+    checkout = read_hashes(work / "checkout.sha256")
+    timed = read_hashes(work / "budget.sha256")
+    budget = hashlib.sha256((ROOT / BUDGET_FILE).read_bytes()).hexdigest()
+    if list(timed) != [BUDGET_FILE]:
+        raise ReportError(f"{work / 'budget.sha256'}: not {BUDGET_FILE}")
+    changed = sorted(name for name in built.keys() | checkout.keys()
+                     if built.get(name) != checkout.get(name))
+    rows = [
+        ("Sources", digest(built), digest(checkout)),
+        ("Budget file timed", timed[BUDGET_FILE][:12], budget[:12]),
+    ]
+    found = []
+    if digest(built) != digest(checkout):
+        names = ", ".join(changed[:4]) + (f" and {len(changed) - 4} more" if len(changed) > 4
+                                          else "" if changed else "the order of the files")
+        found.append(f"built from other sources than the checkout ({names})")
+    if timed[BUDGET_FILE] != budget:
+        found.append(f"timed against another {BUDGET_FILE} than the checkout's")
+    return rows, found
+
+
+# Paths from inputs to outputs and outputs not driven straight from a
+# register, as syn/sta.tcl lists them
+def read_ports(path):
+    if not path.is_file():
+        raise ReportError(f"{path} missing")
+    lines = path.read_text().splitlines()
+    if not lines or not re.fullmatch(r"end \d+ outputs", lines[-1]):
+        raise ReportError(f"{path}: incomplete")
+    paths, outputs = [], []
+    for line in lines[:-1]:
+        fields = line.split("\t")
+        try:
+            if fields[0] == "path" and len(fields) == 6:
+                paths.append((fields[1], fields[2], int(fields[3]), float(fields[4]),
+                               fields[5] == "1"))
+            elif fields[0] == "output" and len(fields) == 6:
+                outputs.append((fields[1], int(fields[2]), fields[3], fields[4] == "1",
+                                fields[5]))
+            else:
+                raise ValueError
+        except ValueError as error:
+            raise ReportError(f"{path}: unparsed line '{line}'") from error
+    return paths, outputs
+
+
+DRIVERS = {"shared": "a register that also drives logic", "input": "an input port",
+           "macro": "a macro"}
+
+
+def print_ports(paths, outputs):
+    found = []
+    print(f"  {'Input to output':<48} {'Bits':>6} {'Delay (ps)':>10}")
+    for start, end, bits, delay, agreed in paths:
+        print(f"  {start + ' -> ' + end:<48} {bits:>6} {delay:>10.1f}  "
+              + ("agreed" if agreed else "FAIL"))
+        if not agreed:
+            found.append(f"path from {start} to {end} not agreed")
+    if not paths:
+        print("  none")
+    print(f"  {'Output not driven from a register':<48} {'Bits':>6} {'Driver':>10}")
+    for port, bits, kind, agreed, detail in outputs:
+        # a tied output has no path to time
+        verdict = "agreed" if agreed else "tied" if kind == "constant" else "FAIL"
+        print(f"  {port:<48} {bits:>6} {kind:>10}  {verdict}  {detail}")
+        if verdict == "FAIL":
+            found.append(f"output {port} driven by {DRIVERS.get(kind, kind)}")
+    if not outputs:
+        print("  none")
+    return found
 
 
 # -----------------------------------------------------------------------------
@@ -189,38 +287,55 @@ def misses(figures, steps):
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def main(works):
+def main(works, check):
     failures = []
     for work in map(Path, works):
+        block = work.name.split("_", 1)[-1]
         try:
-            block, figures, steps = block_figures(work)
+            hashes, found = source_checks(work)
+            paths, outputs = read_ports(work / "sta_WC" / "ports.tsv")
+            if not check:
+                block, figures, steps = block_figures(work)
         except ReportError as error:
             failures.append(f"{work.name}: {error}")
             continue
 
         print(f"== {block}")
-        for name, value, target in figures:
-            if value is None:
-                text = "none"
-            elif value != int(value):
-                text = f"{value:,.1f}"
-            else:
-                text = f"{value:,.0f}"
-            print(f"  {name:<24} {text:>12}  {target or ''}")
-        print(f"  {'Step':<24} {'Time (s)':>12}  Peak memory (GB)")
-        for step, elapsed, memory in steps:
-            print(f"  {step:<24} {elapsed:>12,.0f}  {memory / 1048576:.1f}")
-        total = sum(elapsed for _, elapsed, _ in steps)
-        print(f"  {'total':<24} {total:>12,.0f}  {max(m for _, _, m in steps) / 1048576:.1f}")
-        failures += [f"{block}: {miss}" for miss in misses(figures, steps)]
+        for name, built, checkout in hashes:
+            print(f"  {name:<24} {built:>12}  checkout {checkout}")
+        found += print_ports(paths, outputs)
+        if not check:
+            print_figures(figures, steps)
+            found += misses(figures, steps)
+        failures += [f"{block}: {miss}" for miss in found]
 
     for failure in failures:
         print(f"FAIL {failure}")
     return 1 if failures else 0
 
 
+def print_figures(figures, steps):
+    for name, value, target in figures:
+        if value is None:
+            text = "none"
+        elif value != int(value):
+            text = f"{value:,.1f}"
+        else:
+            text = f"{value:,.0f}"
+        print(f"  {name:<24} {text:>12}  {target or ''}")
+    print(f"  {'Step':<24} {'Time (s)':>12}  Peak memory (GB)")
+    for step, elapsed, memory in steps:
+        print(f"  {step:<24} {elapsed:>12,.0f}  {memory / 1048576:.1f}")
+    total = sum(elapsed for _, elapsed, _ in steps)
+    print(f"  {'total':<24} {total:>12,.0f}  {max(m for _, _, m in steps) / 1048576:.1f}")
+
+
 if __name__ == "__main__":
-    if len(sys.argv) < 2:
-        print("usage: pnr_report.py BUILD_DIR...", file=sys.stderr)
+    arguments = sys.argv[1:]
+    check = arguments[:1] == ["--check"]
+    if check:
+        arguments = arguments[1:]
+    if not arguments:
+        print("usage: pnr_report.py [--check] BUILD_DIR...", file=sys.stderr)
         sys.exit(2)
-    sys.exit(main(sys.argv[1:]))
+    sys.exit(main(arguments, check))

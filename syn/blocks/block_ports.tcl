@@ -101,6 +101,23 @@ set ::wb_crossings {
                             wb_host_block {regs_results_rdata}}
 }
 
+# ---------------------------------------------------------------------------
+# Agreed paths through a block
+# ---------------------------------------------------------------------------
+# Every output of a block leaves a register through buffers only, and that
+# register drives nothing else. The sender's ports of wb_crossings are the
+# exceptions. No input reaches an output without a register in between,
+# except between the ports of one row below: the block (a glob on its top
+# module), its inputs and its outputs.
+set ::wb_port_paths {
+  {wb_engine_block {visit_stop_mask}
+                   {ring_rd_en ring_rd_band ring_rd_addr code_req code_addr}}
+  {wb_sched_block  {loop_rate_req loop_rate_we loop_rate_ch loop_row_req loop_row_we loop_row_ch}
+                   {loop_rate_gnt loop_row_gnt}}
+  {wb_dump_block   {rec_req rec_ch}
+                   {rec_gnt}}
+}
+
 proc wb_block_ports {{reference ""}} {
   global wb_wire_budget wb_sender_budget wb_hold_delay wb_crossings
   set period [get_property [get_clocks clk] period]

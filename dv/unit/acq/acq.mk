@@ -61,8 +61,10 @@ unit_acq: $(foreach b,$(ACQ_BUILDS),$(ACQ_BUILD)/$(b)/Vtb_acq $(ACQ_BUILD)/$(b)/
 	  echo "== tb_acq $$build seed $$seed"; \
 	  $(ACQ_BUILD)/$$build/Vtb_acq +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 	    +cases=$(ACQ_BUILD)/$$build/cases.txt $$([ $$build = small ] && echo +vectors_only) \
-	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
+	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/" \
+	    | tee $(ACQ_BUILD)/$$build/seed$$seed.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
+	  ! grep -q "^FAIL" $(ACQ_BUILD)/$$build/seed$$seed.log || status=1; \
 	done; done; exit $$status
 
 # The full L1 C/A grid runs about 15 million cycles, so it stays outside CI.
@@ -74,5 +76,6 @@ $(ACQ_BUILD)/full/cases.txt: $(wildcard dv/model/wbmodel/*.py) dv/unit/acq/acq.m
 
 unit_acq_full: $(ACQ_BUILD)/large/Vtb_acq $(ACQ_BUILD)/full/cases.txt
 	@$(ACQ_BUILD)/large/Vtb_acq +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
-	  +cases=$(ACQ_BUILD)/full/cases.txt +vectors_only +limit=40000000 | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 large.1.\2/"; \
-	  exit $${PIPESTATUS[0]}
+	  +cases=$(ACQ_BUILD)/full/cases.txt +vectors_only +limit=40000000 \
+	  | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 large.1.\2/" | tee $(ACQ_BUILD)/full/run.log; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] && ! grep -q "^FAIL" $(ACQ_BUILD)/full/run.log

@@ -40,6 +40,8 @@ unit_dump: $(foreach b,$(DUMP_BUILDS),$(DUMP_BUILD)/$(b)/Vtb_dump)
 	@status=0; for build in $(DUMP_BUILDS); do for seed in $(DUMP_SEEDS); do \
 	  echo "== tb_dump $$build seed $$seed"; \
 	  $(DUMP_BUILD)/$$build/Vtb_dump +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
+	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/" \
+	    | tee $(DUMP_BUILD)/$$build/seed$$seed.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
+	  ! grep -q "^FAIL" $(DUMP_BUILD)/$$build/seed$$seed.log || status=1; \
 	done; done; exit $$status

@@ -36,6 +36,8 @@ unit_host: $(foreach b,$(HOST_BUILDS),$(HOST_BUILD)/$(b)/Vtb_host)
 	@status=0; for build in $(HOST_BUILDS); do for seed in $(HOST_SEEDS); do \
 	  echo "== tb_host $$build seed $$seed"; \
 	  $(HOST_BUILD)/$$build/Vtb_host +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
+	    | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/" \
+	    | tee $(HOST_BUILD)/$$build/seed$$seed.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
+	  ! grep -q "^FAIL" $(HOST_BUILD)/$$build/seed$$seed.log || status=1; \
 	done; done; exit $$status

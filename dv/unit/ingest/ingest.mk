@@ -29,10 +29,13 @@ $(INGEST_BUILD)/Vtb_ingest: $(INGEST_SRCS) dv/unit/ingest/ingest.mk
 	  || { cat $(INGEST_BUILD)/build.log; echo "FAIL unit_ingest_build"; exit 1; }
 
 unit_ingest: $(INGEST_BUILD)/Vtb_ingest
-	@status=0; $(INGEST_BUILD)/Vtb_ram || status=1; for seed in $(INGEST_SEEDS); do \
+	@status=0; $(INGEST_BUILD)/Vtb_ram | tee $(INGEST_BUILD)/ram.log; \
+	[ $${PIPESTATUS[0]} -eq 0 ] && ! grep -q "^FAIL" $(INGEST_BUILD)/ram.log || status=1; \
+	for seed in $(INGEST_SEEDS); do \
 	  echo "== tb_ingest seed $$seed"; \
 	  $(INGEST_BUILD)/Vtb_ingest +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    || status=1; \
+	    | tee $(INGEST_BUILD)/seed$$seed.log; \
+	  [ $${PIPESTATUS[0]} -eq 0 ] && ! grep -q "^FAIL" $(INGEST_BUILD)/seed$$seed.log || status=1; \
 	done; exit $$status
 
 RAM_SRCS := rtl/common/wb_ram_sp.sv rtl/common/wb_ram_1r1w.sv \

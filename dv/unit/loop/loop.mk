@@ -65,6 +65,6 @@ unit_loop: $(foreach b,$(LOOP_BUILDS),$(LOOP_BUILD)/$(b)/Vtb_loop)
 	    +vec=$$vec >$$log 2>&1; rc=$$?; \
 	  grep "^   \|^ERROR" $$log | head -10; \
 	  sed -n "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.replay.\2/p" $$log; \
-	  if [ $$rc -ne 0 ] || ! grep -q "^PASS loop_replay" $$log; then \
+	  if [ $$rc -ne 0 ] || grep -q "^FAIL" $$log || ! grep -q "^PASS loop_replay" $$log; then \
 	    status=1; echo "FAIL $$build.replay.exit"; fi; \
 	done; exit $$status

@@ -37,8 +37,10 @@ unit_meas: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)
 	@status=0; for build in $(MEAS_BUILDS); do for seed in $(MEAS_SEEDS); do \
 	  echo "== tb_meas $$build seed $$seed"; \
 	  timeout 120 $(MEAS_BUILD)/$$build/Vtb_meas +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
+	    +seed=$$seed | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/" \
+	    | tee $(MEAS_BUILD)/$$build/seed$$seed.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || { echo "FAIL $$build.$$seed.exit"; status=1; }; \
+	  ! grep -q "^FAIL" $(MEAS_BUILD)/$$build/seed$$seed.log || status=1; \
 	done; done; exit $$status
 
 # An engine record in the cycle after the scan's last write, which the checker
@@ -50,7 +52,9 @@ unit_meas_after_scan: $(foreach b,$(MEAS_BUILDS),$(MEAS_BUILD)/$(b)/Vtb_meas)
 	@status=0; for build in $(MEAS_BUILDS); do for seed in $(MEAS_SEEDS); do \
 	  echo "== tb_meas $$build seed $$seed, engine record after the scan"; \
 	  timeout 120 $(MEAS_BUILD)/$$build/Vtb_meas +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    +seed=$$seed +record_after_scan | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/"; \
+	    +seed=$$seed +record_after_scan | sed -e "s/^\(PASS\|FAIL\) \(.*\)/\1 $$build.$$seed.\2/" \
+	    | tee $(MEAS_BUILD)/$$build/after_scan$$seed.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] \
 	    || { echo "FAIL $$build.$$seed.meas_record_after_scan.exit"; status=1; }; \
+	  ! grep -q "^FAIL" $(MEAS_BUILD)/$$build/after_scan$$seed.log || status=1; \
 	done; done; exit $$status

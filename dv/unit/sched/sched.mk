@@ -78,7 +78,8 @@ unit_sched: $(SCHED_PREREQS)
 	  $(SCHED_BUILD)/chan_regs_$$n/Vtb_chan_regs +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
 	    >$$log 2>&1; rc=$$?; grep "^   \|^ERROR" $$log | head -20; \
 	  sed -n "s#^CASE \([a-z_]*\) \(PASS\|FAIL\)#\2 \1/$$n#p" $$log; \
-	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_chan_regs" $$log; then \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_chan_regs" $$log \
+	      || grep -q "^CASE [a-z_]* FAIL" $$log; then \
 	    status=1; echo "FAIL chan_regs_$$n"; else echo "PASS chan_regs_$$n"; fi; \
 	  log=$(SCHED_BUILD)/chan_regs_$$n/far_edge.log; echo "== tb_chan_regs $$n far edge"; \
 	  $(SCHED_BUILD)/chan_regs_$$n/Vtb_chan_regs +verilator+rand+reset+2 +verilator+seed+1 +seed=1 \
@@ -93,6 +94,7 @@ unit_sched: $(SCHED_PREREQS)
 	  $(SCHED_BUILD)/$$n/Vtb_sched +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 	    >$(SCHED_BUILD)/$$n/seed$$seed.log 2>&1; rc=$$?; grep "^   \|^ERROR" $(SCHED_BUILD)/$$n/seed$$seed.log | head -20; \
 	  sed -n "s#^CASE \([a-z_]*\) \(PASS\|FAIL\)#\2 \1/$$n/seed$$seed#p" $(SCHED_BUILD)/$$n/seed$$seed.log; \
-	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_sched" $(SCHED_BUILD)/$$n/seed$$seed.log; then \
+	  if [ $$rc -ne 0 ] || ! grep -q "^PASS tb_sched" $(SCHED_BUILD)/$$n/seed$$seed.log \
+	      || grep -q "^CASE [a-z_]* FAIL" $(SCHED_BUILD)/$$n/seed$$seed.log; then \
 	    status=1; echo "FAIL sched_$${n}_seed$$seed"; else echo "PASS sched_$${n}_seed$$seed"; fi; \
 	done; done; exit $$status
