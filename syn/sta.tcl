@@ -370,10 +370,11 @@ proc port_checks {file_name block} {
       regsub {\[[0-9]+\]$} $output {} bus
       dict incr counts "$bus $kind"
       if {![dict exists $details "$bus $kind"]} {
-        if {$kind eq "logic"} {
-          set detail "[get_full_name $driver] from [fanin_registers $output]"
-        } elseif {$detail eq "" && $driver ne ""} {
+        if {$driver ne "" && $detail eq ""} {
           set detail [get_full_name $driver]
+        }
+        if {$kind eq "logic"} {
+          append detail " from [fanin_registers $output]"
         }
         dict set details "$bus $kind" $detail
       }
