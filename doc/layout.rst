@@ -182,7 +182,7 @@ block names differently is given in parentheses.
    ``ring_rd_en``, ``ring_rd_band``,  engine    ingest    1,267 ps  200 ps 200 ps
    ``ring_rd_addr``
    ``code_req``, ``code_addr``        engine    code_ram  1,167 ps  200 ps 300 ps
-   ``code_req``, ``code_addr``        acq,      code_ram  1,167 ps  200 ps 300 ps
+   ``code_req``, ``code_addr``        acq,      code_ram  1,000 ps  200 ps 467 ps
    (``acq_req``, ``acq_addr``)        acq_front
    ``ring_rd_data``                   ingest    engine    400 ps    200 ps 1,067 ps
    ``code_rdata``                     code_ram  engine    400 ps    200 ps 1,067 ps
@@ -215,8 +215,9 @@ A request to a RAM macro in another block may be logic in its sender,
 because the macro registers it. The engine's code window needs about 914 ps
 up to ``code_addr``, and the code RAM needs about 250 ps after its port to
 reach the macro, so the code RAM request keeps 1,167 ps in the engine and
-300 ps in the code RAM. The acquisition unit's code request to the second
-port of the code RAM has the same sides. The sample ring request runs from
+300 ps in the code RAM. The code fill's request to the second port of the
+code RAM keeps 1,000 ps in the acquisition block and 467 ps in the code RAM.
+The sample ring request runs from
 the engine's ``visit_stop_mask`` input through its channel select to
 ``ring_rd_en``, ``ring_rd_band`` and ``ring_rd_addr``. It has 1,267 ps in the
 engine, which leaves 867 ps between the two ports after the scheduler's
