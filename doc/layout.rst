@@ -196,8 +196,6 @@ block names differently is given in parentheses.
    ``visit_start_sec``
    ``loop_rate_rdata``,               sched     loop      400 ps    200 ps 1,067 ps
    ``loop_row_rdata``
-   ``regs_rdata``                     sched     host      400 ps    200 ps 1,067 ps
-   (``regs_chan_rdata``)
    ``rec_rdata``                      dump      loop      400 ps    200 ps 1,067 ps
    ``regs_rdata``                     dump      host      400 ps    200 ps 1,067 ps
    (``regs_results_rdata``)
