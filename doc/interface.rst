@@ -708,7 +708,7 @@ before the first dump of its stream after the reset returns undefined
 values, and its ready bit is clear.
 
 Each half of a stream is a RAM with one write port and one read port. Dump
-records use the write port and are never delayed. The host and the loop
+records use the write port and never wait for it. The host and the loop
 assist share the read port of each half.
 
 The loop assist reads whole tracking records through its own port, which is
@@ -730,6 +730,40 @@ are listed below, with directions seen from the result unit.
    rdata  out       291 (large),   {values, header} of the tracking record
                     195 (small)
    ====== ========= ============== ==========================================
+
+7.1 Timing
+----------
+
+The result unit takes every dump and every register bus request into its own
+registers before they reach the record RAMs. A dump is written in the cycle
+after the engine presents it. A host record read reads the RAM in the cycle
+after its request, its slot, and is answered in the cycle after the slot.
+The loop assist's grant depends only on its request, its channel and these
+registers.
+
+A later record word whose row is written in its slot cannot read the RAM.
+It returns the word of the record being written, which is the record the
+row holds from the next cycle on, and it leaves the read port to the loop
+assist. Every other access is answered from registers in the cycle after its
+request. A ready register read returns the bits as they stand after the
+edge that ends the request's first cycle, and a ready register write takes
+effect at that edge. The latencies at the ports of the result unit are
+listed in the table below, in ``clk`` cycles from the cycle of the first
+event to the cycle of the second.
+
+.. table:: Result unit latencies
+
+   ================================================== =======
+   From, to                                           Cycles
+   ================================================== =======
+   dump presented, record visible with its ready bit  2
+   set and ``ev_result`` high
+   record word read request, ``done``                 2
+   ready register read or write, record word write or 1
+   refused access request, ``done``
+   loop read request, ``gnt``                         0 or 1
+   loop read ``gnt``, ``rvalid``                      1
+   ================================================== =======
 
 8. Register map
 ===============
@@ -921,15 +955,19 @@ other fields of the row behave as in the large build.
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
                                   delivered
-   host record read and dump      the dump is written at once and the first-word
-                                  rule of section 7 applies. A read of word 0 in
-                                  the cycle of a dump of its channel and stream
-                                  may take the old or the new record. A later
-                                  word whose row is written in the same cycle is
-                                  read one cycle later
+   host record read and dump      the dump never waits for the read, and the
+                                  first-word rule of section 7 applies. A read of
+                                  word 0 whose slot is the cycle in which a dump
+                                  of its channel and stream is written may take
+                                  the old or the new record. A later word whose
+                                  row is written in its slot returns the record
+                                  being written, without a wait (section 7.1)
    loop record read and host      the host goes first when both read the same
-   record read                    half, and the loop read is granted in the next
-                                  cycle. Dumps do not delay either read
+   record read                    half in the host read's slot, and the loop read
+                                  is granted in the next cycle. A host read that
+                                  returns the record being written leaves the
+                                  read port to the loop read. Dumps do not delay
+                                  either read
    ENABLE and a running visit     cannot meet, because ENABLE is refused unless
                                   the channel is INACTIVE
    ENABLE and a missed record not the ENABLE gets an ERROR response and changes
@@ -955,18 +993,35 @@ other fields of the row behave as in the large build.
                                   which the read would take the record RAM, the
                                   read is made one cycle later and returns the
                                   record after the write. A read is moved once at
-                                  most
+                                  most. A moved read whose row is written again
+                                  in the next cycle is made there and returns
+                                  the record of that write
    ============================== =================================================
 
 11. Timing
 ==========
 
 Reads of global registers complete with zero wait states. Writes whose value
-is checked, and every access routed to a unit, insert wait states. The bounds
-on the wait states are given in the table below. The top-level tests of
-``make test_top`` measure every bound of the table, the measurement accesses
-in the measurement tests and the others in the ``wait_states`` tests. An ERROR
-response adds its two cycles after the wait states.
+is checked, and every access routed to a unit, insert wait states and pass the
+internal register bus, which is registered on both sides. The slave decodes
+the target in the address phase and sends the request from a register, in the
+first cycle of the data phase for a read and in the second for a write,
+because the write data arrives in the data phase. The target answers from its
+own registers, no earlier than the cycle after the request, and the slave
+takes the answer into the registers that drive ``HREADYOUT``, ``HRESP`` and
+``HRDATA``, so the data phase ends in the cycle after the answer. A routed
+read therefore has at least two wait states and a write at least three. The
+checked writes of ``CTRL`` and ``THRESHOLD`` are answered in the same way by
+the global registers, which check the data in the last wait state. The
+request, address and write data are held until the cycle of the answer and
+removed at its end. The next request to any target follows no earlier than
+two cycles after an answer, so a target never sees a request in the cycle
+after its answer.
+
+The bounds on the wait states are given in the table below. The top-level
+tests of ``make test_top`` measure every bound of the table, the measurement
+accesses in the measurement tests and the others in the ``wait_states``
+tests. An ERROR response adds its two cycles after the wait states.
 
 .. table:: Wait-state bounds
 
@@ -974,9 +1029,9 @@ response adds its two cycles after the wait states.
    Access                     Wait states, at most
    ========================== =========================================
    global register read       0
-   global register write      2
-   ready register read        1
-   ready register write       2
+   global register write      3
+   ready register read        2
+   ready register write       3
    record word read           3
    row word read              8
    row word write             14
@@ -985,8 +1040,8 @@ response adds its two cycles after the wait states.
    COMMIT                     33
    STATUS read                2
    CMD DISABLE                3
-   measurement register read  1
-   measurement register write 2
+   measurement register read  2
+   measurement register write 3
    MEAS_CMD ARM               3
    MEAS_STATUS read           4
    MEAS_REC word read         8
@@ -997,10 +1052,8 @@ response adds its two cycles after the wait states.
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
 that the engine leaves free. A row word write is a read and a write of the
 row, and ENABLE reads the config, rate, dynamic and secondary rows. A record
-word read waits one cycle at most in the result unit, when the dump in that
-cycle writes the row of a latched record. The next dump of the same channel
-writes the other half, so the wait is not repeated. A loop record read is
-granted within one cycle of its request. A measurement record read during the
+word read does not wait in the result unit (section 7.1). A loop record read
+is granted within one cycle of its request. A measurement record read during the
 scan after an ARM waits at most six cycles for the record RAM (section 13.1),
 and the ARM itself takes a fixed number of cycles whatever the channel count.
 A measurement record read whose row is written in the cycle in which it would
@@ -1217,6 +1270,18 @@ the previous ARM still runs (see below), or when (``MEAS_BLK`` - head) mod
 2^32 is not in [8, 2^31) for the head of any band of the build. A margin of
 8 blocks covers the prompt offset of up to 32 samples and the pipeline.
 
+The ARM is decided in the cycle in which its request reaches the measurement
+unit, against the head of each band as it was in the cycle before, and the
+channels are armed at the end of that cycle. While the sample FIFO drains a
+backlog after ``clk`` was held, a head can advance a block per cycle. The
+compared head is then at most two cycles older than the head of the cycle in
+which the pending flags first reach the engine, so every head is at least 6
+blocks behind ``MEAS_BLK`` there, and the block that holds m - d_P, no
+earlier than ``MEAS_BLK`` - 4, has not been issued to a visit. The flags
+reach the engine no later than the unit's answer to the ARM, and an ARM whose
+``MEAS_BLK`` is 8 or more blocks ahead of every head in the cycle of that
+answer is accepted.
+
 An accepted ARM clears the VALID bit of every record, increments
 ``MEAS_STATUS.GEN``, and arms every channel that is not INACTIVE at that
 moment. A channel enabled later is not armed and gets no record. An armed
@@ -1279,15 +1344,15 @@ the cycle of the last write.
 A host record read takes the read ports of the record RAM in the cycle after
 its request. It has priority over the scan, and the scan then waits one
 cycle. After yielding, the scan keeps the ports for the next seven cycles, so
-a record read waits at most six cycles because the previous read ends one
-cycle after its own RAM read. The scan therefore loses at most one cycle in
-eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1 cycles
-of the ARM, 38 cycles at 64 channels, and an ARM written after that is not
-refused for the scan. A channel with a START record can be visited only once
-the head has passed its start block, at least six blocks after the ARM check,
-and no record can arrive before the head has passed ``MEAS_BLK``. Six blocks
-take more than 80 core cycles because ``adc_clk`` runs at no more than half
-the ``clk`` frequency, more than twice the length of the scan.
+a record read waits at most five cycles because the previous read is answered
+two cycles after its own RAM read. The scan therefore loses at most one cycle
+in eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1
+cycles of the ARM, 38 cycles at 64 channels, and an ARM written after that is
+not refused for the scan. A channel with a START record can be visited only
+once the head has passed its start block, at least six blocks after the ARM
+check, and no record can arrive before the head has passed ``MEAS_BLK``. Six
+blocks take more than 80 core cycles because ``adc_clk`` runs at no more than
+half the ``clk`` frequency, more than twice the length of the scan.
 
 A record read of a row that the scan has not yet written returns what the
 scan leaves there: the START record of a channel that has one, and otherwise
@@ -1320,6 +1385,29 @@ addresses of the region get an ERROR response.
 
 ``MEAS_BLK`` and ``MEAS_SAMPLE`` writes while a measurement is armed and not
 done get an ERROR response.
+
+The unit answers every access on the register bus from its own registers, in
+the cycle after the cycle that decides it. The cycles of the answer are given
+below, counted from the cycle in which the request reaches the unit as cycle
+0.
+
+.. table:: Answer of the measurement unit
+
+   ================================ =========================================
+   Access                           Answered in cycle
+   ================================ =========================================
+   ``MEAS_BLK``, ``MEAS_SAMPLE``,   1
+   ``MEAS_CMD`` (ARM included),
+   writes of ``MEAS_STATUS`` and
+   ``MEAS_REC``, ERROR responses
+   ``MEAS_STATUS`` read             1, or the cycle after the counts of an ARM
+                                    are loaded (section 13.1)
+   ``MEAS_REC`` word read           2 after its RAM read, so 3 at the earliest
+   ================================ =========================================
+
+A ``MEAS_STATUS`` read returns the fields as they stand at the start of the
+cycle that decides it, so the records written before its request are counted
+and those written in or after the cycle of its answer are not.
 
 .. table:: Measurement record words
 
