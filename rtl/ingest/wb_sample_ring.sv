@@ -31,16 +31,13 @@ module wb_sample_ring
   logic [ROW_BLOCKS-2:0][BLOCK_W-1:0] open_row;
   logic                               row_wr_en;
   logic [     ROW_W-1:0]              row_wr_data;
-  logic                               bypass;
   logic                               ram_rd_en;
   logic [     ROW_W-1:0]              ram_rd_data;
 
-  logic                               rd_valid_q;
-  logic [ROW_ADDR_W-1:0]              rd_row_q;
-  logic [ROW_ADDR_W-1:0]              head_row_q;
-  logic [    LANE_W-1:0]              rd_lane_q;
-  logic [   BLOCK_W-1:0]              open_data;
-  logic [   BLOCK_W-1:0]              ram_lane;
+  logic                               rd_open;
+  logic [ROW_BLOCKS-1:0]              lane_en_q;
+  logic                               open_en_q;
+  logic [   BLOCK_W-1:0]              open_data_q;
 
   assign {head_row, head_lane} = head_addr;
   assign {rd_row, rd_lane}     = rd_addr;
@@ -60,10 +57,9 @@ module wb_sample_ring
   // ---------------------------------------------------------------------------
   // Read
   // ---------------------------------------------------------------------------
-  // The read address arrives late from the engine's block, with 150 ps left
-  // for the macro pins. The macro is therefore read for the open row as well,
-  // and the row compare and the open-row lane select are made in the next
-  // cycle, from the registered address and head.
+  // The macro is read for the open row as well. The row compare and the lane
+  // decode are taken into one-hot enables at the read edge, so the read data
+  // leaves the block through one AND-OR level after the macro.
   assign ram_rd_en   = rd_en;
 
   wb_ram_1r1w #(
@@ -80,29 +76,32 @@ module wb_sample_ring
       .rd_data(ram_rd_data)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) rd_valid_q <= 1'b0;
-    else rd_valid_q <= rd_en;
-  end
+  assign rd_open = (rd_row == head_row);
 
   always_ff @(posedge clk) begin
-    rd_row_q   <= rd_row;
-    rd_lane_q  <= rd_lane;
-    head_row_q <= head_row;
+    if (!rst_n) begin
+      lane_en_q <= '0;
+      open_en_q <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < ROW_BLOCKS; lane++) begin
+        lane_en_q[lane] <= rd_en && !rd_open && (rd_lane == LANE_W'(lane));
+      end
+      open_en_q <= rd_en && rd_open;
+    end
   end
 
   // A readable lane of the open row lies below the head lane, and the write
-  // at the read edge goes to the head lane, so the lane still holds the block
-  // in the next cycle. Lane 3 of the open row is never readable, so any value
-  // serves there.
-  assign bypass    = (rd_row_q == head_row_q);
-  assign open_data = (rd_lane_q == LAST_LANE) ? open_row[0] : open_row[rd_lane_q];
-  assign ram_lane  = ram_rd_data[rd_lane_q*BLOCK_W+:BLOCK_W];
+  // at the read edge goes to the head lane, so the lane is taken at the read
+  // edge. Lane 3 of the open row is never readable, so any value serves there.
+  always_ff @(posedge clk) begin
+    open_data_q <= (rd_lane == LAST_LANE) ? open_row[0] : open_row[rd_lane];
+  end
 
   always_comb begin
-    if (!rd_valid_q) rd_data = '0;
-    else if (bypass) rd_data = open_data;
-    else rd_data = ram_lane;
+    rd_data = open_data_q & {BLOCK_W{open_en_q}};
+    for (int lane = 0; lane < ROW_BLOCKS; lane++) begin
+      rd_data = rd_data | (ram_rd_data[lane*BLOCK_W+:BLOCK_W] & {BLOCK_W{lane_en_q[lane]}});
+    end
   end
 
 endmodule
