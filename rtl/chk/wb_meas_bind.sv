@@ -27,7 +27,6 @@ bind wb_meas wb_meas_chk #(
     .arm_sample    (arm_sample_q),
     .port_blk      (meas.blk),
     .port_sample   (meas.sample),
-    .port_pending  (meas.pending),
     .code_valid    (meas.code_valid),
     .code_ch       (meas.code_ch),
     .rec_valid     (meas.rec_valid),

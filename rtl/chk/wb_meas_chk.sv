@@ -37,7 +37,6 @@ module wb_meas_chk
     input logic [SAMPLE_OFS_W-1:0] arm_sample,
     input logic [   BLK_IDX_W-1:0] port_blk,
     input logic [SAMPLE_OFS_W-1:0] port_sample,
-    input logic [NUM_CHANNELS-1:0] port_pending,
 
     // engine and scheduler
     input logic                    code_valid,
@@ -122,8 +121,7 @@ module wb_meas_chk
   else $error("record read moved by a row write twice running");
 
   a_port_copies :
-  assert property (disable iff (!rst_n) (port_blk == arm_blk) && (port_sample == arm_sample)
-                   && (port_pending == pending))
+  assert property (disable iff (!rst_n) (port_blk == arm_blk) && (port_sample == arm_sample))
   else $error("port register differs from the state it copies");
 
   a_counted_record :

@@ -122,7 +122,6 @@ module wb_meas
   // port registers
   logic       [      BLK_IDX_W-1:0]                 port_blk_q;
   logic       [   SAMPLE_OFS_W-1:0]                 port_sample_q;
-  logic       [   NUM_CHANNELS-1:0]                 port_pending_q;
   logic                                             bus_done_q;
   logic                                             bus_err_q;
   logic       [               31:0]                 bus_rdata_q;
@@ -554,8 +553,8 @@ module wb_meas
     if (sel_write) pending_clr[sel_row_q] = 1'b1;
   end
 
-  // The port copy takes the same next state, so the engine sees a flag in
-  // the same cycle as the unit.
+  // The flags leave the block from their own registers without a copy, because
+  // a copy would add a flip-flop for every channel.
   logic [NUM_CHANNELS-1:0] pending_next;
 
   assign pending_next = arm_accept ? meas.active : (pending_q & ~pending_clr);
@@ -656,19 +655,9 @@ module wb_meas
       .q    (port_sample_q)
   );
 
-  wb_port_reg #(
-      .WIDTH(NUM_CHANNELS)
-  ) u_port_pending (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (1'b1),
-      .d    (pending_next),
-      .q    (port_pending_q)
-  );
-
   assign meas.blk = port_blk_q;
   assign meas.sample = port_sample_q;
-  assign meas.pending = port_pending_q;
+  assign meas.pending = pending_q;
   assign csr.ev_meas = ev_meas_q;
 
   // ===========================================================================

@@ -70,6 +70,8 @@ proc wb_port_delay {command limit delay ports reference} {
 # block (a glob on its top module), its output ports, the receiving block and
 # its input ports. The layout results list the same rows.
 set ::wb_crossings {
+  {300  wb_meas_block       {meas_pending}
+                            wb_engine_block {meas_pending}}
   {1317 wb_sched_block      {loop_rate_gnt loop_row_gnt}
                             wb_loop_block {loop_rate_gnt loop_row_gnt}}
   {1317 wb_dump_block       {rec_gnt}
