@@ -152,7 +152,7 @@ bank.
    loop request queue, large ``u_loop.u_queue.u_ram``                               fakeregfile_64x64  1     --
    loop request queue, small ``u_loop.u_queue.u_ram``                               fakeregfile_32x46  --    1
    measurement records       ``u_meas.g_half[h].u_rec_ram``                         fakeregfile_32x46  8     8
-   snapshots                 ``u_acq.u_capture.g_band[b].u_snap``                   fakeram7_2048x39   4     2
+   snapshots                 ``u_acq.u_capture.g_band[b].g_row[r].u_snap``          fakeram7_2048x39   4     2
    acquisition code buffers  ``u_acq.u_replica.g_stream[s].u_lead.g_bank[k].u_buf`` fakeram7_256x32    4     4
    total                     --                                                     --                 49    37
    ========================= ====================================================== ================== ===== =====

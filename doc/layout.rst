@@ -199,6 +199,7 @@ block names differently is given in parentheses.
    ``rec_rdata``                      dump      loop      400 ps    200 ps 1,067 ps
    ``regs_rdata``                     dump      host      400 ps    200 ps 1,067 ps
    (``regs_results_rdata``)
+   ``samples``                        acq_front acq_mix   400 ps    200 ps 1,067 ps
    ================================== ========= ========= ========= ====== =========
 
 A flip-flop of the library takes about 107 ps from its clock to its Q at WC
@@ -207,7 +208,9 @@ A flip-flop of the library takes about 107 ps from its clock to its Q at WC
 
 Read data leaves a RAM macro through at most one level of select. The macros
 take about 218 ps from their clock to their read data, so read data has a
-sender's side of 400 ps.
+sender's side of 400 ps. The capture's replay read (``samples``) chooses the
+band, the macro row and the half of the snapshot word in one AND-OR level,
+with one-hot selects registered at the read edge.
 
 A request to a RAM macro in another block may be logic in its sender,
 because the macro registers it. The engine's code window needs about 914 ps
@@ -259,6 +262,18 @@ inverter. An output fails when it reaches logic, an input port, a macro or
 no driver, or when its register also feeds logic other than its own next
 value, unless it is a sender's port of ``wb_crossings``. An output tied to a
 constant has no path to time, so it is listed as tied and passes.
+
+A register that drives a port and also feeds logic of its own block gets a
+copy for the port, loaded with the same next state in the same cycle. The
+copy is an instance of ``wb_port_reg``, which synthesis keeps as a module of
+its own, because Yosys merges flip-flops with equal inputs. A copy that
+loads in every cycle is built without an enable (``HAS_ENABLE = 0``). A
+constant enable would leave the hold mux inside the kept module, and the
+timing would take the flop's output at that mux as a second load. Strobes
+that the sender decodes in logic, such as the acquisition unit's
+``acq_start`` and ``lead_valid``, are decoded a cycle ahead from the next
+state of the registers they depend on, so the receiver sees them in the same
+cycle as before.
 
 The top balances every flop of the chip to one insertion delay. Each
 block's abstract carries its own clock tree delay, which the top's timing
@@ -607,9 +622,10 @@ sequencer now takes its last group into a register when a search is
 launched. A configuration register cannot be written while the unit is
 capturing or searching (interface specification, section 14.5), and the
 unit's checker asserts that, and that the registered last group matches
-``hyp_count`` throughout every search. ``pass_new_bin`` now comes from a compare of two
-registers, with 329.2 ps of slack, and every other output of the sequencer
-leaves a register. The second start (``make pnr BLOCK=acq_seq`` at commit
+``hyp_count`` throughout every search. ``pass_new_bin`` then came from a
+compare of two registers, with 329.2 ps of slack. It now leaves a register
+of its own, loaded from the same compare on the next group, as do
+``lead_valid``, ``lead_first`` and ``pass_take``. The second start (``make pnr BLOCK=acq_seq`` at commit
 08830c1, on one core) meets every target, and its column below comes from
 that run. Its worst paths run from ``coh_len`` and ``dopp_step`` at the
 general share into the pass length product, the segment counter and the bin

@@ -22,6 +22,8 @@ module wb_acq
   // ===========================================================================
   logic                        start;
   logic                        abort;
+  logic                        acq_start;
+  logic                        acq_abort;
   acq_state_e                  state;
   // the small build captures band L1 only
   // verilator lint_off UNUSEDSIGNAL
@@ -43,6 +45,8 @@ module wb_acq
   logic       [WIN_BINS_W-1:0] win_bins;
   logic       [  PERIOD_W-1:0] period;
   cfg_row_t                    code_cfg;
+  logic       [    CHIP_W-1:0] code_len;
+  logic                        boc_en;
   logic       [ NUM_BANDS-1:0] snap_complete;
   logic                        capture_done;
   logic                        capture_gap;
@@ -78,6 +82,8 @@ module wb_acq
       .power_sum       (power_sum),
       .start           (start),
       .abort           (abort),
+      .start_q         (acq_start),
+      .abort_q         (acq_abort),
       .state           (state),
       .capture_bands   (capture_bands),
       .search_band     (search_band),
@@ -96,6 +102,8 @@ module wb_acq
       .win_bins        (win_bins),
       .period          (period),
       .code_cfg        (code_cfg),
+      .code_len        (code_len),
+      .boc_en          (boc_en),
       .ev_acq          (csr.ev_acq),
       .ev_acq_error    (csr.ev_acq_error)
   );
@@ -167,10 +175,10 @@ module wb_acq
   wb_acq_phase u_phase (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start),
-      .abort       (abort),
+      .start       (acq_start),
+      .abort       (acq_abort),
       .code_rate   (code_rate),
-      .code_len    (code_cfg.code_len),
+      .code_len    (code_len),
       .hyp_start   (hyp_start),
       .hyp_step    (hyp_step),
       .warm_blocks (warm_blocks),
@@ -186,11 +194,11 @@ module wb_acq
   logic search_run;
   logic go;
 
-  assign go = (state == ACQ_SEARCHING) && !search_run && fill_ready && phase_ready && !start;
+  assign go = (state == ACQ_SEARCHING) && !search_run && fill_ready && phase_ready && !acq_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) search_run <= 1'b0;
-    else if (start || abort || search_done) search_run <= 1'b0;
+    else if (acq_start || acq_abort || search_done) search_run <= 1'b0;
     else if (go) search_run <= 1'b1;
   end
 
@@ -204,7 +212,7 @@ module wb_acq
       .clk         (clk),
       .rst_n       (rst_n),
       .go          (go),
-      .abort       (abort),
+      .abort       (acq_abort),
       .hyp_count   (hyp_count),
       .dopp_count  (dopp_count),
       .coh_len     (coh_len),
@@ -245,8 +253,8 @@ module wb_acq
       .buf_word  (buf_word),
       .buf_wdata (buf_wdata),
       .code_rate (code_rate),
-      .code_len  (code_cfg.code_len),
-      .boc_en    (code_cfg.boc_en),
+      .code_len  (code_len),
+      .boc_en    (boc_en),
       .hyp_step  (hyp_step),
       .lead_valid(lead_valid),
       .lead_first(lead_first),
@@ -312,7 +320,7 @@ module wb_acq
   wb_acq_peak u_peak (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (start),
+      .clear       (acq_start),
       .hyp_count   (hyp_count),
       .hyp_start   (hyp_start),
       .hyp_step    (hyp_step),

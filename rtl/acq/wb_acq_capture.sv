@@ -110,17 +110,26 @@ module wb_acq_capture
   // Snapshot RAMs, two blocks per word
   // ===========================================================================
   // The even block waits in a register and is written with the odd one. The
-  // last block of the snapshot is even and is written alone.
-  logic  [  NUM_BANDS-1:0][  BLOCK_W-1:0] even_q;
-  logic                                   wr_en;
-  logic                                   rd_odd;
-  logic  [  NUM_BANDS-1:0][2*BLOCK_W-1:0] ram_rdata;
-  logic  [SNAP_ADDR_W-1:0]                ram_addr;
-  band_e                                  rd_band_q;
+  // last block of the snapshot is even and is written alone. Each band has a
+  // row of macros of its own, and the rows are selected here rather than in
+  // the RAM wrapper, so the replay read needs one select level in all.
+  localparam int ROW_WORDS = 2048;
+  localparam int ROWS = (SNAP_WORDS + ROW_WORDS - 1) / ROW_WORDS;
+  localparam int ROW_ADDR_W = $clog2(ROW_WORDS);
+  localparam int ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  logic [  NUM_BANDS-1:0][BLOCK_W-1:0]                even_q;
+  logic                                               wr_en;
+  logic [  NUM_BANDS-1:0][   ROWS-1:0][2*BLOCK_W-1:0] ram_rdata;
+  logic [SNAP_ADDR_W-1:0]                             ram_addr;
+  logic [  ROW_SEL_W-1:0]                             ram_row;
+  logic [  ROW_SEL_W-1:0]                             rd_row;
 
   assign wr_en = take && (count[0] || last);
   assign snap_we = wr_en;
   assign ram_addr = wr_en ? SNAP_ADDR_W'(count >> 1) : SNAP_ADDR_W'(rd_block >> 1);
+  assign ram_row = ROW_SEL_W'(ram_addr >> ROW_ADDR_W);
+  assign rd_row = ROW_SEL_W'((rd_block >> 1) >> ROW_ADDR_W);
 
   always_ff @(posedge clk) begin
     if (take && !count[0]) even_q <= in_data;
@@ -131,33 +140,58 @@ module wb_acq_capture
 
     assign wdata = count[0] ? {in_data[band], even_q[band]} : {BLOCK_W'(0), in_data[band]};
 
-    wb_ram_sp #(
-        .DEPTH(SNAP_WORDS),
-        .WIDTH(2 * BLOCK_W),
-        .MACRO("fakeram7_2048x39")
-    ) u_snap (
-        .clk  (clk),
-        .en   ((wr_en && bands[band]) || (rd_en && !wr_en)),
-        .we   (wr_en),
-        .addr (ram_addr),
-        .wdata(wdata),
-        .rdata(ram_rdata[band])
-    );
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      localparam int DEPTH = (row == ROWS - 1) ? SNAP_WORDS - row * ROW_WORDS : ROW_WORDS;
+
+      wb_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(2 * BLOCK_W),
+          .MACRO("fakeram7_2048x39")
+      ) u_snap (
+          .clk  (clk),
+          .en   (((wr_en && bands[band]) || (rd_en && !wr_en)) && (ram_row == ROW_SEL_W'(row))),
+          .we   (wr_en),
+          .addr ($clog2(DEPTH)'(ram_addr)),
+          .wdata(wdata),
+          .rdata(ram_rdata[band][row])
+      );
+    end
   end
 
   // ===========================================================================
   // Replay read
   // ===========================================================================
+  // Band, row and half are decoded into one-hot registers at the read edge,
+  // so the samples leave the macros through one AND-OR level, as read data
+  // crossing to the mixer's block must.
+  logic [NUM_BANDS-1:0]                band_hot;
+  logic [NUM_BANDS-1:0][ROWS-1:0][1:0] half_hot_q;
+
+  always_comb begin
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      if (NUM_BANDS > 1 && rd_band == BAND_L5) band_hot[band] = (band == NUM_BANDS - 1);
+      else band_hot[band] = (band == 0);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    rd_odd    <= rd_block[0];
-    rd_band_q <= rd_band;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        half_hot_q[band][row][0] <= band_hot[band] && (rd_row == ROW_SEL_W'(row)) && !rd_block[0];
+        half_hot_q[band][row][1] <= band_hot[band] && (rd_row == ROW_SEL_W'(row)) && rd_block[0];
+      end
+    end
   end
 
   always_comb begin
-    logic [2*BLOCK_W-1:0] word;
-    word = ram_rdata[0];
-    if (NUM_BANDS > 1 && rd_band_q == BAND_L5) word = ram_rdata[NUM_BANDS-1];
-    rd_data = rd_odd ? word[2*BLOCK_W-1:BLOCK_W] : word[BLOCK_W-1:0];
+    rd_data = '0;
+    for (int band = 0; band < NUM_BANDS; band++) begin
+      for (int row = 0; row < ROWS; row++) begin
+        rd_data = rd_data
+                  | (ram_rdata[band][row][BLOCK_W-1:0] & {BLOCK_W{half_hot_q[band][row][0]}})
+                  | (ram_rdata[band][row][2*BLOCK_W-1:BLOCK_W] & {BLOCK_W{half_hot_q[band][row][1]}});
+      end
+    end
   end
 
 endmodule

@@ -181,12 +181,14 @@ module wb_acq_lead
     end
   end
 
-  logic [BLOCK_SAMPLES-1:0] newest;
+  logic [  BLOCK_SAMPLES-1:0]                    newest;
+  logic [ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps_next;
 
   always_ff @(posedge clk) begin
-    newest  <= lead;
-    taps[0] <= newest;
+    newest <= lead;
   end
+
+  assign taps_next[0] = newest;
 
   // ===========================================================================
   // Delay line, h steps of delay for correlator h
@@ -240,10 +242,7 @@ module wb_acq_lead
     assign far = pick(history[h-1], far_shift);
     assign tap = step_near ? near_choice[step_index[2:0]] : far;
 
-    // registered, because the tap fans out to every correlator
-    always_ff @(posedge clk) begin
-      taps[h] <= tap;
-    end
+    assign taps_next[h] = tap;
 
     if (h < ACQ_CORRELATORS - 1) begin : g_history
       always_ff @(posedge clk) begin
@@ -251,5 +250,20 @@ module wb_acq_lead
       end
     end
   end
+
+  // The taps are registered, because each fans out to every correlator. The
+  // newest samples of the history and of the near line equal the taps, so the
+  // taps are kept in a module of their own and not merged with them.
+  wb_port_reg #(
+      .WIDTH     (ACQ_CORRELATORS * BLOCK_SAMPLES),
+      .HAS_RESET (1'b0),
+      .HAS_ENABLE(1'b0)
+  ) u_taps (
+      .clk  (clk),
+      .rst_n(1'b1),
+      .en   (1'b1),
+      .d    (taps_next),
+      .q    (taps)
+  );
 
 endmodule

@@ -80,6 +80,16 @@ module wb_acq_peak
   // ===========================================================================
   // C1: compares against the peak and the second peak
   // ===========================================================================
+  logic [      POW_W-1:0] peak_power_q;
+  logic [      BIN_W-1:0] peak_bin_q;
+  logic [      HYP_W-1:0] peak_hyp_q;
+  logic [      POW_W-1:0] second_power_q;
+  logic [      POW_W-1:0] peak_power_next;
+  logic [      BIN_W-1:0] peak_bin_next;
+  logic [      HYP_W-1:0] peak_hyp_next;
+  logic [      POW_W-1:0] second_power_next;
+  logic [      BIN_W-1:0] second_bin_next;
+  logic [      HYP_W-1:0] second_hyp_next;
   logic [DELAY_POS_W-1:0] peak_pos;
   logic                   c1_valid;
   logic                   c1_final;
@@ -109,12 +119,12 @@ module wb_acq_peak
     c1_bin          <= c0_bin;
     c1_power        <= c0_power;
     c1_pos          <= c0_pos;
-    c1_above_peak   <= (c0_power > peak_power);
-    c1_above_second <= (c0_power > second_power);
+    c1_above_peak   <= (c0_power > peak_power_q);
+    c1_above_second <= (c0_power > second_power_q);
     c1_dist_up      <= DIST_W'(c0_pos) - DIST_W'(peak_pos);
     c1_dist_down    <= DIST_W'(peak_pos) - DIST_W'(c0_pos);
-    c1_bin_up       <= {1'b0, c0_bin} - {1'b0, peak_bin};
-    c1_bin_down     <= {1'b0, peak_bin} - {1'b0, c0_bin};
+    c1_bin_up       <= {1'b0, c0_bin} - {1'b0, peak_bin_q};
+    c1_bin_down     <= {1'b0, peak_bin_q} - {1'b0, c0_bin};
   end
 
   // ===========================================================================
@@ -129,44 +139,114 @@ module wb_acq_peak
   assign in_window   = (code_all || (code_dist <= DIST_W'(win_code)) || (code_dist >= DIST_W'(far_limit)))
                     && (bin_dist <= (BIN_W + 1)'(win_bins));
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    peak_power_next   = peak_power_q;
+    peak_bin_next     = peak_bin_q;
+    peak_hyp_next     = peak_hyp_q;
+    second_power_next = second_power_q;
+    second_bin_next   = second_bin;
+    second_hyp_next   = second_hyp;
     if (!rst_n || clear) begin
-      peak_power   <= '0;
-      peak_bin     <= '0;
-      peak_hyp     <= '0;
-      peak_pos     <= '0;
-      second_power <= '0;
-      second_bin   <= '0;
-      second_hyp   <= '0;
+      peak_power_next   = '0;
+      peak_bin_next     = '0;
+      peak_hyp_next     = '0;
+      second_power_next = '0;
+      second_bin_next   = '0;
+      second_hyp_next   = '0;
     end else if (c1_valid) begin
       if (c1_above_peak) begin
         if (!in_window) begin
-          second_power <= peak_power;
-          second_bin   <= peak_bin;
-          second_hyp   <= peak_hyp;
+          second_power_next = peak_power_q;
+          second_bin_next   = peak_bin_q;
+          second_hyp_next   = peak_hyp_q;
         end
-        peak_power <= c1_power;
-        peak_bin   <= c1_bin;
-        peak_hyp   <= c1_hyp;
-        peak_pos   <= c1_pos;
+        peak_power_next = c1_power;
+        peak_bin_next   = c1_bin;
+        peak_hyp_next   = c1_hyp;
       end else if (!in_window && c1_above_second) begin
-        second_power <= c1_power;
-        second_bin   <= c1_bin;
-        second_hyp   <= c1_hyp;
+        second_power_next = c1_power;
+        second_bin_next   = c1_bin;
+        second_hyp_next   = c1_hyp;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    peak_power_q   <= peak_power_next;
+    peak_bin_q     <= peak_bin_next;
+    peak_hyp_q     <= peak_hyp_next;
+    second_power_q <= second_power_next;
+    second_bin     <= second_bin_next;
+    second_hyp     <= second_hyp_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) peak_pos <= '0;
+    else if (c1_valid && c1_above_peak) peak_pos <= c1_pos;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result ports
+  // ---------------------------------------------------------------------------
+  // The peak and the second power feed the compares, so the ports take
+  // copies of their own with the same next state.
+  wb_port_reg #(
+      .WIDTH     (POW_W),
+      .HAS_ENABLE(1'b0)
+  ) u_peak_power (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (peak_power_next),
+      .q    (peak_power)
+  );
+
+  wb_port_reg #(
+      .WIDTH     (BIN_W),
+      .HAS_ENABLE(1'b0)
+  ) u_peak_bin (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (peak_bin_next),
+      .q    (peak_bin)
+  );
+
+  wb_port_reg #(
+      .WIDTH     (HYP_W),
+      .HAS_ENABLE(1'b0)
+  ) u_peak_hyp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (peak_hyp_next),
+      .q    (peak_hyp)
+  );
+
+  wb_port_reg #(
+      .WIDTH     (POW_W),
+      .HAS_ENABLE(1'b0)
+  ) u_second_power (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (second_power_next),
+      .q    (second_power)
+  );
 
   // ===========================================================================
   // Power sum in four 16-bit parts, one stage apart
   // ===========================================================================
   localparam int TOP_PART_W = POW_W - 2 * PART_W;
 
-  logic [SUM_PARTS-2:0]   part_valid;
-  logic [SUM_PARTS-2:0]   part_carry;
-  logic [   PART_W-1:0]   power_mid;
-  logic [TOP_PART_W-1:0]  power_top;
-  logic [TOP_PART_W-1:0]  power_top_late;
+  logic [ SUM_PARTS-2:0] part_valid;
+  logic [ SUM_PARTS-2:0] part_carry;
+  logic [    PART_W-1:0] power_mid;
+  logic [TOP_PART_W-1:0] power_top;
+  logic [TOP_PART_W-1:0] power_top_late;
+  logic [     SUM_W-1:0] sum_q;
+  logic [     SUM_W-1:0] sum_next;
+  logic [ SUM_PARTS-2:0] carry_next;
 
   always_ff @(posedge clk) begin
     power_mid      <= c0_power[2*PART_W-1:PART_W];
@@ -174,32 +254,54 @@ module wb_acq_peak
     power_top_late <= power_top;
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    sum_next   = sum_q;
+    carry_next = '0;
     if (!rst_n || clear) begin
-      power_sum  <= '0;
-      part_valid <= '0;
-      part_carry <= '0;
+      sum_next = '0;
     end else begin
-      part_valid <= {part_valid[SUM_PARTS-3:0], c0_valid};
-      part_carry <= '0;
       if (c0_valid) begin
-        {part_carry[0], power_sum[0+:PART_W]} <= {1'b0, power_sum[0+:PART_W]}
-                                                 + {1'b0, c0_power[PART_W-1:0]};
+        {carry_next[0], sum_next[0+:PART_W]} = {1'b0, sum_q[0+:PART_W]}
+                                               + {1'b0, c0_power[PART_W-1:0]};
       end
       if (part_valid[0]) begin
-        {part_carry[1], power_sum[PART_W+:PART_W]} <= {1'b0, power_sum[PART_W+:PART_W]}
-                                                      + {1'b0, power_mid} + (PART_W + 1)'(part_carry[0]);
+        {carry_next[1], sum_next[PART_W+:PART_W]} = {1'b0, sum_q[PART_W+:PART_W]}
+                                                    + {1'b0, power_mid} + (PART_W + 1)'(part_carry[0]);
       end
       if (part_valid[1]) begin
-        {part_carry[2], power_sum[2*PART_W+:PART_W]} <= {1'b0, power_sum[2*PART_W+:PART_W]}
-                                                        + (PART_W + 1)'(power_top_late)
-                                                        + (PART_W + 1)'(part_carry[1]);
+        {carry_next[2], sum_next[2*PART_W+:PART_W]} = {1'b0, sum_q[2*PART_W+:PART_W]}
+                                                      + (PART_W + 1)'(power_top_late)
+                                                      + (PART_W + 1)'(part_carry[1]);
       end
       if (part_valid[2]) begin
-        power_sum[3*PART_W+:PART_W] <= power_sum[3*PART_W+:PART_W] + PART_W'(part_carry[2]);
+        sum_next[3*PART_W+:PART_W] = sum_q[3*PART_W+:PART_W] + PART_W'(part_carry[2]);
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      part_valid <= '0;
+    end else begin
+      part_valid <= {part_valid[SUM_PARTS-3:0], c0_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_q      <= sum_next;
+    part_carry <= carry_next;
+  end
+
+  wb_port_reg #(
+      .WIDTH     (SUM_W),
+      .HAS_ENABLE(1'b0)
+  ) u_power_sum (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (sum_next),
+      .q    (power_sum)
+  );
 
   // DONE waits for the last part of the sum
   logic [1:0] final_delay;

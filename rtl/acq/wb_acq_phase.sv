@@ -49,17 +49,30 @@ module wb_acq_phase
   // Operands
   // ===========================================================================
   // The warm-up covers the delay of the last correlator, 15 steps, in blocks.
+  logic     [MUL_W-1:0] warm_next;
   logic     [MUL_W-1:0] warm_samples;
   logic     [MUL_W-1:0] group_samples;
   operand_e             op;
 
-  always_ff @(posedge clk) begin
-    warm_samples  <= ((MUL_W'(hyp_step) << 4) - MUL_W'(hyp_step) + MUL_W'(BLOCK_SAMPLES - 1))
+  assign warm_next = ((MUL_W'(hyp_step) << 4) - MUL_W'(hyp_step) + MUL_W'(BLOCK_SAMPLES - 1))
                      & ~MUL_W'(BLOCK_SAMPLES - 1);
+
+  always_ff @(posedge clk) begin
+    warm_samples  <= warm_next;
     group_samples <= MUL_W'(hyp_step) << 4;
   end
 
-  assign warm_blocks = WARM_W'(warm_samples >> 3);
+  wb_port_reg #(
+      .WIDTH     (WARM_W),
+      .HAS_RESET (1'b0),
+      .HAS_ENABLE(1'b0)
+  ) u_warm_blocks (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (WARM_W'(warm_next >> 3)),
+      .q    (warm_blocks)
+  );
 
   // ===========================================================================
   // Product modulo L 2^32: two 16x16 products, one bit a cycle, and a
@@ -226,6 +239,9 @@ module wb_acq_phase
   logic                         upd_borrow_lo;
   logic                         upd_borrow_hi;
   logic signed [CHIP_SUB_W-1:0] upd_chip;
+  code_phase_t                  phase_q;
+  code_phase_t                  phase_next;
+  logic                         phase_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -238,31 +254,45 @@ module wb_acq_phase
   always_ff @(posedge clk) begin
     if (pass_take) begin
       upd_new_bin <= pass_new_bin;
-      {upd_borrow_lo, upd_lo} <= {1'b0, pass_phase.frac[MUL_W-1:0]} - {1'b0, delta.frac[MUL_W-1:0]};
+      {upd_borrow_lo, upd_lo} <= {1'b0, phase_q.frac[MUL_W-1:0]} - {1'b0, delta.frac[MUL_W-1:0]};
     end
     if (upd_step[0]) begin
-      {upd_borrow_hi, upd_hi} <= {1'b0, pass_phase.frac[FRAC_W-1:MUL_W]}
+      {upd_borrow_hi, upd_hi} <= {1'b0, phase_q.frac[FRAC_W-1:MUL_W]}
                                  - {1'b0, delta.frac[FRAC_W-1:MUL_W]} - (MUL_W + 1)'(upd_borrow_lo);
     end
     if (upd_step[1]) begin
-      upd_chip <= $signed({2'b00, pass_phase.chip}) - $signed({2'b00, delta.chip}) -
+      upd_chip <= $signed({2'b00, phase_q.chip}) - $signed({2'b00, delta.chip}) -
           $signed({{(CHIP_W + 1) {1'b0}}, upd_borrow_hi});
     end
   end
 
-  always_ff @(posedge clk) begin
+  assign phase_load = (ph_state == PH_DONE) || upd_step[2];
+
+  always_comb begin
     if (ph_state == PH_DONE) begin
-      pass_phase <= acc;
-    end else if (upd_step[2]) begin
-      if (upd_new_bin) begin
-        pass_phase <= base;
-      end else begin
-        pass_phase.chip <= (upd_chip < 0) ? CHIP_W'(upd_chip + $signed(
-            {2'b00, code_len}
-        )) : CHIP_W'(upd_chip);
-        pass_phase.frac <= {upd_hi, upd_lo};
-      end
+      phase_next = acc;
+    end else if (upd_new_bin) begin
+      phase_next = base;
+    end else begin
+      phase_next.chip = (upd_chip < 0) ? CHIP_W'(upd_chip + $signed({2'b00, code_len})) :
+          CHIP_W'(upd_chip);
+      phase_next.frac = {upd_hi, upd_lo};
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (phase_load) phase_q <= phase_next;
+  end
+
+  wb_port_reg #(
+      .WIDTH    ($bits(code_phase_t)),
+      .HAS_RESET(1'b0)
+  ) u_pass_phase (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (phase_load),
+      .d    (phase_next),
+      .q    (pass_phase)
+  );
 
 endmodule

@@ -27,6 +27,8 @@ module wb_acq_regs
     input  logic           [     SUM_W-1:0] power_sum,
     output logic                            start,
     output logic                            abort,
+    output logic                            start_q,
+    output logic                            abort_q,
     output acq_state_e                      state,
     output logic           [ MAX_BANDS-1:0] capture_bands,
     output band_e                           search_band,
@@ -45,6 +47,8 @@ module wb_acq_regs
     output logic           [WIN_BINS_W-1:0] win_bins,
     output logic           [  PERIOD_W-1:0] period,
     output cfg_row_t                        code_cfg,
+    output logic           [    CHIP_W-1:0] code_len,
+    output logic                            boc_en,
     output logic                            ev_acq,
     output logic                            ev_acq_error
 );
@@ -56,6 +60,8 @@ module wb_acq_regs
   localparam int CODE_ROW_W = CODE_WORDS * 32;
   localparam int SLOT_USE_W = SLOT_W + 2;
   localparam int AHEAD_W = BLK_IDX_W / 2;
+  localparam int CONFIG_W = FRAC_W + 2 * PERIOD_W + STEP_W + HYP_W + 2 * FREQ_W + BIN_W + COH_LEN_W
+                            + NONCOH_W + WIN_CODE_W + WIN_BINS_W;
   localparam logic [AHEAD_W-1:0] START_AHEAD_MAX = AHEAD_W'(FUTURE_LIMIT);
 
   typedef enum logic [1:0] {
@@ -72,6 +78,19 @@ module wb_acq_regs
   logic       [CODE_ROW_W-1:0] code_row_q;
   acq_cause_e                  cause_q;
   logic       [  CYCLES_W-1:0] cycles_q;
+  acq_state_e                  state_q;
+  logic       [    FRAC_W-1:0] code_rate_q;
+  logic       [  PERIOD_W-1:0] hyp_start_q;
+  logic       [    STEP_W-1:0] hyp_step_q;
+  logic       [     HYP_W-1:0] hyp_count_q;
+  logic       [    FREQ_W-1:0] dopp_start_q;
+  logic       [    FREQ_W-1:0] dopp_step_q;
+  logic       [     BIN_W-1:0] dopp_count_q;
+  logic       [ COH_LEN_W-1:0] coh_len_q;
+  logic       [  NONCOH_W-1:0] noncoh_q;
+  logic       [WIN_CODE_W-1:0] win_code_q;
+  logic       [WIN_BINS_W-1:0] win_bins_q;
+  logic       [  PERIOD_W-1:0] period_q;
 
   assign capture_bands = ctrl_q[1:0];
   assign search_band   = band_e'(ctrl_q[2]);
@@ -99,7 +118,7 @@ module wb_acq_regs
   logic                    cmd_abort_q;
   logic       [      31:0] read_value;
 
-  assign busy = (state == ACQ_CAPTURING) || (state == ACQ_SEARCHING);
+  assign busy = (state_q == ACQ_CAPTURING) || (state_q == ACQ_SEARCHING);
 
   assign is_code = (ofs_q >= ACQ_CODE) && (ofs_q < ACQ_CODE + OFS_W'(4 * CODE_WORDS));
   assign is_config = ((ofs_q >= ACQ_CTRL) && (ofs_q <= ACQ_PERIOD)) || is_code;
@@ -122,11 +141,11 @@ module wb_acq_regs
   logic                  search_captured;
   logic                  search_held;
 
-  assign shape_ok = (hyp_count != '0) && (dopp_count != '0) && (noncoh != '0)
-                    && (coh_len >= COH_LEN_W'(ACQ_COH_MIN)) && (kn_q <= KN_W'(SNAP_BLOCKS));
+  assign shape_ok = (hyp_count_q != '0) && (dopp_count_q != '0) && (noncoh_q != '0)
+                    && (coh_len_q >= COH_LEN_W'(ACQ_COH_MIN)) && (kn_q <= KN_W'(SNAP_BLOCKS));
 
-  assign hyp_ok = (hyp_step >= STEP_W'(1)) && (hyp_step <= STEP_W'(ACQ_STEP_MAX))
-                  && (period != '0) && (hyp_start < period) && (span_q < SPAN_W'(period));
+  assign hyp_ok = (hyp_step_q >= STEP_W'(1)) && (hyp_step_q <= STEP_W'(ACQ_STEP_MAX))
+                  && (period_q != '0) && (hyp_start_q < period_q) && (span_q < SPAN_W'(period_q));
 
   assign slot_first = data_sel ? code_cfg.data_slot : code_cfg.track_slot;
   assign slot_end = SLOT_USE_W'(slot_first)
@@ -134,7 +153,7 @@ module wb_acq_regs
   assign code_ok = (code_cfg.code_len >= CHIP_W'(CODE_LEN_MIN))
                    && (code_cfg.code_len <= CHIP_W'(ACQ_CODE_CHIPS))
                    && ((code_cfg.code_src == CODE_SRC_LFSR) || (slot_end <= SLOT_USE_W'(CODE_SLOTS)))
-                   && (code_rate <= CODE_RATE_MAX);
+                   && (code_rate_q <= CODE_RATE_MAX);
 
   assign band_ok = (NUM_BANDS > 1) || (!capture_bands[BAND_L5] && (search_band == BAND_L1));
 
@@ -184,20 +203,20 @@ module wb_acq_regs
       read_value = code_row_q[32*ofs_q[4:2]+:32];
     end else begin
       case (ofs_q)
-        ACQ_STATUS:          read_value = 32'({cause_q, 1'b0, state});
+        ACQ_STATUS:          read_value = 32'({cause_q, 1'b0, state_q});
         ACQ_CTRL:            read_value = 32'(ctrl_q);
         ACQ_START_BLK:       read_value = start_blk;
-        ACQ_CODE_RATE:       read_value = code_rate;
-        ACQ_HYP_START:       read_value = 32'(hyp_start);
-        ACQ_HYP_STEP:        read_value = 32'(hyp_step);
-        ACQ_HYP_COUNT:       read_value = 32'(hyp_count);
-        ACQ_DOPP_START:      read_value = dopp_start;
-        ACQ_DOPP_STEP:       read_value = dopp_step;
-        ACQ_DOPP_COUNT:      read_value = 32'(dopp_count);
-        ACQ_COH_LEN:         read_value = 32'(coh_len);
-        ACQ_NONCOH:          read_value = 32'(noncoh);
-        ACQ_WINDOW:          read_value = 32'({win_bins, win_code});
-        ACQ_PERIOD:          read_value = 32'(period);
+        ACQ_CODE_RATE:       read_value = code_rate_q;
+        ACQ_HYP_START:       read_value = 32'(hyp_start_q);
+        ACQ_HYP_STEP:        read_value = 32'(hyp_step_q);
+        ACQ_HYP_COUNT:       read_value = 32'(hyp_count_q);
+        ACQ_DOPP_START:      read_value = dopp_start_q;
+        ACQ_DOPP_STEP:       read_value = dopp_step_q;
+        ACQ_DOPP_COUNT:      read_value = 32'(dopp_count_q);
+        ACQ_COH_LEN:         read_value = 32'(coh_len_q);
+        ACQ_NONCOH:          read_value = 32'(noncoh_q);
+        ACQ_WINDOW:          read_value = 32'({win_bins_q, win_code_q});
+        ACQ_PERIOD:          read_value = 32'(period_q);
         ACQ_PEAK_POWER_LO:   read_value = peak_power[31:0];
         ACQ_PEAK_POWER_HI:   read_value = 32'(peak_power[POW_W-1:32]);
         ACQ_PEAK_BIN:        read_value = 32'(peak_bin);
@@ -273,54 +292,106 @@ module wb_acq_regs
   logic [HYP_W-1:0] hyp_last_q;
 
   always_ff @(posedge clk) begin
-    hyp_last_q <= hyp_count - HYP_W'(1);
-    kn_q       <= noncoh * coh_len;
-    span_q     <= SPAN_W'(hyp_last_q) * SPAN_W'(hyp_step);
+    hyp_last_q <= hyp_count_q - HYP_W'(1);
+    kn_q       <= noncoh_q * coh_len_q;
+    span_q     <= SPAN_W'(hyp_last_q) * SPAN_W'(hyp_step_q);
   end
 
   // ===========================================================================
   // Register writes
   // ===========================================================================
-  always_ff @(posedge clk) begin
+  logic [CODE_ROW_W-1:0] code_row_next;
+  logic [    FRAC_W-1:0] code_rate_next;
+  logic [  PERIOD_W-1:0] hyp_start_next;
+  logic [    STEP_W-1:0] hyp_step_next;
+  logic [     HYP_W-1:0] hyp_count_next;
+  logic [    FREQ_W-1:0] dopp_start_next;
+  logic [    FREQ_W-1:0] dopp_step_next;
+  logic [     BIN_W-1:0] dopp_count_next;
+  logic [ COH_LEN_W-1:0] coh_len_next;
+  logic [  NONCOH_W-1:0] noncoh_next;
+  logic [WIN_CODE_W-1:0] win_code_next;
+  logic [WIN_BINS_W-1:0] win_bins_next;
+  logic [  PERIOD_W-1:0] period_next;
+
+  always_comb begin
+    code_row_next   = code_row_q;
+    code_rate_next  = code_rate_q;
+    hyp_start_next  = hyp_start_q;
+    hyp_step_next   = hyp_step_q;
+    hyp_count_next  = hyp_count_q;
+    dopp_start_next = dopp_start_q;
+    dopp_step_next  = dopp_step_q;
+    dopp_count_next = dopp_count_q;
+    coh_len_next    = coh_len_q;
+    noncoh_next     = noncoh_q;
+    win_code_next   = win_code_q;
+    win_bins_next   = win_bins_q;
+    period_next     = period_q;
     if (!rst_n) begin
-      ctrl_q     <= '0;
-      start_blk  <= '0;
-      code_rate  <= '0;
-      hyp_start  <= '0;
-      hyp_step   <= '0;
-      hyp_count  <= '0;
-      dopp_start <= '0;
-      dopp_step  <= '0;
-      dopp_count <= '0;
-      coh_len    <= '0;
-      noncoh     <= '0;
-      win_code   <= '0;
-      win_bins   <= '0;
-      period     <= '0;
-      code_row_q <= '0;
+      code_row_next   = '0;
+      code_rate_next  = '0;
+      hyp_start_next  = '0;
+      hyp_step_next   = '0;
+      hyp_count_next  = '0;
+      dopp_start_next = '0;
+      dopp_step_next  = '0;
+      dopp_count_next = '0;
+      coh_len_next    = '0;
+      noncoh_next     = '0;
+      win_code_next   = '0;
+      win_bins_next   = '0;
+      period_next     = '0;
     end else if (do_write && is_config) begin
       if (is_code) begin
-        code_row_q[32*ofs_q[4:2]+:32] <= wdata_q;
-        code_row_q[CODE_ROW_W-1:CFG_ROW_W] <= '0;
+        code_row_next[32*ofs_q[4:2]+:32] = wdata_q;
+        code_row_next[CODE_ROW_W-1:CFG_ROW_W] = '0;
       end
       case (ofs_q)
-        ACQ_CTRL:       ctrl_q <= wdata_q[CTRL_W-1:0];
-        ACQ_START_BLK:  start_blk <= wdata_q;
-        ACQ_CODE_RATE:  code_rate <= wdata_q;
-        ACQ_HYP_START:  hyp_start <= wdata_q[PERIOD_W-1:0];
-        ACQ_HYP_STEP:   hyp_step <= wdata_q[STEP_W-1:0];
-        ACQ_HYP_COUNT:  hyp_count <= wdata_q[HYP_W-1:0];
-        ACQ_DOPP_START: dopp_start <= wdata_q;
-        ACQ_DOPP_STEP:  dopp_step <= wdata_q;
-        ACQ_DOPP_COUNT: dopp_count <= wdata_q[BIN_W-1:0];
-        ACQ_COH_LEN:    coh_len <= wdata_q[COH_LEN_W-1:0];
-        ACQ_NONCOH:     noncoh <= wdata_q[NONCOH_W-1:0];
+        ACQ_CODE_RATE:  code_rate_next = wdata_q;
+        ACQ_HYP_START:  hyp_start_next = wdata_q[PERIOD_W-1:0];
+        ACQ_HYP_STEP:   hyp_step_next = wdata_q[STEP_W-1:0];
+        ACQ_HYP_COUNT:  hyp_count_next = wdata_q[HYP_W-1:0];
+        ACQ_DOPP_START: dopp_start_next = wdata_q;
+        ACQ_DOPP_STEP:  dopp_step_next = wdata_q;
+        ACQ_DOPP_COUNT: dopp_count_next = wdata_q[BIN_W-1:0];
+        ACQ_COH_LEN:    coh_len_next = wdata_q[COH_LEN_W-1:0];
+        ACQ_NONCOH:     noncoh_next = wdata_q[NONCOH_W-1:0];
         ACQ_WINDOW: begin
-          win_code <= wdata_q[WIN_CODE_W-1:0];
-          win_bins <= wdata_q[16+:WIN_BINS_W];
+          win_code_next = wdata_q[WIN_CODE_W-1:0];
+          win_bins_next = wdata_q[16+:WIN_BINS_W];
         end
-        ACQ_PERIOD:     period <= wdata_q[PERIOD_W-1:0];
+        ACQ_PERIOD:     period_next = wdata_q[PERIOD_W-1:0];
         default:        ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    code_row_q   <= code_row_next;
+    code_rate_q  <= code_rate_next;
+    hyp_start_q  <= hyp_start_next;
+    hyp_step_q   <= hyp_step_next;
+    hyp_count_q  <= hyp_count_next;
+    dopp_start_q <= dopp_start_next;
+    dopp_step_q  <= dopp_step_next;
+    dopp_count_q <= dopp_count_next;
+    coh_len_q    <= coh_len_next;
+    noncoh_q     <= noncoh_next;
+    win_code_q   <= win_code_next;
+    win_bins_q   <= win_bins_next;
+    period_q     <= period_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_q    <= '0;
+      start_blk <= '0;
+    end else if (do_write && is_config) begin
+      case (ofs_q)
+        ACQ_CTRL:      ctrl_q <= wdata_q[CTRL_W-1:0];
+        ACQ_START_BLK: start_blk <= wdata_q;
+        default:       ;
       endcase
     end
   end
@@ -328,9 +399,30 @@ module wb_acq_regs
   // ===========================================================================
   // Unit state
   // ===========================================================================
+  acq_state_e state_next;
+
+  always_comb begin
+    state_next = state_q;
+    if (!rst_n) begin
+      state_next = ACQ_IDLE;
+    end else if (do_start) begin
+      state_next = (capture_bands != '0) ? ACQ_CAPTURING : ACQ_SEARCHING;
+    end else if (do_abort) begin
+      state_next = ACQ_IDLE;
+    end else if (state_q == ACQ_CAPTURING) begin
+      if (capture_gap || capture_overflow) state_next = ACQ_ERROR;
+      else if (capture_done) state_next = ACQ_SEARCHING;
+    end else if ((state_q == ACQ_SEARCHING) && search_done) begin
+      state_next = ACQ_DONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    state_q <= state_next;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state        <= ACQ_IDLE;
       cause_q      <= ACQ_CAUSE_NONE;
       cycles_q     <= '0;
       ev_acq       <= 1'b0;
@@ -341,21 +433,14 @@ module wb_acq_regs
       if (busy) cycles_q <= cycles_q + CYCLES_W'(1);
 
       if (do_start) begin
-        state    <= (capture_bands != '0) ? ACQ_CAPTURING : ACQ_SEARCHING;
         cause_q  <= ACQ_CAUSE_NONE;
         cycles_q <= '0;
-      end else if (do_abort) begin
-        state <= ACQ_IDLE;
-      end else if (state == ACQ_CAPTURING) begin
+      end else if (!do_abort && (state_q == ACQ_CAPTURING)) begin
         if (capture_gap || capture_overflow) begin
-          state        <= ACQ_ERROR;
           cause_q      <= capture_gap ? ACQ_CAUSE_GAP : ACQ_CAUSE_OVERFLOW;
           ev_acq_error <= 1'b1;
-        end else if (capture_done) begin
-          state <= ACQ_SEARCHING;
         end
-      end else if ((state == ACQ_SEARCHING) && search_done) begin
-        state  <= ACQ_DONE;
+      end else if (!do_abort && (state_q == ACQ_SEARCHING) && search_done) begin
         ev_acq <= 1'b1;
       end
     end
@@ -363,5 +448,109 @@ module wb_acq_regs
 
   assign start = do_start;
   assign abort = do_abort;
+
+  // ===========================================================================
+  // Ports to the other acquisition blocks
+  // ===========================================================================
+  // The state, the configuration and the command strobes leave from copies
+  // loaded with the same next state as the registers that the read-back, the
+  // checks and the code fill use. The command strobes are decoded a cycle
+  // ahead from the EVAL decisions, so they rise in the cycle that the command
+  // takes effect.
+  logic                          start_next;
+  logic                          abort_next;
+  logic [$bits(acq_state_e)-1:0] state_port;
+
+  assign start_next = rst_n && (bus_state == BUS_EVAL) && we_q && write_ok
+                      && (ofs_q == ACQ_CMD) && (wdata_q == ACQ_START);
+  assign abort_next = rst_n && (bus_state == BUS_EVAL) && we_q && write_ok
+                      && (ofs_q == ACQ_CMD) && (wdata_q == ACQ_ABORT) && busy;
+
+  wb_port_reg #(
+      .WIDTH     (2),
+      .HAS_ENABLE(1'b0)
+  ) u_command (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    ({start_next, abort_next}),
+      .q    ({start_q, abort_q})
+  );
+
+  wb_port_reg #(
+      .WIDTH      ($bits(acq_state_e)),
+      .RESET_VALUE(ACQ_IDLE),
+      .HAS_ENABLE (1'b0)
+  ) u_state (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (state_next),
+      .q    (state_port)
+  );
+
+  assign state = acq_state_e'(state_port);
+
+  // the other blocks take the code length and the BOC flag only
+  // verilator lint_off UNUSEDSIGNAL
+  cfg_row_t code_cfg_next;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign code_cfg_next = code_row_next[CFG_ROW_W-1:0];
+
+  wb_port_reg #(
+      .WIDTH     (CHIP_W + 1),
+      .HAS_ENABLE(1'b0)
+  ) u_code_cfg (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    ({code_cfg_next.code_len, code_cfg_next.boc_en}),
+      .q    ({code_len, boc_en})
+  );
+
+  logic [CONFIG_W-1:0] config_next;
+  logic [CONFIG_W-1:0] config_port;
+
+  assign config_next = {
+    code_rate_next,
+    hyp_start_next,
+    hyp_step_next,
+    hyp_count_next,
+    dopp_start_next,
+    dopp_step_next,
+    dopp_count_next,
+    coh_len_next,
+    noncoh_next,
+    win_code_next,
+    win_bins_next,
+    period_next
+  };
+
+  wb_port_reg #(
+      .WIDTH     (CONFIG_W),
+      .HAS_ENABLE(1'b0)
+  ) u_config (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (config_next),
+      .q    (config_port)
+  );
+
+  assign {
+    code_rate,
+    hyp_start,
+    hyp_step,
+    hyp_count,
+    dopp_start,
+    dopp_step,
+    dopp_count,
+    coh_len,
+    noncoh,
+    win_code,
+    win_bins,
+    period
+  } = config_port;
 
 endmodule

@@ -66,7 +66,7 @@ module wb_acq_seq
 
   // The last group is taken at the launch, because hyp_count cannot be
   // written while the unit searches. This keeps hyp_count out of the pass
-  // compare, which feeds pass_new_bin and the next-bin register.
+  // compare, which feeds the next-bin register.
   always_ff @(posedge clk) begin
     if (go) last_group <= GROUP_W'((hyp_count - HYP_W'(1)) >> HYP_LOCAL_W);
   end
@@ -78,41 +78,95 @@ module wb_acq_seq
   // Streams
   // ===========================================================================
   logic      [STREAMS-1:0][LIFE_W-1:0] left;
+  logic      [STREAMS-1:0][LIFE_W-1:0] left_next;
   pass_ctx_t [STREAMS-1:0]             stream_ctx;
   logic      [STREAMS-1:0]             in_data;
+  logic      [STREAMS-1:0]             stream_valid;
+  logic      [STREAMS-1:0]             stream_first;
+  logic      [STREAMS-1:0]             valid_next;
+  logic      [STREAMS-1:0]             first_next;
+  logic                                kick_next;
+  logic                                starting_next;
+  logic                                last_stream_next;
+  logic                                start_stream_next;
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
-    assign lead_valid[stream] = (left[stream] != '0) || lead_first[stream];
-    assign in_data[stream]    = (left[stream] != '0) && (left[stream] <= pass_blocks);
-    assign lead_first[stream] = starting && (start_stream == 1'(stream));
+    assign stream_valid[stream] = (left[stream] != '0) || stream_first[stream];
+    assign in_data[stream]      = (left[stream] != '0) && (left[stream] <= pass_blocks);
+    assign stream_first[stream] = starting && (start_stream == 1'(stream));
   end
 
   assign start_stream = kick ? 1'b0 : !last_stream;
 
   // The start is decided a cycle ahead, when the last stream has one block
   // more than the handover, so the leads load from a register.
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) begin
-      left        <= '0;
-      more        <= 1'b0;
-      kick        <= 1'b0;
-      starting    <= 1'b0;
-      last_stream <= 1'b0;
-    end else begin
-      kick     <= go;
-      starting <= go || (more && !starting && (left[last_stream] == handover + LIFE_W'(1)));
+  always_comb begin
+    kick_next        = 1'b0;
+    starting_next    = 1'b0;
+    last_stream_next = 1'b0;
+    left_next        = '0;
+    if (rst_n && !abort) begin
+      kick_next        = go;
+      starting_next    = go || (more && !starting && (left[last_stream] == handover + LIFE_W'(1)));
+      last_stream_next = (!go && starting) ? start_stream : last_stream;
       for (int stream = 0; stream < STREAMS; stream++) begin
-        if (lead_first[stream]) left[stream] <= life - LIFE_W'(1);
-        else if (lead_valid[stream]) left[stream] <= left[stream] - LIFE_W'(1);
-      end
-      if (go) begin
-        more <= 1'b1;
-      end else if (starting) begin
-        last_stream <= start_stream;
-        more        <= !(next_group_last && next_bin_last);
+        if (stream_first[stream]) left_next[stream] = life - LIFE_W'(1);
+        else if (stream_valid[stream]) left_next[stream] = left[stream] - LIFE_W'(1);
+        else left_next[stream] = left[stream];
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      more <= 1'b0;
+    end else if (go) begin
+      more <= 1'b1;
+    end else if (starting) begin
+      more <= !(next_group_last && next_bin_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kick        <= kick_next;
+    starting    <= starting_next;
+    last_stream <= last_stream_next;
+    left        <= left_next;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lead strobes to the replica streams
+  // ---------------------------------------------------------------------------
+  // The strobes leave from registers of their own, loaded from the next state
+  // of the stream counters, so they match the counters in every cycle.
+  assign start_stream_next = kick_next ? 1'b0 : !last_stream_next;
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_lead_next
+    assign first_next[stream] = starting_next && (start_stream_next == 1'(stream));
+    assign valid_next[stream] = (left_next[stream] != '0) || first_next[stream];
+  end
+
+  wb_port_reg #(
+      .WIDTH     (STREAMS),
+      .HAS_ENABLE(1'b0)
+  ) u_lead_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (valid_next),
+      .q    (lead_valid)
+  );
+
+  wb_port_reg #(
+      .WIDTH     (STREAMS),
+      .HAS_ENABLE(1'b0)
+  ) u_lead_first (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (first_next),
+      .q    (lead_first)
+  );
 
   // the bin frequency steps in two halves, long before the next start
   always_ff @(posedge clk) begin
@@ -139,7 +193,7 @@ module wb_acq_seq
 
   always_ff @(posedge clk) begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      if (lead_first[stream]) begin
+      if (stream_first[stream]) begin
         stream_ctx[stream].bin        <= next_bin;
         stream_ctx[stream].group      <= next_group;
         stream_ctx[stream].final_pass <= next_group_last && next_bin_last;
@@ -147,8 +201,43 @@ module wb_acq_seq
     end
   end
 
-  assign pass_take    = starting;
-  assign pass_new_bin = next_group_last;
+  // ---------------------------------------------------------------------------
+  // Pass strobes to the code phase
+  // ---------------------------------------------------------------------------
+  logic [GROUP_W-1:0] group_next;
+  logic [GROUP_W-1:0] last_group_next;
+
+  always_comb begin
+    group_next      = next_group;
+    last_group_next = last_group;
+    if (go) begin
+      group_next      = '0;
+      last_group_next = GROUP_W'((hyp_count - HYP_W'(1)) >> HYP_LOCAL_W);
+    end else if (starting) begin
+      group_next = next_group_last ? '0 : next_group + GROUP_W'(1);
+    end
+  end
+
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_pass_take (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (starting_next),
+      .q    (pass_take)
+  );
+
+  wb_port_reg #(
+      .HAS_RESET (1'b0),
+      .HAS_ENABLE(1'b0)
+  ) u_pass_new_bin (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (group_next == last_group_next),
+      .q    (pass_new_bin)
+  );
 
   // ===========================================================================
   // Multiples of the bin frequency per stream: f, 3 f, 5 f and 7 f

@@ -52,7 +52,8 @@ module wb_acq_front_block
     output logic       [   WIN_CODE_W-1:0]                    win_code,
     output logic       [   WIN_BINS_W-1:0]                    win_bins,
     output logic       [     PERIOD_W-1:0]                    period,
-    output cfg_row_t                                          code_cfg,
+    output logic       [       CHIP_W-1:0]                    code_len,
+    output logic                                              boc_en,
     // search results
     input  logic                                              search_done,
     input  logic       [        POW_W-1:0]                    peak_power,
@@ -112,16 +113,19 @@ module wb_acq_front_block
   // ===========================================================================
   // Units
   // ===========================================================================
-  logic  [MAX_BANDS-1:0] capture_bands;
-  band_e                 search_band;
-  logic                  data_sel;
-  logic  [BLK_IDX_W-1:0] start_blk;
-  logic  [NUM_BANDS-1:0] snap_complete;
-  logic                  capture_done;
-  logic                  capture_gap;
-  logic                  capture_overflow;
+  logic     [MAX_BANDS-1:0] capture_bands;
+  band_e                    search_band;
+  logic                     data_sel;
+  logic     [BLK_IDX_W-1:0] start_blk;
+  logic     [NUM_BANDS-1:0] snap_complete;
+  logic                     capture_done;
+  logic                     capture_gap;
+  logic                     capture_overflow;
+  logic                     start;
+  logic                     abort;
+  cfg_row_t                 code_cfg;
   // the snapshot write strobe feeds the unit's checker only
-  logic                  snap_we;
+  logic                     snap_we;
 
   wb_acq_regs #(
       .NUM_BANDS (NUM_BANDS),
@@ -143,8 +147,10 @@ module wb_acq_front_block
       .second_bin      (second_bin),
       .second_hyp      (second_hyp),
       .power_sum       (power_sum),
-      .start           (acq_start),
-      .abort           (acq_abort),
+      .start           (start),
+      .abort           (abort),
+      .start_q         (acq_start),
+      .abort_q         (acq_abort),
       .state           (acq_state),
       .capture_bands   (capture_bands),
       .search_band     (search_band),
@@ -163,6 +169,8 @@ module wb_acq_front_block
       .win_bins        (win_bins),
       .period          (period),
       .code_cfg        (code_cfg),
+      .code_len        (code_len),
+      .boc_en          (boc_en),
       .ev_acq          (csr_ev_acq),
       .ev_acq_error    (csr_ev_acq_error)
   );
@@ -175,8 +183,8 @@ module wb_acq_front_block
       .snap            (snap.acq),
       .ev_gap          (csr_ev_gap),
       .ev_overflow     (csr_ev_overflow),
-      .start           (acq_start),
-      .abort           (acq_abort),
+      .start           (start),
+      .abort           (abort),
       .capture_bands   (capture_bands[NUM_BANDS-1:0]),
       .start_blk       (start_blk),
       .capture_done    (capture_done),
@@ -195,8 +203,8 @@ module wb_acq_front_block
   ) u_fill (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (acq_start),
-      .abort    (acq_abort),
+      .start    (start),
+      .abort    (abort),
       .cfg      (code_cfg),
       .data_sel (data_sel),
       .code     (code.client),

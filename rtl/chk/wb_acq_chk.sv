@@ -5,48 +5,58 @@ module wb_acq_chk
   import wb_pkg::*;
   import wb_acq_pkg::*;
 (
-    input logic                                                                     clk,
-    input logic                                                                     rst_n,
-    input acq_state_e                                                               state,
-    input logic                                                                     start,
-    input logic                                                                     abort,
-    input logic                                                                     search_run,
-    input logic                                                                     search_done,
-    input logic                                                                     regs_req,
-    input logic                                                                     regs_done,
-    input logic                                                                     code_req,
-    input logic       [               12:0]                                         code_addr,
-    input logic                                                                     code_gnt,
-    input logic                                                                     code_rvalid,
-    input logic                                                                     snap_we,
-    input logic                                                                     data_valid,
-    input logic       [     SNAP_BLK_W-1:0]                                         data_block,
-    input logic       [      COH_LEN_W-1:0]                                         coh_len,
-    input logic       [       NONCOH_W-1:0]                                         noncoh,
-    input logic       [         STEP_W-1:0]                                         hyp_step,
-    input logic       [       PERIOD_W-1:0]                                         period,
-    input logic       [     WIN_CODE_W-1:0]                                         win_code,
-    input logic       [     WIN_BINS_W-1:0]                                         win_bins,
-    input logic                                                                     mix_valid,
-    input blk_flags_t                                                               mix_flags,
-    input mix_t       [  BLOCK_SAMPLES-1:0]                                         mix_i,
-    input mix_t       [  BLOCK_SAMPLES-1:0]                                         mix_q,
-    input logic       [        STREAMS-1:0][ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
-    input logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_i,
-    input logic       [ACQ_CORRELATORS-1:0][          COH_W-1:0]                    hold_q,
-    input logic       [          HYP_W-1:0]                                         hyp_count,
-    input logic       [        GROUP_W-1:0]                                         seq_last_group,
-    input logic                                                                     cell_valid,
-    input logic       [    HYP_LOCAL_W-1:0]                                         cell_hyp,
-    input logic       [        GROUP_W-1:0]                                         cell_group,
-    input logic       [          POW_W-1:0]                                         cell_power,
-    input logic       [          POW_W-1:0]                                         peak_power,
-    input logic       [          BIN_W-1:0]                                         peak_bin,
-    input logic       [          HYP_W-1:0]                                         peak_hyp,
-    input logic       [          POW_W-1:0]                                         second_power,
-    input logic       [          BIN_W-1:0]                                         second_bin,
-    input logic       [          HYP_W-1:0]                                         second_hyp,
-    input logic       [          SUM_W-1:0]                                         power_sum
+    input logic clk,
+    input logic rst_n,
+    input acq_state_e state,
+    input logic start,
+    input logic abort,
+    input logic acq_start,
+    input logic acq_abort,
+    input logic [STREAMS-1:0] lead_valid,
+    input logic [STREAMS-1:0] lead_first,
+    input logic [STREAMS-1:0] seq_stream_valid,
+    input logic [STREAMS-1:0] seq_stream_first,
+    input logic pass_take,
+    input logic pass_new_bin,
+    input logic seq_starting,
+    input logic seq_group_last,
+    input logic search_run,
+    input logic search_done,
+    input logic regs_req,
+    input logic regs_done,
+    input logic code_req,
+    input logic [12:0] code_addr,
+    input logic code_gnt,
+    input logic code_rvalid,
+    input logic snap_we,
+    input logic data_valid,
+    input logic [SNAP_BLK_W-1:0] data_block,
+    input logic [COH_LEN_W-1:0] coh_len,
+    input logic [NONCOH_W-1:0] noncoh,
+    input logic [STEP_W-1:0] hyp_step,
+    input logic [PERIOD_W-1:0] period,
+    input logic [WIN_CODE_W-1:0] win_code,
+    input logic [WIN_BINS_W-1:0] win_bins,
+    input logic mix_valid,
+    input blk_flags_t mix_flags,
+    input mix_t [BLOCK_SAMPLES-1:0] mix_i,
+    input mix_t [BLOCK_SAMPLES-1:0] mix_q,
+    input logic [STREAMS-1:0][ACQ_CORRELATORS-1:0][BLOCK_SAMPLES-1:0] taps,
+    input logic [ACQ_CORRELATORS-1:0][COH_W-1:0] hold_i,
+    input logic [ACQ_CORRELATORS-1:0][COH_W-1:0] hold_q,
+    input logic [HYP_W-1:0] hyp_count,
+    input logic [GROUP_W-1:0] seq_last_group,
+    input logic cell_valid,
+    input logic [HYP_LOCAL_W-1:0] cell_hyp,
+    input logic [GROUP_W-1:0] cell_group,
+    input logic [POW_W-1:0] cell_power,
+    input logic [POW_W-1:0] peak_power,
+    input logic [BIN_W-1:0] peak_bin,
+    input logic [HYP_W-1:0] peak_hyp,
+    input logic [POW_W-1:0] second_power,
+    input logic [BIN_W-1:0] second_bin,
+    input logic [HYP_W-1:0] second_hyp,
+    input logic [SUM_W-1:0] power_sum
 );
 
   localparam int LAST = ACQ_CORRELATORS - 1;
@@ -81,6 +91,29 @@ module wb_acq_chk
   // the grant follows the read by a cycle and comes with its data
   a_code_rvalid :
   assert property (@(posedge clk) disable iff (!rst_n) code_rvalid |-> code_gnt);
+
+  // ===========================================================================
+  // Port copies
+  // ===========================================================================
+  // Strobes sent to another block leave from copies loaded a cycle ahead, and
+  // must equal the signals they replace in every cycle.
+  a_start_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_start == start);
+
+  a_abort_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_abort == abort);
+
+  a_lead_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_valid == seq_stream_valid);
+
+  a_lead_first_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_first == seq_stream_first);
+
+  a_pass_take_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_take == seq_starting);
+
+  a_pass_new_bin_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_take |-> pass_new_bin == seq_group_last);
 
   // ===========================================================================
   // Snapshot writes and state

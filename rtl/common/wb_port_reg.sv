@@ -8,7 +8,8 @@
 module wb_port_reg #(
     parameter int               WIDTH       = 1,
     parameter bit               HAS_RESET   = 1'b1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter bit               HAS_ENABLE  = 1'b1
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -17,11 +18,26 @@ module wb_port_reg #(
     output logic [WIDTH-1:0] q
 );
 
+  logic load;
+
+  // A copy that loads every cycle is built without the hold mux. A constant
+  // enable would stay on the mux inside the kept module, and the timing
+  // would see the flop's output end at the mux pin as a second load.
+  if (HAS_ENABLE) begin : g_enable
+    assign load = en;
+  end else begin : g_every_cycle
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_en;
+    assign unused_en = en;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign load = 1'b1;
+  end
+
   if (HAS_RESET) begin : g_reset
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         q <= RESET_VALUE;
-      end else if (en) begin
+      end else if (load) begin
         q <= d;
       end
     end
@@ -33,7 +49,7 @@ module wb_port_reg #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk) begin
-      if (en) begin
+      if (load) begin
         q <= d;
       end
     end

@@ -90,6 +90,8 @@ set ::wb_crossings {
                             wb_acq*block {code_rdata}}
   {400  wb_code_ram_block   {regs_rdata}
                             wb_host_block {regs_code_rdata}}
+  {400  wb_acq_front_block  {samples}
+                            wb_acq_mix {samples}}
   {400  wb_sched_block      {visit_start_cfg visit_start_dyn visit_start_acc visit_start_sec}
                             wb_engine_block {visit_start_cfg visit_start_dyn visit_start_acc
                               visit_start_sec}}
