@@ -988,9 +988,13 @@ response adds its two cycles after the wait states.
 
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
 that the engine leaves free. A row word write is a read and a write of the
-row, and ENABLE reads the config, rate, dynamic and secondary rows. A record
-word read waits one cycle at most in the result unit, when the dump in that
-cycle writes the row of a latched record. The next dump of the same channel
+row, and ENABLE reads the config, rate, dynamic and secondary rows. A COMMIT
+makes four requests to the shadow bank, which the engine takes only to apply
+a commit at a dump, at most once in three cycles, so each request waits one
+cycle at most for an apply and the applies add at most four wait states to
+those of a COMMIT that meets none. A record word read waits one cycle at most
+in the result unit, when the dump in that cycle writes the row of a latched
+record. The next dump of the same channel
 writes the other half, so the wait is not repeated. A loop record read is
 granted within one cycle of its request. A measurement record read during the
 scan after an ARM waits at most six cycles for the record RAM (section 13.1),

@@ -120,7 +120,9 @@ exceeds its time limit counts as failed. The table below lists the tests.
    reset_core          large core reset in mid-traffic: AHB outputs idle and       pass
                              transfers ignored during it, a write in the first
                              cycle after it, reset values, no capture without
-                             RUN, then the whole case again with every record
+                             RUN, a second reset with a channel ``STATUS`` read
+                             in the first cycle after it, then the whole case
+                             again with every record
    reset_adc           large ADC reset in mid-traffic: head frozen, gap flag in    pass
                              both bands, ``irq_error``, heads aligned, records
                              before the gap against the model and after it
@@ -137,7 +139,9 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              ratio
    wait_states         large maximum wait states of every access class of the      pass
                              bounds table under engine load and a capture and
-                             search, against the bounds of the specification
+                             search, measurement register reads and writes and
+                             ``MEAS_STATUS`` reads among them, against the
+                             bounds of the specification
    wait_states_acq     large the same on ``acq_track``, with the search and the    pass
                              commits of its script
    wait_states_loop    large the same on ``loop_mix``, with loop updates of its    pass
@@ -165,12 +169,16 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              ERROR from edge 4 with ``CTRL`` and the head
                              unchanged, then the case by its own ``RUN``
    run_edge_slow       large the same for edges 2 to 5 at ``halfclk=9``           pass
-   write_read          large a read in the data phase of a write to the same      pass
+   write_read          large a read in the data phase of a write to the same      fail
                              register, for every writable global register and
                              a row word, each read against the state after
                              the write (``WORST_LAG`` with no channel active,
-                             so its clear loads zero)
-   write_read_small    small the same in the small build                           pass
+                             so its clear loads zero). ``ACTIVE`` read in the
+                             data phase of an ENABLE, a refused ENABLE and a
+                             DISABLE of a waiting channel, and ``ACTIVE`` read
+                             after a ``STATUS`` read that shows the channel
+                             INACTIVE
+   write_read_small    small the same in the small build                           fail
    forward_small       small three channels at ``THRESHOLD`` 1 with a dump every   pass
                              code period, at ``halfclk=4``: at least one visit
                              reads its state from the write-back buffer
@@ -211,8 +219,11 @@ the case unchanged. The acquisition write goes to ``ACQ_CYCLES``, which is
 read only, so that a search of the script is left alone. The run script
 reads the bound of each class from the table of section 11 of the interface
 specification, and a class that has no bound there or that no access reached
-fails the test. The table below gives the largest wait states of the last
-run of ``make test_top``.
+fails the test. Each round also reads ``MEAS_STATUS`` and ``MEAS_BLK`` and
+writes ``MEAS_BLK`` with its own value while no measurement is armed and not
+done. The table below gives the largest wait states of the last run of
+``make test_top``, and those of the measurement accesses from the runs of
+the four tests on commit 250e1cd.
 
 .. table:: Largest wait states of the wait-state tests
 
@@ -233,6 +244,9 @@ run of ``make test_top``.
    CMD DISABLE                3     3           3         3          3
    acquisition register read  4     4           4         4          4
    acquisition register write 5     5           5         5          5
+   measurement register read  1     1           1         1          1
+   measurement register write 2     2           2         2          2
+   MEAS_STATUS read           4     2           2         2          2
    ========================== ===== =========== ========= ========== ===========
 
 The ``STATUS`` read, DISABLE and every acquisition access take a fixed
@@ -274,8 +288,10 @@ table below.
                                     27 (3)
    ================== ====== ====== ============ ================ =========
 
-The worst case of 30 was not reached from the bus, and the largest wait
-measured is 28. In ``commit_wait_single`` a single apply delayed the COMMIT
+Section 11 of the interface specification derives the wait that applies
+add to a COMMIT, four wait states at most, which makes 30 with the 26 of a
+COMMIT that meets no apply, within the bound of 33. The worst case of 30 was
+not reached from the bus, and the largest wait measured is 28. In ``commit_wait_single`` a single apply delayed the COMMIT
 only when it landed 24 or 26 cycles after the address phase, and not at 8,
 10, 12, 14, 16, 18, 20, 22 or 28 cycles, and the applies of that run fell on
 even cycles only. So only two of the four shadow requests of a COMMIT were
@@ -1276,6 +1292,22 @@ acquisition unit. The tests are listed in the table below.
                               issued from the COMMIT to the store, and every record and
                               final row against the model (each commit applied at its
                               target dump)
+   enable_behind        large ENABLEs of a spare channel on ``smoke_lfsr``, each right     fail
+                              after a head step, with ``clk`` held for 4.5 blocks from
+                              26 to 44 cycles into the ENABLE and the start block 493
+                              and 492 blocks behind the head before the hold: a refusal
+                              only for a start block 496 or more behind the head read
+                              after the ENABLE, an acceptance only for one at most 496
+                              behind the head read before it, both outcomes reached,
+                              every record and final row against the model
+   arm_behind           large ARMs on ``smoke_lfsr`` with ``MEAS_BLK`` 8 and 7 blocks      pass
+                              ahead of the head after the backlog, each right after a
+                              head step, with ``clk`` held for 4.5 blocks from 8 cycles
+                              before the ARM to 4 cycles into it: a refusal only for a
+                              margin below 8 blocks over the head read after the ARM,
+                              every accepted ARM DONE with the channel's record latched
+                              at its ``MEAS_BLK`` and ``MEAS_SAMPLE``, both outcomes
+                              reached
    ==================== ===== ============================================================ ======
 
 The status of the first thirteen tests is that of one run of ``make
@@ -1354,6 +1386,32 @@ cycle was accepted. Section 5.5 of the interface specification refuses such a
 target, on the ground that the head moves at most once in those two cycles,
 which a ``clk`` hold breaks.
 
+``enable_behind`` and ``arm_behind`` drain the same backlog through the
+start block check of an ENABLE (section 5.2) and the margin check of an ARM
+(section 13.1). Each access follows a head step back to back, so the head is
+steady until the hold, and a ``HEAD_L1`` read follows the access back to
+back. The check's head lies between the head before the access and the head
+read after it, so the test fails a refusal that the head read after the
+access does not allow and an acceptance that the head before it does not
+allow. A stale head inside the drain is seen by these bounds only when the
+outcome falls outside both, so ``enable_behind`` also relies on the bound
+checkers, and ``arm_behind`` checks that every accepted ARM completes with
+the running channel's record latched at its index. The spare channel of
+``enable_behind`` has its dumps seconds apart and is disabled after every
+ENABLE, so it writes no record, and its overrun halts are left out of the
+script's ``IRQ_STATUS`` check.
+
+In the last run on commit 250e1cd, ``enable_behind`` refused the ENABLEs held
+from 26 to 32 cycles and one of the two held from 33, and accepted the
+others, with the channel halted by OVERRUN at once up to holds of 40 cycles
+and left running from 41 cycles on. At holds of 33 to 35 cycles ``a_enable_start_limits`` of
+``wb_sched_chk`` failed, because the start block was accepted against a head
+more than one block behind the head of the check cycle. ``arm_behind``
+refused the ARMs with a margin of 7 blocks over the drained head when the
+hold started 6 to 8 cycles before the ARM, and accepted every other ARM,
+each completing with its record. A hold inside the 3 wait states of the ARM
+ends after its check, so the backlog reaches the head after the ARM.
+
 Each reset and each meeting of requests for which the interface
 specification gives an outcome is listed in the table below with the tests
 that check it.
@@ -1388,6 +1446,8 @@ that check it.
                                                         ``head_age``
    commit stored after the head passed its      5.5     ``commit_behind`` (fails, see above)
    target
+   ENABLE and ARM checks while the FIFO drains  5.2,    ``enable_behind`` (fails, see above),
+   a backlog                                    13.1    ``arm_behind``
    COMMIT and a shadow apply at the bank        10, 11  ``commit_wait``, ``commit_wait_single``
                                                         (28 of the 30 wait states reached)
    disable and visit                            5.4     ``disable``, probe
@@ -1654,7 +1714,10 @@ reference model.
    sched_cx_meas_future_start large start blocks around the index: missed START at ARM, no record when     pass
                                     enabled after ARM
    meas_reset                 large a core reset while armed: status, records and GEN after it             pass
-   meas_halt                  large 64 channels with disables and overrun halts before the index (DR-5)    pass
+   meas_halt                  large 64 channels with disables and overrun halts before the index (DR-5),   pass
+                                    ``MEAS_STATUS`` read every 16 cycles of the run: the record count
+                                    of an ARM never falls or passes the armed count, and equals it
+                                    under DONE
    meas_race                  large disables at sample lines around the index: latched or missed by stop   pass
                                     position
    meas_64                    large 64 channels on both bands, two measurements, every record word         pass

@@ -9,7 +9,13 @@ class wb_test_meas_halt extends wb_test_overrun;
   int        missed_reason[int];
   int        race_line[int];
 
+  // MEAS_STATUS as polled during the run
+  bit        polling;
+  int        status_reads;
+  int        count_steps;
+
   localparam int REC_WORDS = 8;
+  localparam int STATUS_GAP = 16;
   localparam int REASON_DISABLE = 1;
   localparam int REASON_OVERRUN = 2;
 
@@ -83,6 +89,39 @@ class wb_test_meas_halt extends wb_test_overrun;
     if (env.vif.irq_meas !== 1'b1) tb_error("irq_meas is not raised");
   endtask
 
+  // The record count of one ARM only grows, never passes the armed count, and
+  // equals it once DONE is set, across the missed records of halted and
+  // disabled channels and at the end of the scan.
+  task automatic poll_status();
+    bit [31:0] value;
+    bit [ 7:0] gen = '0;
+    int        armed = -1;
+    int        written = -1;
+    while (polling) begin
+      env.master.rd(meas_addr(MEAS_STATUS), value);
+      status_reads++;
+      if (value[0]) begin
+        int now_armed = int'(value[14:8]);
+        int now_written = int'(value[22:16]);
+        if (armed >= 0 && value[31:24] == gen) begin
+          if (now_armed != armed)
+            tb_error($sformatf("MEAS_STATUS %08h: armed count changed from %0d", value, armed));
+          if (now_written < written)
+            tb_error($sformatf("MEAS_STATUS %08h: record count fell from %0d", value, written));
+          if (now_written > written) count_steps++;
+        end
+        if (now_written > now_armed)
+          tb_error($sformatf("MEAS_STATUS %08h: more records than armed channels", value));
+        if (value[1] && now_written != now_armed)
+          tb_error($sformatf("MEAS_STATUS %08h: DONE with records missing", value));
+        gen     = value[31:24];
+        armed   = now_armed;
+        written = now_written;
+      end
+      repeat (STATUS_GAP) #(CLK_PS);
+    end
+  endtask
+
   task automatic check_record(int channel, bit [31:0] want[$], string what);
     for (int w = 0; w < REC_WORDS; w++)
       expect_read(record_addr(channel, w), want[w], '1, $sformatf(
@@ -97,8 +136,19 @@ class wb_test_meas_halt extends wb_test_overrun;
     int disabled;
     int latched;
     if (!load_expect({env.case_dir, "/meas_expect.txt"})) return;
+    polling = 1'b1;
+    fork
+      poll_status();
+    join_none
     super.run();
+    polling = 1'b0;
     check_done();
+    tb_note($sformatf(
+            "MEAS_STATUS: %0d reads during the run, %0d steps of the record count",
+            status_reads,
+            count_steps
+            ));
+    if (count_steps == 0) tb_error("no step of the record count was seen during the run");
 
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       bit [31:0] want[$];

@@ -50,6 +50,14 @@ class wb_test_reset_core extends wb_test_base;
       expect_read(chan_addr(channels[i], PAGE_STATUS), 32'd0, 32'h0000_0F1F, "after reset:");
     env.master.wr(32'(REG_THRESHOLD), 32'(THRESH_RESET));
 
+    // a second reset with a read of a routed register in the first cycle
+    first = new(wb_tb_txn::ACCESS, chan_addr(channels[0], PAGE_STATUS), 1'b0);
+    env.core_reset(12, first);
+    if (first.error) tb_error("first read after the core reset got ERROR");
+    else if ((first.rdata & 32'h0000_0F1F) != 0)
+      tb_error($sformatf("first read after the core reset: STATUS %08h", first.rdata));
+    expect_read(32'(REG_THRESHOLD), 32'(THRESH_RESET), '1, "after the second reset:");
+
     // samples keep arriving, but nothing is captured until RUN is set again
     repeat (64 * BLOCK_SAMPLES * env.adc.period_half / 2) #(CLK_PS);
     env.master.rd(32'(REG_HEAD_L1), head);

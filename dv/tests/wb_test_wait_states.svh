@@ -68,6 +68,7 @@ class wb_test_wait_states extends wb_test_base;
       env.master.wr(chan_addr(spare, PAGE_CMD), CMD_DISABLE);
       status(channels[$urandom_range(channels.size()-1)], value);
       acq_accesses();
+      meas_accesses();
       try_commit(channels[next_commit]);
       next_commit = (next_commit + 1) % channels.size();
       repeat ($urandom_range(40)) #(CLK_PS);
@@ -178,6 +179,20 @@ class wb_test_wait_states extends wb_test_base;
     if (value[2:0] inside {ACQ_CAPTURING, ACQ_SEARCHING}) acq_busy_accesses++;
     env.master.rd(32'(ACQ_BASE + ACQ_PEAK_POWER_LO + 14'(4 * $urandom_range(10))), value);
     env.master.wr(32'(ACQ_BASE + ACQ_CYCLES), 32'hFFFF_FFFF);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Measurement registers
+  // ---------------------------------------------------------------------------
+  // MEAS_BLK is written with its own value, and only while no measurement is
+  // armed and not done, when the write is accepted.
+  task automatic meas_accesses();
+    bit [31:0] value;
+    bit [31:0] meas_status;
+    env.master.rd(32'(MEAS_BASE) + 32'(MEAS_STATUS), meas_status);
+    env.master.rd(32'(MEAS_BASE) + 32'(MEAS_BLK), value);
+    if (!meas_status[0] || meas_status[1])
+      env.master.wr(32'(MEAS_BASE) + 32'(MEAS_BLK), value);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -92,7 +92,95 @@ class wb_test_write_read extends wb_test_base;
     pair(chan_addr(channel, PAGE_CFG) + 4, 32'h5A5A_0F0F, 32'h5A5A_0F0F, '1, "CFG word 1");
     pair(chan_addr(channel, PAGE_CFG) + 4, 32'hA5A5_F0F0, 32'hA5A5_F0F0, '1, "CFG word 1");
 
+    // ---------------------------------------------------------------------------
+    // ACTIVE read in the data phase of an ENABLE and of a DISABLE
+    // ---------------------------------------------------------------------------
+    active_after(channel);
+
     tb_note($sformatf("%0d write and read pairs", pairs));
+  endtask
+
+  // The channel starts far ahead of the head, so it waits IDLE with no visit
+  // and no write-back, and a DISABLE leaves nothing to wait for. A refused
+  // ENABLE leaves the bit clear.
+  task automatic active_after(int channel);
+    wb_tb_channel rows = new();
+    bit [31:0] head;
+    bit [31:0] active_addr = 32'(channel < 32 ? REG_ACTIVE_LO : REG_ACTIVE_HI);
+    bit [31:0] bit_mask = 32'(1) << (channel % 32);
+    env.master.rd(32'(REG_HEAD_L1), head);
+    rows.dyn.blk_pos = head + 32'd1024;
+    rows.write(env.master, channel);
+    pair_command(channel, CMD_ENABLE, active_addr, bit_mask, bit_mask, "ACTIVE after ENABLE");
+    expect_read(chan_addr(channel, PAGE_STATUS), 32'(OWN_IDLE), 32'h0000_0F07, "after ENABLE:");
+    pair_command(channel, CMD_DISABLE, active_addr, 32'd0, bit_mask, "ACTIVE after DISABLE");
+    expect_read(chan_addr(channel, PAGE_STATUS), 32'(OWN_INACTIVE), 32'h0000_0F07,
+                "after DISABLE:");
+
+    // STATUS and then ACTIVE, each read in the data phase of the access before
+    expect_write(chan_addr(channel, PAGE_CMD), CMD_ENABLE, 1'b0);
+    status_then_active(channel, active_addr, bit_mask);
+
+    rows.cfg.code_len = '0;
+    rows.write(env.master, channel);
+    pair_command(channel, CMD_ENABLE, active_addr, 32'd0, bit_mask, "ACTIVE after a refused ENABLE");
+    expect_read(chan_addr(channel, PAGE_STATUS), {20'd0, 4'(CAUSE_CODE_LEN), 8'd0}, 32'h0000_0F07,
+                "after a refused ENABLE:");
+  endtask
+
+  task automatic status_then_active(int channel, bit [31:0] active_addr, bit [31:0] bit_mask);
+    wb_tb_txn stop = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_CMD), 1'b1, CMD_DISABLE);
+    wb_tb_txn state = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_STATUS), 1'b0);
+    wb_tb_txn active = new(wb_tb_txn::ACCESS, active_addr, 1'b0);
+    state.back_to_back  = 1'b1;
+    active.back_to_back = 1'b1;
+    env.wait_idle();
+    env.master.queue.push_back(stop);
+    env.master.queue.push_back(state);
+    env.master.queue.push_back(active);
+    while (!active.done) #(CLK_PS);
+    pairs++;
+    if (stop.error || state.error || active.error)
+      tb_error("DISABLE, STATUS and ACTIVE: an ERROR response");
+    else if (state.rdata[1:0] == OWN_INACTIVE && !state.rdata[2] && (active.rdata & bit_mask) != 0)
+      tb_error($sformatf(
+               "STATUS %08h shows channel %0d inactive, and ACTIVE read after it is %08h",
+               state.rdata,
+               channel,
+               active.rdata
+               ));
+  endtask
+
+  // a channel command with a read of another register queued behind it
+  task automatic pair_command(int channel, bit [31:0] command, bit [31:0] addr, bit [31:0] want,
+                              bit [31:0] mask, string what);
+    wb_tb_txn write = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_CMD), 1'b1, command);
+    wb_tb_txn read = new(wb_tb_txn::ACCESS, addr, 1'b0);
+    read.back_to_back = 1'b1;
+    env.wait_idle();
+    env.master.queue.push_back(write);
+    env.master.queue.push_back(read);
+    while (!read.done) #(CLK_PS);
+    pairs++;
+    if (read.addr_cycle != write.addr_cycle + 1)
+      tb_error($sformatf(
+               "%s: read address phase in cycle %0d, command in %0d",
+               what,
+               read.addr_cycle,
+               write.addr_cycle
+               ));
+    if (write.error || read.error)
+      tb_error($sformatf(
+               "%s: command %s, read %s", what, response(write.error), response(read.error)));
+    else if ((read.rdata & mask) != (want & mask))
+      tb_error($sformatf(
+               "%s: read %05h = %08h at once, expected %08h under mask %08h",
+               what,
+               addr[17:0],
+               read.rdata,
+               want,
+               mask
+               ));
   endtask
 
   // The read is queued with the write and follows it with no idle cycle, so
