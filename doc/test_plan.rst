@@ -2566,6 +2566,25 @@ test_top``, which is fixed per test name. The forward count of either case
 can still fall to zero after a change to the bus timing, and the test then
 fails without any change to the scheduler.
 
+A large-build case that forwards at least 50 times whatever the bus timing
+was looked for on commit 250e1cd and not found, so ``forward_large`` still
+reaches 3 forwards. Every head step falls on the same phase of the
+four-cycle bank frame, because a block lasts 4 ``halfclk`` core cycles, and
+in the traced runs a channel made eligible by a head step during its visit
+was decided again six cycles after its end report, the earliest the
+selection tree allows, by which time its write-back had landed. These runs
+gave no forward: 336 runs of 2,000 blocks with two to eight channels at the
+head, ``THRESHOLD`` 1, dumps every one or every 20 code periods, ``halfclk``
+4 to 9 and a delay of 0 to 3 cycles before ``RUN`` with no idle bus cycles;
+44 runs with ``THRESHOLD`` 2 and 3; and nine runs in which eight channels
+were enabled one after another 470 blocks behind the head, so that each
+caught up in visits of 64 blocks beside two to six channels at the head.
+Of 24 runs of 4,000 blocks with the channels of ``forward_large`` and of
+three and five channels at the head, one forwarded twice. A forward needs
+the write-back held back for three cycles after the end report, which these
+channel sets do not bring about, because visits start at most once in four
+cycles and two end reports come closer only after a long visit.
+
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
 the range of section 14.4 of the interface specification (32, 33 to 5,624,
