@@ -221,9 +221,8 @@ reads the bound of each class from the table of section 11 of the interface
 specification, and a class that has no bound there or that no access reached
 fails the test. Each round also reads ``MEAS_STATUS`` and ``MEAS_BLK`` and
 writes ``MEAS_BLK`` with its own value while no measurement is armed and not
-done. The table below gives the largest wait states of the last run of
-``make test_top``, and those of the measurement accesses from the runs of
-the four tests on commit 250e1cd.
+done. The table below gives the largest wait states of the runs of the four
+tests on commit 6b34d34, with the register bus registered on both sides.
 
 .. table:: Largest wait states of the wait-state tests
 
@@ -231,21 +230,21 @@ the four tests on commit 250e1cd.
    Access                     Bound wait_states ``_acq``  ``_loop``  ``_small``
    ========================== ===== =========== ========= ========== ===========
    global register read       0     0           0         0          0
-   global register write      2     2           2         2          2
-   ready register read        1     1           1         1          1
-   ready register write       2     2           2         2          2
-   record word read           3     2           2         2          2
+   global register write      3     3           3         3          3
+   ready register read        2     2           2         2          2
+   ready register write       3     3           3         3          3
+   record word read           3     3           3         3          3
    row word read              8     6           6         6          6
    row word write             14    9           9         9          9
-   code RAM word              5     5           5         3          3
+   code RAM word              5     5           5         5          5
    CMD ENABLE                 57    44          44        43         43
    COMMIT                     33    26          26        26         26
    STATUS read                2     2           2         2          2
    CMD DISABLE                3     3           3         3          3
    acquisition register read  4     4           4         4          4
    acquisition register write 5     5           5         5          5
-   measurement register read  1     1           1         1          1
-   measurement register write 2     2           2         2          2
+   measurement register read  2     2           2         2          2
+   measurement register write 3     3           3         3          3
    MEAS_STATUS read           4     2           2         2          2
    ========================== ===== =========== ========= ========== ===========
 
@@ -1332,7 +1331,7 @@ acquisition unit. The tests are listed in the table below.
                               COMMIT, no block of the channel is issued from the COMMIT
                               to the store, and every record and final row against the
                               model (each commit applied at its target dump)
-   enable_behind        large ENABLEs of a spare channel on ``smoke_lfsr``, each right     fail
+   enable_behind        large ENABLEs of a spare channel on ``smoke_lfsr``, each right     pass
                               after a head step, with ``clk`` held for 4.5 blocks from
                               26 to 44 cycles into the ENABLE and the start block 493
                               and 492 blocks behind the head before the hold: a refusal
@@ -1435,16 +1434,18 @@ the running channel's record latched at its index. The spare channel of
 ENABLE, so it writes no record, and its overrun halts are left out of the
 script's ``IRQ_STATUS`` check.
 
-In the last run on commit 250e1cd, ``enable_behind`` refused the ENABLEs held
-from 26 to 32 cycles and one of the two held from 33, and accepted the
-others, with the channel halted by OVERRUN at once up to holds of 40 cycles
-and left running from 41 cycles on. At holds of 33 to 35 cycles ``a_enable_start_limits`` of
-``wb_sched_chk`` failed, because the start block was accepted against a head
-more than one block behind the head of the check cycle. ``arm_behind``
-refused the ARMs with a margin of 7 blocks over the drained head when the
-hold started 6 to 8 cycles before the ARM, and accepted every other ARM,
-each completing with its record. A hold inside the 3 wait states of the ARM
-ends after its check, so the backlog reaches the head after the ARM.
+In the last run, on commit 6b34d34, ``enable_behind`` refused the ENABLEs
+held from 26 to 34 cycles and one of the two held from 35, and accepted the
+others, with the channel halted by OVERRUN at once in those held from 35 to
+40 cycles but two, and left running in the rest. No bound checker failed.
+On commit 250e1cd, before the start block check counted the head's steps,
+``a_enable_start_limits`` of ``wb_sched_chk`` failed at holds of 33 to 35
+cycles, because a start block was accepted against a head more than one
+block behind the head of the check cycle. ``arm_behind`` refused the ARMs
+with a margin of 7 blocks over the drained head when the hold started 7 or 8
+cycles before the ARM, and accepted every other ARM, each completing with
+its record. A hold inside the 3 wait states of the ARM ends after its check,
+so the backlog reaches the head after the ARM.
 
 Each reset and each meeting of requests for which the interface
 specification gives an outcome is listed in the table below with the tests
@@ -1480,7 +1481,7 @@ that check it.
                                                         ``head_age``
    commit stored after the head passed its      5.5     ``commit_behind`` (fails, see above)
    target
-   ENABLE and ARM checks while the FIFO drains  5.2,    ``enable_behind`` (fails, see above),
+   ENABLE and ARM checks while the FIFO drains  5.2,    ``enable_behind``,
    a backlog                                    13.1    ``arm_behind``
    COMMIT and a shadow apply at the bank        10, 11  ``commit_wait``, ``commit_wait_single``
                                                         (28 of the 30 wait states reached)
@@ -1753,9 +1754,9 @@ reference model.
                                     enabled after ARM
    meas_reset                 large a core reset while armed: status, records and GEN after it             pass
    meas_halt                  large 64 channels with disables and overrun halts before the index (DR-5),   pass
-                                    ``MEAS_STATUS`` read every 16 cycles of the run: the record count
-                                    of an ARM never falls or passes the armed count, and equals it
-                                    under DONE
+                                    ``MEAS_STATUS`` read every 200 cycles of the run and back to back
+                                    for 64 cycles after the ARM: the record count of an ARM never falls
+                                    or passes the armed count, and equals it under DONE
    meas_race                  large disables at sample lines around the index: latched or missed by stop   pass
                                     position
    meas_64                    large 64 channels on both bands, two measurements, every record word         pass

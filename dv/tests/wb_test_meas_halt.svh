@@ -12,10 +12,13 @@ class wb_test_meas_halt extends wb_test_overrun;
   // MEAS_STATUS as polled during the run
   bit        polling;
   int        status_reads;
+  int        scan_reads;
+  longint    scan_end;
   int        count_steps;
 
   localparam int REC_WORDS = 8;
-  localparam int STATUS_GAP = 16;
+  localparam int STATUS_GAP = 200;
+  localparam int SCAN_WINDOW = 64;
   localparam int REASON_DISABLE = 1;
   localparam int REASON_OVERRUN = 2;
 
@@ -91,35 +94,62 @@ class wb_test_meas_halt extends wb_test_overrun;
 
   // The record count of one ARM only grows, never passes the armed count, and
   // equals it once DONE is set, across the missed records of halted and
-  // disabled channels and at the end of the scan.
+  // disabled channels. MEAS_STATUS is read once in STATUS_GAP cycles, which
+  // leaves the collector its share of the bus, and back to back through the
+  // scan after an ARM of the script.
   task automatic poll_status();
-    bit [31:0] value;
     bit [ 7:0] gen = '0;
     int        armed = -1;
     int        written = -1;
+    longint    next_read = 0;
+    fork
+      watch_arm();
+    join_none
     while (polling) begin
-      env.master.rd(meas_addr(MEAS_STATUS), value);
-      status_reads++;
-      if (value[0]) begin
-        int now_armed = int'(value[14:8]);
-        int now_written = int'(value[22:16]);
-        if (armed >= 0 && value[31:24] == gen) begin
-          if (now_armed != armed)
-            tb_error($sformatf("MEAS_STATUS %08h: armed count changed from %0d", value, armed));
-          if (now_written < written)
-            tb_error($sformatf("MEAS_STATUS %08h: record count fell from %0d", value, written));
-          if (now_written > written) count_steps++;
-        end
-        if (now_written > now_armed)
-          tb_error($sformatf("MEAS_STATUS %08h: more records than armed channels", value));
-        if (value[1] && now_written != now_armed)
-          tb_error($sformatf("MEAS_STATUS %08h: DONE with records missing", value));
-        gen     = value[31:24];
-        armed   = now_armed;
-        written = now_written;
-      end
-      repeat (STATUS_GAP) #(CLK_PS);
+      @(posedge env.vif.clk);
+      if (env.master.cycle < next_read && env.master.cycle > scan_end) continue;
+      status_check(gen, armed, written, env.master.cycle <= scan_end);
+      next_read = env.master.cycle + STATUS_GAP;
     end
+  endtask
+
+  // address phase of an ARM write, seen on the bus whoever makes it
+  task automatic watch_arm();
+    while (polling) begin
+      @(posedge env.vif.clk);
+      if (env.vif.HSEL && env.vif.HTRANS[1] && env.vif.HWRITE && env.vif.HREADY &&
+          env.vif.HADDR[17:0] == 18'(MEAS_BASE) + 18'(MEAS_CMD))
+        scan_end = env.master.cycle + SCAN_WINDOW;
+    end
+  endtask
+
+  task automatic status_check(ref bit [7:0] gen, ref int armed, ref int written, input bit in_scan);
+    wb_tb_txn read = new(wb_tb_txn::ACCESS, meas_addr(MEAS_STATUS), 1'b0);
+    bit [31:0] value;
+    read.back_to_back = in_scan;
+    env.master.run_txn(read);
+    value = read.rdata;
+    status_reads++;
+    if (in_scan) scan_reads++;
+    if (read.error) begin
+      tb_error("MEAS_STATUS read got ERROR");
+      return;
+    end
+    if (!value[0]) return;
+    if (armed >= 0 && value[31:24] == gen) begin
+      if (int'(value[14:8]) != armed)
+        tb_error($sformatf("MEAS_STATUS %08h: armed count changed from %0d", value, armed));
+      if (int'(value[22:16]) < written)
+        tb_error($sformatf("MEAS_STATUS %08h: record count fell from %0d", value, written));
+      if (int'(value[22:16]) > written) count_steps++;
+    end
+    if (value[22:16] > value[14:8])
+      tb_error($sformatf("MEAS_STATUS %08h: more records than armed channels", value));
+    if (value[1] && value[22:16] != value[14:8])
+      tb_error($sformatf("MEAS_STATUS %08h: DONE with records missing", value));
+    gen     = value[31:24];
+    armed   = int'(value[14:8]);
+    written = int'(value[22:16]);
   endtask
 
   task automatic check_record(int channel, bit [31:0] want[$], string what);
@@ -144,11 +174,13 @@ class wb_test_meas_halt extends wb_test_overrun;
     polling = 1'b0;
     check_done();
     tb_note($sformatf(
-            "MEAS_STATUS: %0d reads during the run, %0d steps of the record count",
+            "MEAS_STATUS: %0d reads during the run, %0d in the scan after an ARM, %0d steps of the record count",
             status_reads,
+            scan_reads,
             count_steps
             ));
     if (count_steps == 0) tb_error("no step of the record count was seen during the run");
+    if (scan_reads == 0) tb_error("no MEAS_STATUS read in the scan after an ARM");
 
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       bit [31:0] want[$];

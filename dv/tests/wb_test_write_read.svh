@@ -140,6 +140,11 @@ class wb_test_write_read extends wb_test_base;
     env.master.queue.push_back(active);
     while (!active.done) #(CLK_PS);
     pairs++;
+    tb_note($sformatf(
+            "DISABLE, then STATUS %08h in its data phase and ACTIVE %08h after it",
+            state.rdata,
+            active.rdata
+            ));
     if (stop.error || state.error || active.error)
       tb_error("DISABLE, STATUS and ACTIVE: an ERROR response");
     else if (state.rdata[1:0] == OWN_INACTIVE && !state.rdata[2] && (active.rdata & bit_mask) != 0)
