@@ -1298,7 +1298,9 @@ acquisition unit. The tests are listed in the table below.
    record_contend       large back-to-back reads of the later tracking record words of     pass
                               the two hardware-loop channels of ``loop_simultaneous``
                               during playback, loop rows and records against the model,
-                              record reads within their bound of 3 wait states
+                              record reads within their bound of 3 wait states, and at
+                              least one read in flight when a tracking dump of its
+                              channel arrives
    record_contend_small small the same on ``loop_pull_in``                                 pass
    reset_loop           large core reset of ``loop_sync64`` (64 channels) at the real      pass
                               sample rate, after ``STATUS`` shows a channel in APPLY
@@ -1355,8 +1357,10 @@ last four is that of their own runs on the large testbench build. In the
 first run the row write cut after one wait state left the word unchanged in
 both builds. ``busy_channel``,
 ``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79 and 770
-requests, and ``record_contend`` and ``record_contend_small`` made 48,363 and
-128,672 record reads with at most 2 wait states. The reset of ``reset_loop``
+requests. On commit 6b34d34 with the test's count of dumps added,
+``record_contend`` and ``record_contend_small`` made 40,293 and 107,244
+record reads during playback with at most 3 wait states, and 2 and 3 of them
+were in flight when a tracking dump of their channel arrived. The reset of ``reset_loop``
 came 64 cycles after the APPLY read, well inside the loop work of 64 dumps.
 In ``reset_loop_small`` it came 79 cycles after the read, and the one update
 of its channel takes up to 120 cycles, so that reset may have landed after

@@ -4,6 +4,10 @@
 class wb_test_record_contend extends wb_test_base;
   localparam string RECORD_CLASS = "record";
 
+  // host record reads in flight when a tracking dump of their channel arrived
+  int  met_dump;
+  bit  watching;
+
   function new(wb_tb_env env);
     super.new(env);
   endfunction
@@ -29,8 +33,10 @@ class wb_test_record_contend extends wb_test_base;
       return;
     end
 
+    watching = 1'b1;
     fork
       env.script.run();
+      watch_dumps();
     join_none
     #(CLK_PS);
     while (!env.script.played && env.script.running) #(CLK_PS);
@@ -45,8 +51,14 @@ class wb_test_record_contend extends wb_test_base;
       reads++;
     end
     env.master.idle_max = saved_idle;
-    tb_note($sformatf("%0d record reads during playback", reads));
+    watching = 1'b0;
+    tb_note($sformatf(
+            "%0d record reads during playback, %0d of them met a tracking dump of their channel",
+            reads,
+            met_dump
+            ));
     if (reads == 0) tb_error("no record read during playback");
+    if (met_dump == 0) tb_error("no record read met a dump of its channel");
 
     while (env.script.running) #(CLK_PS);
     if (!env.script.ended) tb_error("host script stopped before END");
@@ -62,5 +74,27 @@ class wb_test_record_contend extends wb_test_base;
               env.master.max_waits[RECORD_CLASS],
               bound
               ));
+  endtask
+
+  // A read is counted once, from its address phase to its completion.
+  task automatic watch_dumps();
+`ifdef WB_GATE_LEVEL
+    tb_error("the test watches the engine's dump strobe, absent in a netlist");
+`else
+    wb_tb_txn counted;
+    while (watching) begin
+      wb_tb_txn read;
+      @(posedge $root.tb_top.clk);
+      #2;
+      read = env.master.data_phase != null ? env.master.data_phase : env.master.addr_phase;
+      if (read == null || read.write || read == counted) continue;
+      if (wb_tb_ahb_master::access_class(read.addr, 1'b0, '0) != RECORD_CLASS) continue;
+      if ($root.tb_top.dut.dump.ch_valid === 1'b1 && $root.tb_top.dut.dump.track_valid === 1'b1
+          && int'($root.tb_top.dut.dump.ch) == int'((read.addr[17:0] - 18'h1_0000) >> 10)) begin
+        met_dump++;
+        counted = read;
+      end
+    end
+`endif
   endtask
 endclass
