@@ -271,7 +271,8 @@ in ``commit_wait_single`` (one apply a dump). Its own commit applies at the
 next dump, where the other copy is measured. The applies are counted from the
 scheduler's apply flag for the report only, and the test fails when a COMMIT
 exceeds the bound of section 11 of the interface specification or when no
-measured COMMIT met an apply. The results of the last run are given in the
+measured COMMIT met an apply. The results of the last run, on commit
+6b34d34 with the register bus registered on both sides, are given in the
 table below.
 
 .. table:: COMMIT wait states against shadow applies
@@ -280,9 +281,9 @@ table below.
    Test               Rounds Met    Wait states  Largest          Bound
                               apply (rounds)
    ================== ====== ====== ============ ================ =========
-   commit_wait        31     31     26 (15),     28               33
-                                    27 (12),
-                                    28 (4)
+   commit_wait        31     31     26 (17),     28               33
+                                    27 (11),
+                                    28 (3)
    commit_wait_single 31     16     26 (28),     27               33
                                     27 (3)
    ================== ====== ====== ============ ================ =========
@@ -2611,7 +2612,7 @@ fails without any change to the scheduler.
 
 A large-build case that forwards at least 50 times whatever the bus timing
 was looked for on commit 250e1cd and not found, so ``forward_large`` still
-reaches 3 forwards. Every head step falls on the same phase of the
+reaches 3 forwards, in 167,387 visits on commit 6b34d34. Every head step falls on the same phase of the
 four-cycle bank frame, because a block lasts 4 ``halfclk`` core cycles, and
 in the traced runs a channel made eligible by a head step during its visit
 was decided again six cycles after its end report, the earliest the
@@ -2622,6 +2623,9 @@ head, ``THRESHOLD`` 1, dumps every one or every 20 code periods, ``halfclk``
 44 runs with ``THRESHOLD`` 2 and 3; and nine runs in which eight channels
 were enabled one after another 470 blocks behind the head, so that each
 caught up in visits of 64 blocks beside two to six channels at the head.
+Four more runs enabled twelve such channels with a dump every code period,
+so that their visits ended at dumps, and lost tracking records, because the
+catch-up dumps came faster than the collector read them.
 Of 24 runs of 4,000 blocks with the channels of ``forward_large`` and of
 three and five channels at the head, one forwarded twice. A forward needs
 the write-back held back for three cycles after the end report, which these
