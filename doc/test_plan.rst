@@ -169,16 +169,18 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              ERROR from edge 4 with ``CTRL`` and the head
                              unchanged, then the case by its own ``RUN``
    run_edge_slow       large the same for edges 2 to 5 at ``halfclk=9``           pass
-   write_read          large a read in the data phase of a write to the same      fail
+   write_read          large a read in the data phase of a write to the same      pass
                              register, for every writable global register and
                              a row word, each read against the state after
                              the write (``WORST_LAG`` with no channel active,
                              so its clear loads zero). ``ACTIVE`` read in the
-                             data phase of an ENABLE, a refused ENABLE and a
-                             DISABLE of a waiting channel, and ``ACTIVE`` read
-                             after a ``STATUS`` read that shows the channel
-                             INACTIVE
-   write_read_small    small the same in the small build                           fail
+                             data phase of an ENABLE and of a refused ENABLE
+                             against the new state, and ``ACTIVE`` and
+                             ``STATUS`` read back to back in both orders after
+                             a DISABLE of a waiting channel, the later read
+                             never showing it active once the earlier showed
+                             it INACTIVE
+   write_read_small    small the same in the small build                           pass
    forward_small       small three channels at ``THRESHOLD`` 1 with a dump every   pass
                              code period, at ``halfclk=4``: at least one visit
                              reads its state from the write-back buffer

@@ -101,8 +101,12 @@ class wb_test_write_read extends wb_test_base;
   endtask
 
   // The channel starts far ahead of the head, so it waits IDLE with no visit
-  // and no write-back, and a DISABLE leaves nothing to wait for. A refused
-  // ENABLE leaves the bit clear.
+  // and no write-back. An ENABLE has made the channel IDLE, or left it
+  // INACTIVE when refused, by the end of its wait states, and a read of
+  // ACTIVE just after it shows that state (section 5.1). A DISABLE sets
+  // STOPPING at once and the channel becomes INACTIVE after it (section 5.4),
+  // so ACTIVE and STATUS are read one after the other in both orders, and a
+  // channel once shown INACTIVE must not be shown active by the later read.
   task automatic active_after(int channel);
     wb_tb_channel rows = new();
     bit [31:0] head;
@@ -113,13 +117,11 @@ class wb_test_write_read extends wb_test_base;
     rows.write(env.master, channel);
     pair_command(channel, CMD_ENABLE, active_addr, bit_mask, bit_mask, "ACTIVE after ENABLE");
     expect_read(chan_addr(channel, PAGE_STATUS), 32'(OWN_IDLE), 32'h0000_0F07, "after ENABLE:");
-    pair_command(channel, CMD_DISABLE, active_addr, 32'd0, bit_mask, "ACTIVE after DISABLE");
+    disable_reads(channel, active_addr, bit_mask, 1'b1);
+    expect_write(chan_addr(channel, PAGE_CMD), CMD_ENABLE, 1'b0);
+    disable_reads(channel, active_addr, bit_mask, 1'b0);
     expect_read(chan_addr(channel, PAGE_STATUS), 32'(OWN_INACTIVE), 32'h0000_0F07,
                 "after DISABLE:");
-
-    // STATUS and then ACTIVE, each read in the data phase of the access before
-    expect_write(chan_addr(channel, PAGE_CMD), CMD_ENABLE, 1'b0);
-    status_then_active(channel, active_addr, bit_mask);
 
     rows.cfg.code_len = '0;
     rows.write(env.master, channel);
@@ -128,32 +130,37 @@ class wb_test_write_read extends wb_test_base;
                 "after a refused ENABLE:");
   endtask
 
-  task automatic status_then_active(int channel, bit [31:0] active_addr, bit [31:0] bit_mask);
+  // DISABLE, then ACTIVE and STATUS back to back in the given order
+  task automatic disable_reads(int channel, bit [31:0] active_addr, bit [31:0] bit_mask,
+                               bit active_first);
     wb_tb_txn stop = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_CMD), 1'b1, CMD_DISABLE);
     wb_tb_txn state = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_STATUS), 1'b0);
     wb_tb_txn active = new(wb_tb_txn::ACCESS, active_addr, 1'b0);
+    bit shown_active;
+    bit shown_inactive;
     state.back_to_back  = 1'b1;
     active.back_to_back = 1'b1;
     env.wait_idle();
     env.master.queue.push_back(stop);
-    env.master.queue.push_back(state);
-    env.master.queue.push_back(active);
-    while (!active.done) #(CLK_PS);
+    env.master.queue.push_back(active_first ? active : state);
+    env.master.queue.push_back(active_first ? state : active);
+    while (!state.done || !active.done) #(CLK_PS);
     pairs++;
+    shown_active   = (active.rdata & bit_mask) != 0;
+    shown_inactive = state.rdata[1:0] == OWN_INACTIVE && !state.rdata[2];
     tb_note($sformatf(
-            "DISABLE, then STATUS %08h in its data phase and ACTIVE %08h after it",
-            state.rdata,
-            active.rdata
+            "DISABLE, then %s: ACTIVE %08h, STATUS %08h",
+            active_first ? "ACTIVE and STATUS" : "STATUS and ACTIVE",
+            active.rdata,
+            state.rdata
             ));
     if (stop.error || state.error || active.error)
-      tb_error("DISABLE, STATUS and ACTIVE: an ERROR response");
-    else if (state.rdata[1:0] == OWN_INACTIVE && !state.rdata[2] && (active.rdata & bit_mask) != 0)
-      tb_error($sformatf(
-               "STATUS %08h shows channel %0d inactive, and ACTIVE read after it is %08h",
-               state.rdata,
-               channel,
-               active.rdata
-               ));
+      tb_error("DISABLE, ACTIVE and STATUS: an ERROR response");
+    else if (active_first && !shown_active && !shown_inactive)
+      tb_error($sformatf("ACTIVE clear after a DISABLE, and STATUS %08h read after it", state.rdata));
+    else if (!active_first && shown_inactive && shown_active)
+      tb_error($sformatf("STATUS %08h after a DISABLE, and ACTIVE %08h read after it", state.rdata,
+                         active.rdata));
   endtask
 
   // a channel command with a read of another register queued behind it
