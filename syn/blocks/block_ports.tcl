@@ -70,11 +70,13 @@ proc wb_port_delay {command limit delay ports reference} {
 # block (a glob on its top module), its output ports, the receiving block and
 # its input ports. The layout results list the same rows.
 set ::wb_crossings {
+  {300  wb_meas_block       {meas_pending}
+                            wb_engine_block {meas_pending}}
   {1317 wb_sched_block      {loop_rate_gnt loop_row_gnt}
                             wb_loop_block {loop_rate_gnt loop_row_gnt}}
   {1317 wb_dump_block       {rec_gnt}
                             wb_loop_block {rec_gnt}}
-  {1267 wb_engine_block     {ring_rd_en ring_rd_band ring_rd_addr}
+  {1067 wb_engine_block     {ring_rd_en ring_rd_band ring_rd_addr}
                             wb_ingest_block {ring_rd_en ring_rd_band ring_rd_addr}}
   {1167 wb_engine_block     {code_req code_addr}
                             wb_code_ram_block {code_req code_addr}}
@@ -97,6 +99,23 @@ set ::wb_crossings {
                             wb_loop_block {rec_rdata}}
   {400  wb_dump_block       {regs_rdata}
                             wb_host_block {regs_results_rdata}}
+}
+
+# ---------------------------------------------------------------------------
+# Agreed paths through a block
+# ---------------------------------------------------------------------------
+# Every output of a block leaves a register through buffers only, and that
+# register drives nothing else. The sender's ports of wb_crossings are the
+# exceptions. No input reaches an output without a register in between,
+# except between the ports of one row below: the block (a glob on its top
+# module), its inputs and its outputs.
+set ::wb_port_paths {
+  {wb_engine_block {visit_stop_mask}
+                   {ring_rd_en ring_rd_band ring_rd_addr code_req code_addr}}
+  {wb_sched_block  {loop_rate_req loop_rate_we loop_rate_ch loop_row_req loop_row_we loop_row_ch}
+                   {loop_rate_gnt loop_row_gnt}}
+  {wb_dump_block   {rec_req rec_ch}
+                   {rec_gnt}}
 }
 
 proc wb_block_ports {{reference ""}} {
