@@ -224,7 +224,7 @@ specification, and a class that has no bound there or that no access reached
 fails the test. Each round also reads ``MEAS_STATUS`` and ``MEAS_BLK`` and
 writes ``MEAS_BLK`` with its own value while no measurement is armed and not
 done. The table below gives the largest wait states of the runs of the four
-tests on commit 6b34d34, with the register bus registered on both sides.
+tests on commit b3604ec, with the register bus registered on both sides.
 
 .. table:: Largest wait states of the wait-state tests
 
@@ -274,7 +274,7 @@ next dump, where the other copy is measured. The applies are counted from the
 scheduler's apply flag for the report only, and the test fails when a COMMIT
 exceeds the bound of section 11 of the interface specification or when no
 measured COMMIT met an apply. The results of the last run, on commit
-6b34d34 with the register bus registered on both sides, are given in the
+b3604ec with the register bus registered on both sides, are given in the
 table below.
 
 .. table:: COMMIT wait states against shadow applies
@@ -290,17 +290,17 @@ table below.
                                     27 (3)
    ================== ====== ====== ============ ================ =========
 
-Section 11 of the interface specification derives the wait that applies
-add to a COMMIT, four wait states at most, which makes 30 with the 26 of a
-COMMIT that meets no apply, within the bound of 33. The worst case of 30 was
-not reached from the bus, and the largest wait measured is 28. In ``commit_wait_single`` a single apply delayed the COMMIT
-only when it landed 24 or 26 cycles after the address phase, and not at 8,
-10, 12, 14, 16, 18, 20, 22 or 28 cycles, and the applies of that run fell on
-even cycles only. So only two of the four shadow requests of a COMMIT were
-delayed by an apply. With two applies of the burst on those two requests the
-COMMIT took 28 wait states, and neither test, nor earlier runs of the same
-stimulus with other start ranges, found a third request that an apply
-delays.
+Section 11 of the interface specification derives the wait that applies add to
+a COMMIT, four wait states at most, which makes 30 with the 26 of a COMMIT
+that meets no apply, within the bound of 33. The worst case of 30 was not
+reached from the bus, and the largest wait measured is 28. In
+``commit_wait_single`` a single apply delayed the COMMIT only when it landed
+24 or 26 cycles after the address phase, and not at 8, 10, 12, 14, 16, 18, 20,
+22 or 28 cycles, and the applies of that run fell on even cycles only. So only
+two of the four shadow requests of a COMMIT were delayed by an apply. With two
+applies of the burst on those two requests the COMMIT took 28 wait states, and
+neither test, nor earlier runs of the same stimulus with other start ranges,
+found a third request that an apply delays.
 
 The loop tests below run model cases in which every record depends on the
 loop's rate words, so an exact record stream checks the loop assist bit for
@@ -1354,20 +1354,19 @@ acquisition unit. The tests are listed in the table below.
                               reached
    ==================== ===== ============================================================ ======
 
-The status of the first thirteen tests is that of one run of ``make
-test_top`` with ``TB_ONLY`` set to them, on commit 2f3c841, and that of the
-last four is that of their own runs on the large testbench build. In the
-first run the row write cut after one wait state left the word unchanged in
-both builds. ``busy_channel``,
-``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79 and 770
-requests. On commit 6b34d34 with the test's count of dumps added,
-``record_contend`` and ``record_contend_small`` made 40,293 and 107,244
+The status of the first thirteen tests is that of one run of ``make test_top``
+with ``TB_ONLY`` set to them, on commit 2f3c841, and that of the last four is
+that of their own runs on the large testbench build. In the first run the row
+write cut after one wait state left the word unchanged in both builds.
+``busy_channel``, ``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79
+and 770 requests. On commit b3604ec, with the count of dumps that the test now
+makes, ``record_contend`` and ``record_contend_small`` made 40,293 and 107,244
 record reads during playback with at most 3 wait states, and 2 and 3 of them
-were in flight when a tracking dump of their channel arrived. The reset of ``reset_loop``
-came 64 cycles after the APPLY read, well inside the loop work of 64 dumps.
-In ``reset_loop_small`` it came 79 cycles after the read, and the one update
-of its channel takes up to 120 cycles, so that reset may have landed after
-the loop work.
+were in flight when a tracking dump of their channel arrived. The reset of
+``reset_loop`` came 64 cycles after the APPLY read, well inside the loop work
+of 64 dumps. In ``reset_loop_small`` it came 79 cycles after the read, and the
+one update of its channel takes up to 120 cycles, so that reset may have
+landed after the loop work.
 
 A first form of ``reset_loop`` played ``loop_sync64`` at ``halfclk=5``,
 where 64 channels need more engine cycles than the ADC clock leaves. After
@@ -1441,7 +1440,7 @@ the running channel's record latched at its index. The spare channel of
 ENABLE, so it writes no record, and its overrun halts are left out of the
 script's ``IRQ_STATUS`` check.
 
-In the last run, on commit 6b34d34, ``enable_behind`` refused the ENABLEs
+In the last run, on commit b3604ec, ``enable_behind`` refused the ENABLEs
 held from 26 to 34 cycles and one of the two held from 35, and accepted the
 others, with the channel halted by OVERRUN at once in those held from 35 to
 40 cycles but two, and left running in the rest. No bound checker failed.
@@ -2565,8 +2564,9 @@ scheduler takes from the write-back buffer, the event that ``cg_forward``
 samples, and fails if there are none. Records and final rows are checked
 against the model by the scoreboard, as in every model case. The table below
 gives the last run, made with the runner of ``make test_top``
-(``TB_ONLY=forward_``) on commit 82114e3. The coverage build of the
-testbench, run on the same two cases, counted the same numbers in the
+(``TB_ONLY=forward_``) on commit b3604ec. On commit 82114e3, where
+``forward_small`` forwarded 66 times in 5,930 visits, the coverage build of
+the testbench, run on the same two cases, counted the same numbers in the
 ``write_back`` bin (66 and 3).
 
 .. table:: Forward tests
@@ -2574,8 +2574,8 @@ testbench, run on the same two cases, counted the same numbers in the
    ============= ===== ======== ======== ======= ======= ======== =========
    Test          Build Channels halfclk  Blocks  Visits  Forwards Processor
    ============= ===== ======== ======== ======= ======= ======== =========
-   forward_small small 3        4        2,000   5,930   66       0.4 s
-   forward_large large 5        5        50,000  167,252 3        24.0 s
+   forward_small small 3        4        2,000   5,931   537      0.7 s
+   forward_large large 5        5        50,000  167,387 3        26.4 s
    ============= ===== ======== ======== ======= ======= ======== =========
 
 In the first forward of a traced small-build run, B was decided one cycle
@@ -2612,27 +2612,27 @@ test_top``, which is fixed per test name. The forward count of either case
 can still fall to zero after a change to the bus timing, and the test then
 fails without any change to the scheduler.
 
-A large-build case that forwards at least 50 times whatever the bus timing
-was looked for on commit 250e1cd and not found, so ``forward_large`` still
-reaches 3 forwards, in 167,387 visits on commit 6b34d34. Every head step falls on the same phase of the
-four-cycle bank frame, because a block lasts 4 ``halfclk`` core cycles, and
-in the traced runs a channel made eligible by a head step during its visit
-was decided again six cycles after its end report, the earliest the
-selection tree allows, by which time its write-back had landed. These runs
-gave no forward: 336 runs of 2,000 blocks with two to eight channels at the
-head, ``THRESHOLD`` 1, dumps every one or every 20 code periods, ``halfclk``
-4 to 9 and a delay of 0 to 3 cycles before ``RUN`` with no idle bus cycles;
-44 runs with ``THRESHOLD`` 2 and 3; and nine runs in which eight channels
-were enabled one after another 470 blocks behind the head, so that each
-caught up in visits of 64 blocks beside two to six channels at the head.
-Four more runs enabled twelve such channels with a dump every code period,
-so that their visits ended at dumps, and lost tracking records, because the
-catch-up dumps came faster than the collector read them.
-Of 24 runs of 4,000 blocks with the channels of ``forward_large`` and of
-three and five channels at the head, one forwarded twice. A forward needs
-the write-back held back for three cycles after the end report, which these
-channel sets do not bring about, because visits start at most once in four
-cycles and two end reports come closer only after a long visit.
+A large-build case that forwards at least 50 times whatever the bus timing was
+looked for on commit 250e1cd and not found, so ``forward_large`` still reaches
+3 forwards, in 167,387 visits on commit b3604ec. Every head step falls on the
+same phase of the four-cycle bank frame, because a block lasts 4 ``halfclk``
+core cycles, and in the traced runs a channel made eligible by a head step
+during its visit was decided again six cycles after its end report, the
+earliest the selection tree allows, by which time its write-back had landed.
+These runs gave no forward: 336 runs of 2,000 blocks with two to eight
+channels at the head, ``THRESHOLD`` 1, dumps every one or every 20 code
+periods, ``halfclk`` 4 to 9 and a delay of 0 to 3 cycles before ``RUN`` with
+no idle bus cycles; 44 runs with ``THRESHOLD`` 2 and 3; and nine runs in which
+eight channels were enabled one after another 470 blocks behind the head, so
+that each caught up in visits of 64 blocks beside two to six channels at the
+head. Four more runs enabled twelve such channels with a dump every code
+period, so that their visits ended at dumps, and lost tracking records,
+because the catch-up dumps came faster than the collector read them. Of 24
+runs of 4,000 blocks with the channels of ``forward_large`` and of three and
+five channels at the head, one forwarded twice. A forward needs the write-back
+held back for three cycles after the end report, which these channel sets do
+not bring about, because visits start at most once in four cycles and two end
+reports come closer only after a long visit.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow
