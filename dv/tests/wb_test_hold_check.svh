@@ -49,10 +49,6 @@ class wb_test_hold_check extends wb_test_commit_behind;
     end
     hold_cycles = 18 * env.adc.period_half;
 
-`ifdef WB_GATE_LEVEL
-    tb_error("the test watches the channel registers, absent in a netlist");
-    return;
-`endif
     fork
       env.run_script();
     join_none
