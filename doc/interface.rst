@@ -1051,9 +1051,13 @@ tests. An ERROR response adds its two cycles after the wait states.
 
 Row words, ENABLE and COMMIT reach the state banks in the one cycle of four
 that the engine leaves free. A row word write is a read and a write of the
-row, and ENABLE reads the config, rate, dynamic and secondary rows. A record
-word read does not wait in the result unit (section 7.1). A loop record read
-is granted within one cycle of its request. A measurement record read during the
+row, and ENABLE reads the config, rate, dynamic and secondary rows. A COMMIT
+makes four requests to the shadow bank, which the engine takes only to apply
+a commit at a dump, at most once in three cycles, so each request waits one
+cycle at most for an apply and the applies add at most four wait states to
+those of a COMMIT that meets none. A record word read does not wait in the
+result unit (section 7.1). A loop record read is granted within one cycle of
+its request. A measurement record read during the
 scan after an ARM waits at most six cycles for the record RAM (section 13.1),
 and the ARM itself takes a fixed number of cycles whatever the channel count.
 A measurement record read whose row is written in the cycle in which it would

@@ -120,7 +120,9 @@ exceeds its time limit counts as failed. The table below lists the tests.
    reset_core          large core reset in mid-traffic: AHB outputs idle and       pass
                              transfers ignored during it, a write in the first
                              cycle after it, reset values, no capture without
-                             RUN, then the whole case again with every record
+                             RUN, a second reset with a channel ``STATUS`` read
+                             in the first cycle after it, then the whole case
+                             again with every record
    reset_adc           large ADC reset in mid-traffic: head frozen, gap flag in    pass
                              both bands, ``irq_error``, heads aligned, records
                              before the gap against the model and after it
@@ -137,7 +139,9 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              ratio
    wait_states         large maximum wait states of every access class of the      pass
                              bounds table under engine load and a capture and
-                             search, against the bounds of the specification
+                             search, measurement register reads and writes and
+                             ``MEAS_STATUS`` reads among them, against the
+                             bounds of the specification
    wait_states_acq     large the same on ``acq_track``, with the search and the    pass
                              commits of its script
    wait_states_loop    large the same on ``loop_mix``, with loop updates of its    pass
@@ -169,7 +173,13 @@ exceeds its time limit counts as failed. The table below lists the tests.
                              register, for every writable global register and
                              a row word, each read against the state after
                              the write (``WORST_LAG`` with no channel active,
-                             so its clear loads zero)
+                             so its clear loads zero). ``ACTIVE`` read in the
+                             data phase of an ENABLE and of a refused ENABLE
+                             against the new state, and ``ACTIVE`` and
+                             ``STATUS`` read back to back in both orders after
+                             a DISABLE of a waiting channel, the later read
+                             never showing it active once the earlier showed
+                             it INACTIVE
    write_read_small    small the same in the small build                           pass
    forward_small       small three channels at ``THRESHOLD`` 1 with a dump every   pass
                              code period, at ``halfclk=4``: at least one visit
@@ -211,8 +221,10 @@ the case unchanged. The acquisition write goes to ``ACQ_CYCLES``, which is
 read only, so that a search of the script is left alone. The run script
 reads the bound of each class from the table of section 11 of the interface
 specification, and a class that has no bound there or that no access reached
-fails the test. The table below gives the largest wait states of the last
-run of ``make test_top``.
+fails the test. Each round also reads ``MEAS_STATUS`` and ``MEAS_BLK`` and
+writes ``MEAS_BLK`` with its own value while no measurement is armed and not
+done. The table below gives the largest wait states of the runs of the four
+tests on commit b3604ec, with the register bus registered on both sides.
 
 .. table:: Largest wait states of the wait-state tests
 
@@ -220,19 +232,22 @@ run of ``make test_top``.
    Access                     Bound wait_states ``_acq``  ``_loop``  ``_small``
    ========================== ===== =========== ========= ========== ===========
    global register read       0     0           0         0          0
-   global register write      2     2           2         2          2
-   ready register read        1     1           1         1          1
-   ready register write       2     2           2         2          2
-   record word read           3     2           2         2          2
+   global register write      3     3           3         3          3
+   ready register read        2     2           2         2          2
+   ready register write       3     3           3         3          3
+   record word read           3     3           3         3          3
    row word read              8     6           6         6          6
    row word write             14    9           9         9          9
-   code RAM word              5     5           5         3          3
+   code RAM word              5     5           5         5          5
    CMD ENABLE                 57    44          44        43         43
    COMMIT                     33    26          26        26         26
    STATUS read                2     2           2         2          2
    CMD DISABLE                3     3           3         3          3
    acquisition register read  4     4           4         4          4
    acquisition register write 5     5           5         5          5
+   measurement register read  2     2           2         2          2
+   measurement register write 3     3           3         3          3
+   MEAS_STATUS read           4     2           2         2          2
    ========================== ===== =========== ========= ========== ===========
 
 The ``STATUS`` read, DISABLE and every acquisition access take a fixed
@@ -258,7 +273,8 @@ in ``commit_wait_single`` (one apply a dump). Its own commit applies at the
 next dump, where the other copy is measured. The applies are counted from the
 scheduler's apply flag for the report only, and the test fails when a COMMIT
 exceeds the bound of section 11 of the interface specification or when no
-measured COMMIT met an apply. The results of the last run are given in the
+measured COMMIT met an apply. The results of the last run, on commit
+b3604ec with the register bus registered on both sides, are given in the
 table below.
 
 .. table:: COMMIT wait states against shadow applies
@@ -267,22 +283,24 @@ table below.
    Test               Rounds Met    Wait states  Largest          Bound
                               apply (rounds)
    ================== ====== ====== ============ ================ =========
-   commit_wait        31     31     26 (15),     28               33
-                                    27 (12),
-                                    28 (4)
+   commit_wait        31     31     26 (17),     28               33
+                                    27 (11),
+                                    28 (3)
    commit_wait_single 31     16     26 (28),     27               33
                                     27 (3)
    ================== ====== ====== ============ ================ =========
 
-The worst case of 30 was not reached from the bus, and the largest wait
-measured is 28. In ``commit_wait_single`` a single apply delayed the COMMIT
-only when it landed 24 or 26 cycles after the address phase, and not at 8,
-10, 12, 14, 16, 18, 20, 22 or 28 cycles, and the applies of that run fell on
-even cycles only. So only two of the four shadow requests of a COMMIT were
-delayed by an apply. With two applies of the burst on those two requests the
-COMMIT took 28 wait states, and neither test, nor earlier runs of the same
-stimulus with other start ranges, found a third request that an apply
-delays.
+Section 11 of the interface specification derives the wait that applies add to
+a COMMIT, four wait states at most, which makes 30 with the 26 of a COMMIT
+that meets no apply, within the bound of 33. The worst case of 30 was not
+reached from the bus, and the largest wait measured is 28. In
+``commit_wait_single`` a single apply delayed the COMMIT only when it landed
+24 or 26 cycles after the address phase, and not at 8, 10, 12, 14, 16, 18, 20,
+22 or 28 cycles, and the applies of that run fell on even cycles only. So only
+two of the four shadow requests of a COMMIT were delayed by an apply. With two
+applies of the burst on those two requests the COMMIT took 28 wait states, and
+neither test, nor earlier runs of the same stimulus with other start ranges,
+found a third request that an apply delays.
 
 The loop tests below run model cases in which every record depends on the
 loop's rate words, so an exact record stream checks the loop assist bit for
@@ -1283,7 +1301,9 @@ acquisition unit. The tests are listed in the table below.
    record_contend       large back-to-back reads of the later tracking record words of     pass
                               the two hardware-loop channels of ``loop_simultaneous``
                               during playback, loop rows and records against the model,
-                              record reads within their bound of 3 wait states
+                              record reads within their bound of 3 wait states, and at
+                              least one read in flight when a tracking dump of its
+                              channel arrives
    record_contend_small small the same on ``loop_pull_in``                                 pass
    reset_loop           large core reset of ``loop_sync64`` (64 channels) at the real      pass
                               sample rate, after ``STATUS`` shows a channel in APPLY
@@ -1316,20 +1336,37 @@ acquisition unit. The tests are listed in the table below.
                               COMMIT, no block of the channel is issued from the COMMIT
                               to the store, and every record and final row against the
                               model (each commit applied at its target dump)
+   enable_behind        large ENABLEs of a spare channel on ``smoke_lfsr``, each right     pass
+                              after a head step, with ``clk`` held for 4.5 blocks from
+                              26 to 44 cycles into the ENABLE and the start block 493
+                              and 492 blocks behind the head before the hold: a refusal
+                              only for a start block 496 or more behind the head read
+                              after the ENABLE, an acceptance only for one at most 496
+                              behind the head read before it, both outcomes reached,
+                              every record and final row against the model
+   arm_behind           large ARMs on ``smoke_lfsr`` with ``MEAS_BLK`` 8 and 7 blocks      pass
+                              ahead of the head after the backlog, each right after a
+                              head step, with ``clk`` held for 4.5 blocks from 8 cycles
+                              before the ARM to 4 cycles into it: a refusal only for a
+                              margin below 8 blocks over the head read after the ARM,
+                              every accepted ARM DONE with the channel's record latched
+                              at its ``MEAS_BLK`` and ``MEAS_SAMPLE``, both outcomes
+                              reached
    ==================== ===== ============================================================ ======
 
-The status of the first thirteen tests is that of one run of ``make
-test_top`` with ``TB_ONLY`` set to them, on commit 2f3c841, and that of the
-last four is that of their own runs on the large testbench build. In the
-first run the row write cut after one wait state left the word unchanged in
-both builds. ``busy_channel``,
-``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79 and 770
-requests, and ``record_contend`` and ``record_contend_small`` made 48,363 and
-128,672 record reads with at most 2 wait states. The reset of ``reset_loop``
-came 64 cycles after the APPLY read, well inside the loop work of 64 dumps.
-In ``reset_loop_small`` it came 79 cycles after the read, and the one update
-of its channel takes up to 120 cycles, so that reset may have landed after
-the loop work.
+The status of the first thirteen tests is that of one run of ``make test_top``
+with ``TB_ONLY`` set to them, on commit 2f3c841, and that of the last four is
+that of their own runs on the large testbench build. In the first run the row
+write cut after one wait state left the word unchanged in both builds.
+``busy_channel``, ``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79
+and 770 requests. On commit b3604ec, with the count of dumps that the test now
+makes, ``record_contend`` and ``record_contend_small`` made 40,293 and 107,244
+record reads during playback with at most 3 wait states, and 2 and 3 of them
+were in flight when a tracking dump of their channel arrived. The reset of
+``reset_loop`` came 64 cycles after the APPLY read, well inside the loop work
+of 64 dumps. In ``reset_loop_small`` it came 79 cycles after the read, and the
+one update of its channel takes up to 120 cycles, so that reset may have
+landed after the loop work.
 
 A first form of ``reset_loop`` played ``loop_sync64`` at ``halfclk=5``,
 where 64 channels need more engine cycles than the ADC clock leaves. After
@@ -1388,6 +1425,34 @@ and the store moved to the cycle after the check, the commits were stored 26
 cycles into the COMMIT with the head past their target, and
 ``a_env_commit_target`` and ``a_commit_target_ahead`` failed.
 
+``enable_behind`` and ``arm_behind`` drain the same backlog through the
+start block check of an ENABLE (section 5.2) and the margin check of an ARM
+(section 13.1). Each access follows a head step back to back, so the head is
+steady until the hold, and a ``HEAD_L1`` read follows the access back to
+back. The check's head lies between the head before the access and the head
+read after it, so the test fails a refusal that the head read after the
+access does not allow and an acceptance that the head before it does not
+allow. A stale head inside the drain is seen by these bounds only when the
+outcome falls outside both, so ``enable_behind`` also relies on the bound
+checkers, and ``arm_behind`` checks that every accepted ARM completes with
+the running channel's record latched at its index. The spare channel of
+``enable_behind`` has its dumps seconds apart and is disabled after every
+ENABLE, so it writes no record, and its overrun halts are left out of the
+script's ``IRQ_STATUS`` check.
+
+In the last run, on commit b3604ec, ``enable_behind`` refused the ENABLEs
+held from 26 to 34 cycles and one of the two held from 35, and accepted the
+others, with the channel halted by OVERRUN at once in those held from 35 to
+40 cycles but two, and left running in the rest. No bound checker failed.
+On commit 250e1cd, before the start block check counted the head's steps,
+``a_enable_start_limits`` of ``wb_sched_chk`` failed at holds of 33 to 35
+cycles, because a start block was accepted against a head more than one
+block behind the head of the check cycle. ``arm_behind`` refused the ARMs
+with a margin of 7 blocks over the drained head when the hold started 7 or 8
+cycles before the ARM, and accepted every other ARM, each completing with
+its record. A hold inside the 3 wait states of the ARM ends after its check,
+so the backlog reaches the head after the ARM.
+
 Each reset and each meeting of requests for which the interface
 specification gives an outcome is listed in the table below with the tests
 that check it.
@@ -1422,6 +1487,8 @@ that check it.
                                                         ``head_age``
    commit stored after the head passed its      5.5     ``commit_behind`` (fails, see above)
    target
+   ENABLE and ARM checks while the FIFO drains  5.2,    ``enable_behind``,
+   a backlog                                    13.1    ``arm_behind``
    COMMIT and a shadow apply at the bank        10, 11  ``commit_wait``, ``commit_wait_single``
                                                         (28 of the 30 wait states reached)
    disable and visit                            5.4     ``disable``, probe
@@ -1692,7 +1759,10 @@ reference model.
    sched_cx_meas_future_start large start blocks around the index: missed START at ARM, no record when     pass
                                     enabled after ARM
    meas_reset                 large a core reset while armed: status, records and GEN after it             pass
-   meas_halt                  large 64 channels with disables and overrun halts before the index (DR-5)    pass
+   meas_halt                  large 64 channels with disables and overrun halts before the index (DR-5),   pass
+                                    ``MEAS_STATUS`` read every 200 cycles of the run and back to back
+                                    for 64 cycles after the ARM: the record count of an ARM never falls
+                                    or passes the armed count, and equals it under DONE
    meas_race                  large disables at sample lines around the index: latched or missed by stop   pass
                                     position
    meas_64                    large 64 channels on both bands, two measurements, every record word         pass
@@ -2494,8 +2564,9 @@ scheduler takes from the write-back buffer, the event that ``cg_forward``
 samples, and fails if there are none. Records and final rows are checked
 against the model by the scoreboard, as in every model case. The table below
 gives the last run, made with the runner of ``make test_top``
-(``TB_ONLY=forward_``) on commit 82114e3. The coverage build of the
-testbench, run on the same two cases, counted the same numbers in the
+(``TB_ONLY=forward_``) on commit b3604ec. On commit 82114e3, where
+``forward_small`` forwarded 66 times in 5,930 visits, the coverage build of
+the testbench, run on the same two cases, counted the same numbers in the
 ``write_back`` bin (66 and 3).
 
 .. table:: Forward tests
@@ -2503,8 +2574,8 @@ testbench, run on the same two cases, counted the same numbers in the
    ============= ===== ======== ======== ======= ======= ======== =========
    Test          Build Channels halfclk  Blocks  Visits  Forwards Processor
    ============= ===== ======== ======== ======= ======= ======== =========
-   forward_small small 3        4        2,000   5,930   66       0.4 s
-   forward_large large 5        5        50,000  167,252 3        24.0 s
+   forward_small small 3        4        2,000   5,931   537      0.7 s
+   forward_large large 5        5        50,000  167,387 3        26.4 s
    ============= ===== ======== ======== ======= ======= ======== =========
 
 In the first forward of a traced small-build run, B was decided one cycle
@@ -2540,6 +2611,28 @@ without a forward in 30,000 blocks) and 3 times at the seed of ``make
 test_top``, which is fixed per test name. The forward count of either case
 can still fall to zero after a change to the bus timing, and the test then
 fails without any change to the scheduler.
+
+A large-build case that forwards at least 50 times whatever the bus timing was
+looked for on commit 250e1cd and not found, so ``forward_large`` still reaches
+3 forwards, in 167,387 visits on commit b3604ec. Every head step falls on the
+same phase of the four-cycle bank frame, because a block lasts 4 ``halfclk``
+core cycles, and in the traced runs a channel made eligible by a head step
+during its visit was decided again six cycles after its end report, the
+earliest the selection tree allows, by which time its write-back had landed.
+These runs gave no forward: 336 runs of 2,000 blocks with two to eight
+channels at the head, ``THRESHOLD`` 1, dumps every one or every 20 code
+periods, ``halfclk`` 4 to 9 and a delay of 0 to 3 cycles before ``RUN`` with
+no idle bus cycles; 44 runs with ``THRESHOLD`` 2 and 3; and nine runs in which
+eight channels were enabled one after another 470 blocks behind the head, so
+that each caught up in visits of 64 blocks beside two to six channels at the
+head. Four more runs enabled twelve such channels with a dump every code
+period, so that their visits ended at dumps, and lost tracking records,
+because the catch-up dumps came faster than the collector read them. Of 24
+runs of 4,000 blocks with the channels of ``forward_large`` and of three and
+five channels at the head, one forwarded twice. A forward needs the write-back
+held back for three cycles after the end report, which these channel sets do
+not bring about, because visits start at most once in four cycles and two end
+reports come closer only after a long visit.
 
 The coherent-length bins of ``cg_acq_start`` were 1, 2 to 19 and 20 or more
 blocks. Lengths below 32 blocks are refused at START, so the bins now follow

@@ -92,7 +92,107 @@ class wb_test_write_read extends wb_test_base;
     pair(chan_addr(channel, PAGE_CFG) + 4, 32'h5A5A_0F0F, 32'h5A5A_0F0F, '1, "CFG word 1");
     pair(chan_addr(channel, PAGE_CFG) + 4, 32'hA5A5_F0F0, 32'hA5A5_F0F0, '1, "CFG word 1");
 
+    // ---------------------------------------------------------------------------
+    // ACTIVE read in the data phase of an ENABLE and of a DISABLE
+    // ---------------------------------------------------------------------------
+    active_after(channel);
+
     tb_note($sformatf("%0d write and read pairs", pairs));
+  endtask
+
+  // The channel starts far ahead of the head, so it waits IDLE with no visit
+  // and no write-back. An ENABLE has made the channel IDLE, or left it
+  // INACTIVE when refused, by the end of its wait states, and a read of
+  // ACTIVE just after it shows that state (section 5.1). A DISABLE sets
+  // STOPPING at once and the channel becomes INACTIVE after it (section 5.4),
+  // so ACTIVE and STATUS are read one after the other in both orders, and a
+  // channel once shown INACTIVE must not be shown active by the later read.
+  task automatic active_after(int channel);
+    wb_tb_channel rows = new();
+    bit [31:0] head;
+    bit [31:0] active_addr = 32'(channel < 32 ? REG_ACTIVE_LO : REG_ACTIVE_HI);
+    bit [31:0] bit_mask = 32'(1) << (channel % 32);
+    env.master.rd(32'(REG_HEAD_L1), head);
+    rows.dyn.blk_pos = head + 32'd1024;
+    rows.write(env.master, channel);
+    pair_command(channel, CMD_ENABLE, active_addr, bit_mask, bit_mask, "ACTIVE after ENABLE");
+    expect_read(chan_addr(channel, PAGE_STATUS), 32'(OWN_IDLE), 32'h0000_0F07, "after ENABLE:");
+    disable_reads(channel, active_addr, bit_mask, 1'b1);
+    expect_write(chan_addr(channel, PAGE_CMD), CMD_ENABLE, 1'b0);
+    disable_reads(channel, active_addr, bit_mask, 1'b0);
+    expect_read(chan_addr(channel, PAGE_STATUS), 32'(OWN_INACTIVE), 32'h0000_0F07,
+                "after DISABLE:");
+
+    rows.cfg.code_len = '0;
+    rows.write(env.master, channel);
+    pair_command(channel, CMD_ENABLE, active_addr, 32'd0, bit_mask, "ACTIVE after a refused ENABLE");
+    expect_read(chan_addr(channel, PAGE_STATUS), {20'd0, 4'(CAUSE_CODE_LEN), 8'd0}, 32'h0000_0F07,
+                "after a refused ENABLE:");
+  endtask
+
+  // DISABLE, then ACTIVE and STATUS back to back in the given order
+  task automatic disable_reads(int channel, bit [31:0] active_addr, bit [31:0] bit_mask,
+                               bit active_first);
+    wb_tb_txn stop = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_CMD), 1'b1, CMD_DISABLE);
+    wb_tb_txn state = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_STATUS), 1'b0);
+    wb_tb_txn active = new(wb_tb_txn::ACCESS, active_addr, 1'b0);
+    bit shown_active;
+    bit shown_inactive;
+    state.back_to_back  = 1'b1;
+    active.back_to_back = 1'b1;
+    env.wait_idle();
+    env.master.queue.push_back(stop);
+    env.master.queue.push_back(active_first ? active : state);
+    env.master.queue.push_back(active_first ? state : active);
+    while (!state.done || !active.done) #(CLK_PS);
+    pairs++;
+    shown_active   = (active.rdata & bit_mask) != 0;
+    shown_inactive = state.rdata[1:0] == OWN_INACTIVE && !state.rdata[2];
+    tb_note($sformatf(
+            "DISABLE, then %s: ACTIVE %08h, STATUS %08h",
+            active_first ? "ACTIVE and STATUS" : "STATUS and ACTIVE",
+            active.rdata,
+            state.rdata
+            ));
+    if (stop.error || state.error || active.error)
+      tb_error("DISABLE, ACTIVE and STATUS: an ERROR response");
+    else if (active_first && !shown_active && !shown_inactive)
+      tb_error($sformatf("ACTIVE clear after a DISABLE, and STATUS %08h read after it", state.rdata));
+    else if (!active_first && shown_inactive && shown_active)
+      tb_error($sformatf("STATUS %08h after a DISABLE, and ACTIVE %08h read after it", state.rdata,
+                         active.rdata));
+  endtask
+
+  // a channel command with a read of another register queued behind it
+  task automatic pair_command(int channel, bit [31:0] command, bit [31:0] addr, bit [31:0] want,
+                              bit [31:0] mask, string what);
+    wb_tb_txn write = new(wb_tb_txn::ACCESS, chan_addr(channel, PAGE_CMD), 1'b1, command);
+    wb_tb_txn read = new(wb_tb_txn::ACCESS, addr, 1'b0);
+    read.back_to_back = 1'b1;
+    env.wait_idle();
+    env.master.queue.push_back(write);
+    env.master.queue.push_back(read);
+    while (!read.done) #(CLK_PS);
+    pairs++;
+    if (read.addr_cycle != write.addr_cycle + 1)
+      tb_error($sformatf(
+               "%s: read address phase in cycle %0d, command in %0d",
+               what,
+               read.addr_cycle,
+               write.addr_cycle
+               ));
+    if (write.error || read.error)
+      tb_error($sformatf(
+               "%s: command %s, read %s", what, response(write.error), response(read.error)));
+    else if ((read.rdata & mask) != (want & mask))
+      tb_error($sformatf(
+               "%s: read %05h = %08h at once, expected %08h under mask %08h",
+               what,
+               addr[17:0],
+               read.rdata,
+               want,
+               mask
+               ));
   endtask
 
   // The read is queued with the write and follows it with no idle cycle, so
