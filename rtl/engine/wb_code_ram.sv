@@ -180,17 +180,38 @@ module wb_code_ram
 
   // The engine's grant offers the cycle to its request, if any. The fill's
   // grant comes from a register, one cycle after its read and with its data.
-  assign engine.gnt = engine_open;
-  assign acq.gnt    = acq_gnt_q;
+  wb_port_reg #(
+      .RESET_VALUE(1'b1)
+  ) u_engine_gnt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (!host_forced_next && (acq_waited_next != FILL_WAIT_MAX)),
+      .q    (engine.gnt)
+  );
+
+  wb_port_reg u_acq_gnt (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (acq_gnt),
+      .q    (acq.gnt)
+  );
+
+  wb_port_reg u_acq_rvalid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (acq_gnt),
+      .q    (acq.rvalid)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       engine.rvalid <= 1'b0;
-      acq.rvalid    <= 1'b0;
       acq_gnt_q     <= 1'b0;
     end else begin
       engine.rvalid <= engine_gnt;
-      acq.rvalid    <= acq_gnt;
       acq_gnt_q     <= acq_gnt;
     end
   end

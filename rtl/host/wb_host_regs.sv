@@ -184,26 +184,22 @@ module wb_host_regs
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      run_q            <= 1'b0;
-      capture_en_q     <= 1'b0;
-      fmt_q            <= '0;
-      fmt_port_q       <= '0;
-      band_status_q    <= '0;
-      threshold_q      <= THRESH_W'(THRESH_RESET);
-      threshold_port_q <= THRESH_W'(THRESH_RESET);
-      irq_status_q     <= '0;
-      irq_mask_q       <= '0;
-      irq_q            <= '0;
-      if_word_q        <= '0;
-      if_word_port_q   <= '0;
-      worst_lag_clr_q  <= 1'b0;
+      run_q           <= 1'b0;
+      capture_en_q    <= 1'b0;
+      fmt_q           <= '0;
+      band_status_q   <= '0;
+      threshold_q     <= THRESH_W'(THRESH_RESET);
+      irq_status_q    <= '0;
+      irq_mask_q      <= '0;
+      irq_q           <= '0;
+      if_word_q       <= '0;
+      worst_lag_clr_q <= 1'b0;
     end else begin
       band_status_q   <= band_status_d;
       irq_status_q    <= irq_status_d;
       irq_mask_q      <= irq_mask_d;
       irq_q           <= irq_status_q & irq_mask_q;
       if_word_q       <= if_word_d;
-      if_word_port_q  <= if_word_d[NUM_BANDS-1:0];
       run_q           <= run_d;
       capture_en_q    <= run_d && csr.capture_ready;
       worst_lag_clr_q <= fast_start && (look_addr == HADDR_W'(REG_WORST_LAG));
@@ -211,15 +207,45 @@ module wb_host_regs
       if (ctrl_write) begin
         fmt_q[0] <= checked.wdata[2:1];
         fmt_q[1] <= (NUM_BANDS > 1) ? checked.wdata[4:3] : 2'b00;
-        for (int band = 0; band < NUM_BANDS; band++) begin
-          fmt_port_q[band] <= checked.wdata[2*band+1+:FMT_W];
-        end
       end else if (checked_write) begin
-        threshold_q      <= checked.wdata[THRESH_W-1:0];
-        threshold_port_q <= checked.wdata[THRESH_W-1:0];
+        threshold_q <= checked.wdata[THRESH_W-1:0];
       end
     end
   end
+
+  // Port copies
+  for (genvar band = 0; band < NUM_BANDS; band++) begin : g_port_band
+    wb_port_reg #(
+        .WIDTH(FMT_W)
+    ) u_fmt (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (ctrl_write),
+        .d    (checked.wdata[2*band+1+:FMT_W]),
+        .q    (fmt_port_q[band])
+    );
+
+    wb_port_reg #(
+        .WIDTH(FREQ_W)
+    ) u_if_word (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .d    (if_word_d[band]),
+        .q    (if_word_port_q[band])
+    );
+  end
+
+  wb_port_reg #(
+      .WIDTH      (THRESH_W),
+      .RESET_VALUE(THRESH_W'(THRESH_RESET))
+  ) u_threshold (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (checked_write && !ctrl_write),
+      .d    (checked.wdata[THRESH_W-1:0]),
+      .q    (threshold_port_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Zero-wait reads

@@ -78,7 +78,7 @@ set ::wb_crossings {
                             wb_loop_block {rec_gnt}}
   {1067 wb_engine_block     {ring_rd_en ring_rd_band ring_rd_addr}
                             wb_ingest_block {ring_rd_en ring_rd_band ring_rd_addr}}
-  {1167 wb_engine_block     {code_req code_addr}
+  {1067 wb_engine_block     {code_req code_addr}
                             wb_code_ram_block {code_req code_addr}}
   {1000 wb_acq*block        {code_req code_addr}
                             wb_code_ram_block {acq_req acq_addr}}

@@ -19,7 +19,7 @@ ACQ_SMALL_SKIP := max_sum two_satellites noise_only midway peak_last_hyp peak_fi
 
 ACQ_SRCS   := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv rtl/acq/wb_acq_pkg.sv \
               rtl/if/wb_reg_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_snap_if.sv rtl/if/wb_coderam_if.sv \
-              rtl/common/wb_ram_sp.sv rtl/common/wb_blk_diff.sv \
+              rtl/common/wb_ram_sp.sv rtl/common/wb_blk_diff.sv rtl/common/wb_port_reg.sv \
               rtl/acq/wb_acq_regs.sv rtl/acq/wb_acq_capture.sv rtl/acq/wb_acq_code_fill.sv \
               rtl/acq/wb_acq_phase.sv rtl/acq/wb_acq_seq.sv rtl/acq/wb_acq_lead.sv rtl/acq/wb_acq_replica.sv \
               rtl/acq/wb_acq_mix.sv rtl/acq/wb_acq_corr.sv rtl/acq/wb_acq_power.sv \

@@ -65,6 +65,7 @@ CODE_RAM_RTL := \
 	$(ENGINE_SRC)/rtl/if/wb_coderam_if.sv \
 	$(ENGINE_SRC)/rtl/if/wb_reg_if.sv \
 	$(ENGINE_SRC)/rtl/common/wb_ram_sp.sv \
+	$(ENGINE_SRC)/rtl/common/wb_port_reg.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_code_ram.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_code_ram_chk.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_engine_bind.sv
