@@ -268,8 +268,10 @@ class wb_test_run_window extends wb_test_base;
     bit expect_taken;
 
     // The ADC reset is driven low at the falling edge two periods on, and
-    // clk rises at 833 ps modulo one period, so the write is pushed three
-    // edges before its last wait state is to end.
+    // clk rises at 833 ps modulo one period, so the write is pushed its
+    // wait-state bound plus one edge before its last wait state is to end.
+    // A CTRL write takes exactly its bound, because it is checked in the
+    // host's own registers.
     write.back_to_back  = 1'b1;
     env.adc.ignore_hold = 1'b1;
     reset_edge_time     = 0;
@@ -284,8 +286,12 @@ class wb_test_run_window extends wb_test_base;
       watch_reset_edge();
       watch_ctrl_write();
     join_none
+    if (!env.master.bound.exists("global_write")) begin
+      tb_error($sformatf("%s: no wait-state bound for a global register write", what));
+      return;
+    end
     first_clk = ((planned_reset - 833) / CLK_PS + 1) * CLK_PS + 833;
-    push_at   = first_clk + longint'(target - 4) * CLK_PS;
+    push_at   = first_clk + longint'(target - env.master.bound["global_write"] - 2) * CLK_PS;
     if (push_at <= $time) begin
       tb_error($sformatf("%s: too early to plan", what));
       return;
