@@ -73,7 +73,8 @@ pnr:
 # A wrapper carries one side of each interface and a block uses only part of
 # the shared packages, so unused signals and parameters are not reported here.
 BLOCK_TOPS := wb_acq_block wb_acq_front_block wb_code_ram_block wb_dump_block wb_engine_block \
-              wb_host_block wb_ingest_block wb_loop_block wb_meas_block wb_sched_block
+              wb_host_block wb_ingest_block wb_loop_block wb_meas_block wb_sched_block \
+              wb_sched_banks_block wb_sched_core_block
 lint-blocks:
 	@for top in $(BLOCK_TOPS); do \
 	  echo "== lint $$top"; \

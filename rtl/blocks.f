@@ -11,4 +11,6 @@ rtl/blocks/wb_host_block.sv
 rtl/blocks/wb_ingest_block.sv
 rtl/blocks/wb_loop_block.sv
 rtl/blocks/wb_meas_block.sv
+rtl/blocks/wb_sched_banks_block.sv
 rtl/blocks/wb_sched_block.sv
+rtl/blocks/wb_sched_core_block.sv

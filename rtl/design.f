@@ -40,9 +40,11 @@ rtl/ingest/wb_sample_fmt.sv
 rtl/ingest/wb_sample_ring.sv
 rtl/sched/wb_chan_regs.sv
 rtl/sched/wb_sched.sv
+rtl/sched/wb_sched_core.sv
 rtl/sched/wb_sched_select.sv
 rtl/sched/wb_sched_status.sv
 rtl/sched/wb_sched_visit.sv
+rtl/sched/wb_state_access.sv
 rtl/sched/wb_state_bank.sv
 rtl/sched/wb_state_banks.sv
 rtl/engine/wb_accum.sv

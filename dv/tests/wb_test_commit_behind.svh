@@ -298,7 +298,7 @@ class wb_test_commit_behind extends wb_test_base;
       @(posedge $root.tb_top.clk);
       #2;
       for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        bit flag = $root.tb_top.dut.u_sched.u_regs.commit[channel] === 1'b1;
+        bit flag = $root.tb_top.dut.u_sched.u_core.u_regs.commit[channel] === 1'b1;
         if (flag && !last[channel]) store_cycle[channel] = env.master.cycle;
         last[channel] = flag;
       end

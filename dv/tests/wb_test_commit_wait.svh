@@ -204,9 +204,9 @@ class wb_test_commit_wait extends wb_test_base;
     watching = 1'b1;
     while (watching) begin
       @(posedge $root.tb_top.clk);
-      if ($root.tb_top.dut.u_sched.u_visit.land_applied === 1'b1 && !last)
+      if ($root.tb_top.dut.u_sched.u_core.u_visit.land_applied === 1'b1 && !last)
         apply_cycles.push_back(env.master.cycle);
-      last = $root.tb_top.dut.u_sched.u_visit.land_applied === 1'b1;
+      last = $root.tb_top.dut.u_sched.u_core.u_visit.land_applied === 1'b1;
     end
 `endif
   endtask

@@ -39,9 +39,9 @@ class wb_test_forward extends wb_test_base;
     while (watching) begin
       @(posedge $root.tb_top.clk);
       #2;
-      if ($root.tb_top.dut.u_sched.u_visit.issue_go === 1'b1) begin
+      if ($root.tb_top.dut.u_sched.u_core.u_visit.issue_go === 1'b1) begin
         visits++;
-        if ($root.tb_top.dut.u_sched.u_visit.issue_fwd_q === 1'b1) begin
+        if ($root.tb_top.dut.u_sched.u_core.u_visit.issue_fwd_q === 1'b1) begin
           forwards++;
           if (first_forward < 0) first_forward = env.master.cycle;
         end

@@ -1,7 +1,7 @@
 // =============================================================================
 // wb_sched_bind.sv : checker attachment for the channel scheduler
 // =============================================================================
-bind wb_sched wb_sched_chk #(
+bind wb_sched_core wb_sched_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_ARMS    (NUM_ARMS),
     .NUM_BANDS   (NUM_BANDS),
@@ -31,6 +31,7 @@ bind wb_sched wb_sched_chk #(
     .end_track_dump(visit.end_track_dump),
     .end_dyn(visit.end_dyn),
     .end_acc(visit.end_acc),
+    .ctx_valid(u_visit.ctx_valid_q),
     .own(own),
     .stopping(stopping),
     .commit(commit),
@@ -62,6 +63,7 @@ bind wb_sched wb_sched_chk #(
     .loop_post_ch(loop_req.req_ch),
     .loop_done_valid(loop_req.done_valid),
     .loop_done_ch(loop_req.done_ch),
+    .loop_stopping(loop_req.stopping),
     .head(csr.head),
     .band(band),
     .enable_valid(enable_valid),

@@ -40,6 +40,7 @@ module wb_sched_chk
     input logic                         end_track_dump,
     input dyn_row_t                     end_dyn,
     input logic      [   ACC_ROW_W-1:0] end_acc,
+    input logic                         ctx_valid,
 
     // status flops
     input own_state_e [NUM_CHANNELS-1:0]               own,
@@ -72,10 +73,11 @@ module wb_sched_chk
     input logic                           eng_bank_req,
 
     // loop requests
-    input logic            loop_post_valid,
-    input logic [CH_W-1:0] loop_post_ch,
-    input logic            loop_done_valid,
-    input logic [CH_W-1:0] loop_done_ch,
+    input logic                    loop_post_valid,
+    input logic [        CH_W-1:0] loop_post_ch,
+    input logic                    loop_done_valid,
+    input logic [        CH_W-1:0] loop_done_ch,
+    input logic [NUM_CHANNELS-1:0] loop_stopping,
 
     // host commands and shadow apply
     input logic  [   NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
@@ -225,8 +227,17 @@ module wb_sched_chk
   end
 
 
+  // ---------------------------------------------------------------------------
+  // Port copies
+  // ---------------------------------------------------------------------------
   a_stop_mask :
   assert property (@(posedge clk) disable iff (!rst_n) stop_mask == stopping);
+
+  a_loop_stopping :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_stopping == stopping);
+
+  a_start_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid == ctx_valid);
 
   a_dump_to_apply :
   assert property (@(posedge clk) disable iff (!rst_n)

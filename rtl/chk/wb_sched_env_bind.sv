@@ -1,7 +1,7 @@
 // =============================================================================
 // wb_sched_env_bind.sv : checker attachment for the scheduler's environment
 // =============================================================================
-bind wb_sched wb_sched_env_chk #(
+bind wb_sched_core wb_sched_env_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_BANDS   (NUM_BANDS)
 ) u_env_chk (

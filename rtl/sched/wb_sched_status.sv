@@ -63,6 +63,8 @@ module wb_sched_status
     output chan_cause_e [NUM_CHANNELS-1:0]               cause,
     output band_e       [NUM_CHANNELS-1:0]               band,
     output logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
+    output logic        [NUM_CHANNELS-1:0]               stop_set,
+    output logic        [NUM_CHANNELS-1:0]               stop_clear,
 
     // global status
     input  logic                worst_lag_clr,
@@ -164,6 +166,10 @@ module wb_sched_status
 
     assign stop_now = overrun[c] || (hit_disable && (own_q[c] != OWN_INACTIVE));
     assign retire = (own_q[c] == OWN_IDLE) && stopping_q[c] && !buffered[c] && !hit_select;
+
+    // updates of the stop flag, for its copies at the ports
+    assign stop_set[c] = stop_now;
+    assign stop_clear[c] = retire;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

@@ -47,6 +47,7 @@ module wb_sched_visit
     output logic                      land_band_we,
     output band_e                     land_band,
     output logic  [ NUM_CHANNELS-1:0] buffered,
+    output logic                      ctx_load,
 
     // engine ports of the state banks
     wb_bank_if.master cfg_port,
@@ -286,6 +287,7 @@ module wb_sched_visit
   end
 
   assign visit.start_valid = ctx_valid_q;
+  assign ctx_load          = rsp_q;
   assign visit.start_ch    = ctx_ch_q;
   assign visit.start_nblk  = ctx_nblk_q;
   assign visit.start_cfg   = ctx_cfg_q;

@@ -1,37 +1,32 @@
 // =============================================================================
-// wb_state_bank.sv : one channel state bank with its port arbiter
+// wb_state_bank.sv : one channel state bank with its port select
 // =============================================================================
 module wb_state_bank
   import wb_pkg::*;
 #(
     parameter int    WIDTH = 64,
     parameter int    DEPTH = 64,
-    parameter string MACRO = "fakeram7_64x256"
+    parameter string MACRO = "fakeram7_64x256",
+    parameter bit    LOOP  = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // engine, always served
-    input  logic             eng_req,
-    input  logic             eng_we,
-    input  logic [ CH_W-1:0] eng_ch,
-    input  logic [WIDTH-1:0] eng_wdata,
-    output logic             eng_rvalid,
+    // scheduler, engine or host, always served
+    input  logic             sched_req,
+    input  logic             sched_we,
+    input  logic [ CH_W-1:0] sched_ch,
+    input  logic [WIDTH-1:0] sched_wdata,
+    output logic             sched_rvalid,
 
-    // loop assist, served last
-    input  logic             loop_req,
-    input  logic             loop_we,
-    input  logic [ CH_W-1:0] loop_ch,
-    input  logic [WIDTH-1:0] loop_wdata,
-    output logic             loop_gnt,
-    output logic             loop_rvalid,
-
-    // host
-    input  logic             host_req,
-    input  logic             host_we,
-    input  logic [ CH_W-1:0] host_ch,
-    input  logic [WIDTH-1:0] host_wdata,
-    output logic             host_gnt,
+    // loop assist, served when the scheduler leaves the bank free, and not
+    // used in a bank without its port
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic             loop_req,
+    input logic             loop_we,
+    input logic [ CH_W-1:0] loop_ch,
+    input logic [WIDTH-1:0] loop_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [WIDTH-1:0] rdata
 );
@@ -44,35 +39,26 @@ module wb_state_bank
   logic [WIDTH-1:0] ram_wdata;
 
   // ---------------------------------------------------------------------------
-  // Arbiter: engine, then host, then loop
+  // Port select
   // ---------------------------------------------------------------------------
-  assign host_gnt = host_req && !eng_req;
-  assign loop_gnt = loop_req && !eng_req && !host_req;
-
-  always_comb begin
-    ram_en    = eng_req || loop_req || host_req;
-    ram_we    = loop_we;
-    ram_ch    = loop_ch;
-    ram_wdata = loop_wdata;
-    if (eng_req) begin
-      ram_we    = eng_we;
-      ram_ch    = eng_ch;
-      ram_wdata = eng_wdata;
-    end else if (host_req) begin
-      ram_we    = host_we;
-      ram_ch    = host_ch;
-      ram_wdata = host_wdata;
-    end
+  // The scheduler gives the loop assist its grant and read valid from the
+  // same two requests. A bank without a loop assist port takes the
+  // scheduler's request straight.
+  if (LOOP) begin : g_loop
+    assign ram_en    = sched_req || loop_req;
+    assign ram_we    = sched_req ? sched_we : loop_we;
+    assign ram_ch    = sched_req ? sched_ch : loop_ch;
+    assign ram_wdata = sched_req ? sched_wdata : loop_wdata;
+  end else begin : g_sched
+    assign ram_en    = sched_req;
+    assign ram_we    = sched_we;
+    assign ram_ch    = sched_ch;
+    assign ram_wdata = sched_wdata;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eng_rvalid  <= 1'b0;
-      loop_rvalid <= 1'b0;
-    end else begin
-      eng_rvalid  <= eng_req && !eng_we;
-      loop_rvalid <= loop_gnt && !loop_we;
-    end
+    if (!rst_n) sched_rvalid <= 1'b0;
+    else sched_rvalid <= sched_req && !sched_we;
   end
 
   // ---------------------------------------------------------------------------

@@ -70,7 +70,7 @@ proc wb_port_delay {command limit delay ports reference} {
 # block (a glob on its top module), its output ports, the receiving block and
 # its input ports. The layout results list the same rows.
 set ::wb_crossings {
-  {1317 wb_sched_block      {loop_rate_gnt loop_row_gnt}
+  {1317 wb_sched*block      {loop_rate_gnt loop_row_gnt}
                             wb_loop_block {loop_rate_gnt loop_row_gnt}}
   {1317 wb_dump_block       {rec_gnt}
                             wb_loop_block {rec_gnt}}
@@ -88,17 +88,38 @@ set ::wb_crossings {
                             wb_acq*block {code_rdata}}
   {400  wb_code_ram_block   {regs_rdata}
                             wb_host_block {regs_code_rdata}}
-  {400  wb_sched_block      {visit_start_cfg visit_start_dyn visit_start_acc visit_start_sec}
+  {400  wb_sched*block      {visit_start_cfg visit_start_dyn visit_start_acc visit_start_sec}
                             wb_engine_block {visit_start_cfg visit_start_dyn visit_start_acc
                               visit_start_sec}}
-  {400  wb_sched_block      {loop_rate_rdata loop_row_rdata}
+  {400  wb_sched*block      {loop_rate_rdata loop_row_rdata}
                             wb_loop_block {loop_rate_rdata loop_row_rdata}}
-  {400  wb_sched_block      {regs_rdata}
+  {400  wb_sched*block      {regs_rdata}
                             wb_host_block {regs_chan_rdata}}
   {400  wb_dump_block       {rec_rdata}
                             wb_loop_block {rec_rdata}}
   {400  wb_dump_block       {regs_rdata}
                             wb_host_block {regs_results_rdata}}
+  {1067 wb_sched_core_block {bank_cfg_req bank_rate_req bank_dyn_req bank_shadow_req
+                              bank_loop_req bank_sec_req}
+                            wb_sched_banks_block {bank_cfg_req bank_rate_req bank_dyn_req
+                              bank_shadow_req bank_loop_req bank_sec_req}}
+  {1167 wb_sched_core_block {bank_cfg_we bank_cfg_ch bank_cfg_wdata
+                              bank_rate_we bank_rate_ch bank_rate_wdata
+                              bank_dyn_we bank_dyn_ch bank_dyn_wdata
+                              bank_shadow_we bank_shadow_ch bank_shadow_wdata
+                              bank_loop_we bank_loop_ch bank_loop_wdata
+                              bank_sec_we bank_sec_ch bank_sec_wdata}
+                            wb_sched_banks_block {bank_cfg_we bank_cfg_ch bank_cfg_wdata
+                              bank_rate_we bank_rate_ch bank_rate_wdata
+                              bank_dyn_we bank_dyn_ch bank_dyn_wdata
+                              bank_shadow_we bank_shadow_ch bank_shadow_wdata
+                              bank_loop_we bank_loop_ch bank_loop_wdata
+                              bank_sec_we bank_sec_ch bank_sec_wdata}}
+  {400  wb_sched_banks_block {bank_cfg_rdata bank_rate_rdata bank_dyn_rdata
+                              bank_shadow_rdata bank_loop_rdata bank_sec_rdata}
+                            wb_sched_core_block {bank_cfg_rdata bank_rate_rdata
+                              bank_dyn_rdata bank_shadow_rdata bank_loop_rdata
+                              bank_sec_rdata}}
 }
 
 proc wb_block_ports {{reference ""}} {

@@ -23,8 +23,9 @@ SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv 
                rtl/common/wb_ram_sp.sv rtl/common/wb_ram_1r1w.sv rtl/common/wb_blk_diff.sv \
                dv/unit/ingest/wb_macro_models.sv \
                rtl/sched/wb_sched_status.sv rtl/sched/wb_sched_select.sv \
-               rtl/sched/wb_state_bank.sv rtl/sched/wb_state_banks.sv \
-               rtl/sched/wb_sched_visit.sv rtl/sched/wb_chan_regs.sv rtl/sched/wb_sched.sv \
+               rtl/sched/wb_state_access.sv rtl/sched/wb_state_bank.sv rtl/sched/wb_state_banks.sv \
+               rtl/sched/wb_sched_visit.sv rtl/sched/wb_chan_regs.sv rtl/sched/wb_sched_core.sv \
+               rtl/sched/wb_sched.sv \
                rtl/chk/wb_sched_chk.sv rtl/chk/wb_sched_bind.sv \
                dv/unit/sched/tb_sched.sv
 

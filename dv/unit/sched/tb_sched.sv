@@ -620,10 +620,13 @@ module tb_sched;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         m_own_prev[c] = m_own[c];
         m_pos_prev[c] = m_pos[c];
-        if ((u_dut.own[c] == OWN_APPLY) != (m_own[c] == M_APPLY)) begin
+        if ((u_dut.u_core.own[c] == OWN_APPLY) != (m_own[c] == M_APPLY)) begin
           hold_errors++;
           fail($sformatf(
-               "ch %0d APPLY is %0b, model %0b", c, u_dut.own[c] == OWN_APPLY, m_own[c] == M_APPLY
+               "ch %0d APPLY is %0b, model %0b",
+               c,
+               u_dut.u_core.own[c] == OWN_APPLY,
+               m_own[c] == M_APPLY
                ));
         end
         if (m_own[c] == M_APPLY && m_buffered[c] == 0 && !m_stop[c]) loop_held++;
@@ -675,17 +678,17 @@ module tb_sched;
       if (loop_rate.gnt || loop_row.gnt) begin
         loop_grants++;
         expect_true(
-            !(u_dut.u_banks.u_rate.host_req && loop_rate.gnt)
-                    && !(u_dut.u_banks.u_loop.host_req && loop_row.gnt),
+            !(u_dut.u_core.u_access.host_req[BANK_RATE] && loop_rate.gnt)
+                    && !(u_dut.u_core.u_access.host_req[BANK_LOOP] && loop_row.gnt),
             "loop assist granted over the host");
       end
 
       // ---------------------------------------------------------------------
       // Accept: oldest-first against the model
       // ---------------------------------------------------------------------
-      if (u_dut.u_visit.select_valid) begin
+      if (u_dut.u_core.u_visit.select_valid) begin
         int c;
-        c = int'(u_dut.u_visit.select_ch);
+        c = int'(u_dut.u_core.u_visit.select_ch);
         expect_true(m_own[c] == M_IDLE && !m_stop[c], $sformatf(
                     "ch %0d selected in state %0d stop %0b", c, m_own[c], m_stop[c]));
         expect_true(|m_seen_any[c], $sformatf(
@@ -715,15 +718,16 @@ module tb_sched;
         m_wait[c] = 0;
         visits++;
       end
-      if (u_dut.u_visit.rsp_q && u_dut.u_visit.rsp_fwd_q) forwards++;
-      if (u_dut.u_visit.select_valid && u_dut.u_visit.count_q != 0) deferred_landings++;
+      if (u_dut.u_core.u_visit.rsp_q && u_dut.u_core.u_visit.rsp_fwd_q) forwards++;
+      if (u_dut.u_core.u_visit.select_valid && u_dut.u_core.u_visit.count_q != 0)
+        deferred_landings++;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         logic [BLK_IDX_W-1:0] lag;
         lag = head_prev - m_pos[c];
         if (m_own[c] == M_APPLY && !lag[BLK_IDX_W-1] && lag >= BLK_IDX_W'(threshold)) apply_ripe++;
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (u_dut.own[c] == OWN_APPLY && u_dut.stopping[c]) apply_stops++;
+        if (u_dut.u_core.own[c] == OWN_APPLY && u_dut.u_core.stopping[c]) apply_stops++;
       end
 
       // ---------------------------------------------------------------------
@@ -800,7 +804,7 @@ module tb_sched;
         if (visit.end_stopped) stops_seen++;
       end
 
-      if (u_dut.u_visit.land_valid) begin
+      if (u_dut.u_core.u_visit.land_valid) begin
         m_entry_t e;
         bit       apply;
         int       c;
@@ -808,15 +812,15 @@ module tb_sched;
         if (m_queue.size() != 0) begin
           e = m_queue.pop_front();
           c = int'(e.ch);
-          expect_true(u_dut.u_visit.land_ch == CH_W'(c), "write-backs land out of order");
+          expect_true(u_dut.u_core.u_visit.land_ch == CH_W'(c), "write-backs land out of order");
           m_buffered[c]--;
           apply = e.dump && m_commit[c]
                   && !(e.dump_blk - m_shadow[c].commit_target >= 32'h8000_0000);
-          expect_true(u_dut.u_visit.land_applied == apply, $sformatf(
+          expect_true(u_dut.u_core.u_visit.land_applied == apply, $sformatf(
                       "ch %0d dump %0d apply %0b, model %0b",
                       c,
                       e.dump_blk,
-                      u_dut.u_visit.land_applied,
+                      u_dut.u_core.u_visit.land_applied,
                       apply
                       ));
           if (apply) begin
@@ -878,9 +882,9 @@ module tb_sched;
       // ---------------------------------------------------------------------
       // Host commands, as the channel page hands them to the status flops
       // ---------------------------------------------------------------------
-      if (u_dut.u_regs.enable_valid && u_dut.u_regs.enable_ok) begin
+      if (u_dut.u_core.u_regs.enable_valid && u_dut.u_core.u_regs.enable_ok) begin
         int c;
-        c = int'(u_dut.u_regs.enable_ch);
+        c = int'(u_dut.u_core.u_regs.enable_ch);
         expect_true(m_own[c] == M_INACTIVE, $sformatf("enable of active ch %0d", c));
         m_own[c]      = M_IDLE;
         m_pos[c]      = pos_of(m_dyn[c]);
@@ -890,17 +894,17 @@ module tb_sched;
         m_commit[c]   = 1'b0;
         m_rate_due[c] = 1'b0;
       end
-      if (u_dut.u_regs.disable_valid) begin
+      if (u_dut.u_core.u_regs.disable_valid) begin
         int c;
-        c = int'(u_dut.u_regs.disable_ch);
+        c = int'(u_dut.u_core.u_regs.disable_ch);
         if (m_own[c] != M_INACTIVE) begin
           m_stop[c]   = 1'b1;
           m_commit[c] = 1'b0;
         end
       end
-      if (u_dut.u_regs.commit_valid) begin
+      if (u_dut.u_core.u_regs.commit_valid) begin
         int c;
-        c = int'(u_dut.u_regs.commit_ch);
+        c = int'(u_dut.u_core.u_regs.commit_ch);
         if (m_own[c] != M_INACTIVE && !m_stop[c]) begin
           m_commit[c] = 1'b1;
           m_mask[c]   = m_mask_req[c];
@@ -961,7 +965,7 @@ module tb_sched;
               gap_checks++;
               if (gap > max_gap) max_gap = gap;
             end
-            eng_other_ready = eng_setup_valid || visit.start_valid || u_dut.u_visit.rsp_q;
+            eng_other_ready = eng_setup_valid || visit.start_valid || u_dut.u_core.u_visit.rsp_q;
             for (int e = 0; e < NUM_CHANNELS; e++) begin
               if (e != int'(eng_cur.ch) && &m_seen[e]) eng_other_ready = 1'b1;
             end
@@ -1006,7 +1010,7 @@ module tb_sched;
       if (loop_fifo.size() != 0) begin
         int unsigned c;
         c = loop_fifo[0];
-        if (u_dut.stopping[c] && loop_delay > 0) begin
+        if (u_dut.u_core.stopping[c] && loop_delay > 0) begin
           loop_delay = 0;
           loop_drops++;
         end
@@ -1066,13 +1070,13 @@ module tb_sched;
   end
 
   always @(negedge clk) begin
-    if (rst_n && (u_dut.u_regs.state_q.name() == "REG_CMT_CHECK")) begin
+    if (rst_n && (u_dut.u_core.u_regs.state_q.name() == "REG_CMT_CHECK")) begin
       check_head   = head;
-      check_target = u_dut.u_regs.target;
+      check_target = u_dut.u_core.u_regs.target;
     end
-    if (rst_n && u_dut.u_regs.commit_valid) begin
+    if (rst_n && u_dut.u_core.u_regs.commit_valid) begin
       if (check_target == check_head) commits_at_head++;
-      if (u_dut.u_regs.target - head >= 32'h8000_0000) commits_behind_head++;
+      if (u_dut.u_core.u_regs.target - head >= 32'h8000_0000) commits_behind_head++;
     end
   end
 
@@ -1614,7 +1618,7 @@ module tb_sched;
         reg_access(1'b1, page_addr(c, PAGE_COMMIT), 32'h1F, data, err, waited);
         if (err) begin
           refused++;
-          expect_true(!u_dut.commit[c], "refused commit is pending");
+          expect_true(!u_dut.u_core.commit[c], "refused commit is pending");
           continue;
         end
         taken++;
@@ -1664,7 +1668,7 @@ module tb_sched;
     read_status(c, status);
     expect_true(status == status_before, $sformatf(
                 "refused enable changed STATUS from %08x to %08x", status_before, status));
-    expect_true(u_dut.own[c] == OWN_INACTIVE, "channel active after a refused enable");
+    expect_true(u_dut.u_core.own[c] == OWN_INACTIVE, "channel active after a refused enable");
     check_row(c, BANK_CFG, (DYN_ACC_W + 32)'(m_cfg[c]), CFG_WORDS, CFG_ROW_W);
     check_row(c, BANK_DYN, (DYN_ACC_W + 32)'(m_dyn[c]), DYN_WORDS, DYN_ACC_W);
     meas_pending = '0;
