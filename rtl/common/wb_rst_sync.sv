@@ -13,6 +13,7 @@ module wb_rst_sync (
     output logic rd_live,
     output logic rd_peer_reset,
     output logic rd_peer_live,
+    output logic rd_peer_ready,
 
     // write domain
     input  logic wr_clk,
@@ -81,10 +82,24 @@ module wb_rst_sync (
   // The write side is known to be live once the acknowledge has dropped after
   // the release, because the write domain clears it only when its request
   // synchronizer is low again.
+  // rd_peer_ready is a copy for a status port, so that rd_peer_live stays off
+  // the block boundary.
+  logic peer_live_next;
+
+  assign peer_live_next = (state == HS_RUN) && !ack_sync && !down_sync;
+
   always_ff @(posedge rd_clk) begin
     if (!rd_rst_n) rd_peer_live <= 1'b0;
-    else rd_peer_live <= (state == HS_RUN) && !ack_sync && !down_sync;
+    else rd_peer_live <= peer_live_next;
   end
+
+  wb_port_reg u_peer_ready (
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .en   (1'b1),
+      .d    (peer_live_next),
+      .q    (rd_peer_ready)
+  );
 
   // ---------------------------------------------------------------------------
   // Write domain

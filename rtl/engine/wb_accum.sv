@@ -50,6 +50,7 @@ module wb_accum
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc;
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc_next;
   logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] dump_value;
+  logic [NUM_ARMS-1:0][1:0][ACC_W-1:0] acc_report;
 
   always_comb begin
     logic [ACC_W-1:0] pre_ext;
@@ -70,6 +71,8 @@ module wb_accum
     end
   end
 
+  // The visit end report takes a copy of the accumulators of its own, so the
+  // working registers stay off the block boundary.
   always_ff @(posedge clk) begin
     if (psum.next_first) begin
       acc <= init_acc;
@@ -77,6 +80,17 @@ module wb_accum
       acc <= acc_next;
     end
   end
+
+  wb_port_reg #(
+      .WIDTH    (ACC_ROW_W),
+      .HAS_RESET(1'b0)
+  ) u_acc_report (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (psum.next_first || (psum.tok_valid && psum.tok_block)),
+      .d    (psum.next_first ? init_acc : acc_next),
+      .q    (acc_report)
+  );
 
   // ===========================================================================
   // B4 -> B5: dump records
@@ -119,6 +133,6 @@ module wb_accum
     end
   end
 
-  assign final_state.acc = acc;
+  assign final_state.acc = acc_report;
 
 endmodule

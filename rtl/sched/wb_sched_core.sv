@@ -58,13 +58,12 @@ module wb_sched_core
   chan_cause_e [ NUM_CHANNELS-1:0]               cause;
   band_e       [ NUM_CHANNELS-1:0]               band;
   logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
+  logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos;
+  logic        [ NUM_CHANNELS-1:0]               stop_mask;
   logic        [    NUM_BANDS-1:0][POS_BITS-1:0] head_next;
   logic        [ NUM_CHANNELS-1:0]               eligible;
   logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
   logic        [ NUM_CHANNELS-1:0]               buffered;
-  logic        [ NUM_CHANNELS-1:0]               stop_set;
-  logic        [ NUM_CHANNELS-1:0]               stop_clear;
-  logic                                          ctx_load;
 
   logic                                          cand_valid;
   logic        [         CH_W-1:0]               cand_ch;
@@ -107,68 +106,62 @@ module wb_sched_core
       .POS_BITS    (POS_BITS),
       .HALT_LAG    (HALT_LAG)
   ) u_status (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .head         (csr.head),
-      .threshold    (csr.threshold),
-      .head_next    (head_next),
-      .enable_valid (enable_valid),
-      .enable_ch    (enable_ch),
-      .enable_ok    (enable_ok),
-      .enable_cause (enable_cause),
-      .enable_pos   (enable_pos),
-      .enable_band  (enable_band),
-      .disable_valid(disable_valid),
-      .disable_ch   (disable_ch),
-      .commit_valid (commit_valid),
-      .commit_ch    (commit_ch),
-      .select_valid (select_valid),
-      .select_ch    (select_ch),
-      .finish_valid (finish_valid),
-      .finish_ch    (finish_ch),
-      .finish_nblk  (finish_nblk),
-      .finish_dump  (finish_dump),
-      .land_valid   (land_valid),
-      .land_ch      (land_ch),
-      .land_dump    (land_dump),
-      .land_applied (land_applied),
-      .land_band_we (land_band_we),
-      .land_band    (land_band),
-      .buffered     (buffered),
-      .done_valid   (loop_req.done_valid),
-      .done_ch      (loop_req.done_ch),
-      .eligible     (eligible),
-      .lag_key      (lag_key),
-      .cand_valid   (cand_valid),
-      .cand_key     (cand_key),
-      .own          (own),
-      .stopping     (stopping),
-      .commit       (commit),
-      .waiting      (waiting),
-      .cause        (cause),
-      .band         (band),
-      .pos          (pos),
-      .stop_set     (stop_set),
-      .stop_clear   (stop_clear),
-      .worst_lag_clr(csr.worst_lag_clr),
-      .worst_lag    (csr.worst_lag),
-      .lag_sample   (csr.worst_lag_sample),
-      .overrun_event(csr.ev_overrun)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .head           (csr.head),
+      .threshold      (csr.threshold),
+      .head_next      (head_next),
+      .enable_valid   (enable_valid),
+      .enable_ch      (enable_ch),
+      .enable_ok      (enable_ok),
+      .enable_cause   (enable_cause),
+      .enable_pos     (enable_pos),
+      .enable_band    (enable_band),
+      .disable_valid  (disable_valid),
+      .disable_ch     (disable_ch),
+      .commit_valid   (commit_valid),
+      .commit_ch      (commit_ch),
+      .select_valid   (select_valid),
+      .select_ch      (select_ch),
+      .finish_valid   (finish_valid),
+      .finish_ch      (finish_ch),
+      .finish_nblk    (finish_nblk),
+      .finish_dump    (finish_dump),
+      .land_valid     (land_valid),
+      .land_ch        (land_ch),
+      .land_dump      (land_dump),
+      .land_applied   (land_applied),
+      .land_band_we   (land_band_we),
+      .land_band      (land_band),
+      .buffered       (buffered),
+      .done_valid     (loop_req.done_valid),
+      .done_ch        (loop_req.done_ch),
+      .eligible       (eligible),
+      .lag_key        (lag_key),
+      .cand_valid     (cand_valid),
+      .cand_key       (cand_key),
+      .own            (own),
+      .stopping       (stopping),
+      .commit         (commit),
+      .waiting        (waiting),
+      .cause          (cause),
+      .band           (band),
+      .pos            (pos),
+      .host_active    (csr.active),
+      .meas_active    (meas.active),
+      .meas_overrun   (meas.overrun),
+      .meas_pos       (meas_pos),
+      .loop_stopping  (loop_req.stopping),
+      .visit_stop_mask(stop_mask),
+      .worst_lag_clr  (csr.worst_lag_clr),
+      .worst_lag      (csr.worst_lag),
+      .lag_sample     (csr.worst_lag_sample),
+      .overrun_event  (csr.ev_overrun)
   );
-
-  logic [NUM_CHANNELS-1:0] active;
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_active
-    assign active[c] = (own[c] != OWN_INACTIVE);
-  end
-
-  assign csr.active  = active;
-  assign meas.active = active;
 
   // status seen by the measurement unit
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_meas
-    assign meas.overrun[c] = (cause[c] == CAUSE_OVERRUN);
-    assign meas.pos[c]     = POS_W'(pos[c]);
+    assign meas.pos[c] = POS_W'(meas_pos[c]);
   end
 
   // ---------------------------------------------------------------------------
@@ -226,7 +219,6 @@ module wb_sched_core
       .land_band_we(land_band_we),
       .land_band   (land_band),
       .buffered    (buffered),
-      .ctx_load    (ctx_load),
       .cfg_port    (eng_cfg.master),
       .rate_port   (eng_rate.master),
       .dyn_port    (eng_dyn.master),
@@ -238,27 +230,7 @@ module wb_sched_core
   // ---------------------------------------------------------------------------
   // Visit port
   // ---------------------------------------------------------------------------
-  // Each port copy follows the updates of its flag, so it always equals the
-  // flag and drives nothing but its port. The copies are written with their
-  // own state in the next value, so that synthesis keeps them apart from the
-  // flags.
-  logic [NUM_CHANNELS-1:0] stop_mask_q;
-  logic [NUM_CHANNELS-1:0] loop_stop_q;
-  logic                    start_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stop_mask_q   <= '0;
-      loop_stop_q   <= '0;
-      start_valid_q <= 1'b0;
-    end else begin
-      stop_mask_q   <= (stop_mask_q | stop_set) & ~stop_clear;
-      loop_stop_q   <= (loop_stop_q | stop_set) & ~stop_clear;
-      start_valid_q <= ctx_load || (start_valid_q && !visit.start_ready);
-    end
-  end
-
-  assign visit.start_valid         = start_valid_q;
+  assign visit.start_valid         = visit_unit.start_valid;
   assign visit.start_ch            = visit_unit.start_ch;
   assign visit.start_nblk          = visit_unit.start_nblk;
   assign visit.start_cfg           = visit_unit.start_cfg;
@@ -266,7 +238,7 @@ module wb_sched_core
   assign visit.start_dyn           = visit_unit.start_dyn;
   assign visit.start_acc           = visit_unit.start_acc;
   assign visit.start_sec           = visit_unit.start_sec;
-  assign visit.stop_mask           = stop_mask_q;
+  assign visit.stop_mask           = stop_mask;
   assign visit_unit.start_ready    = visit.start_ready;
   assign visit_unit.blk_valid      = visit.blk_valid;
   assign visit_unit.blk_ch         = visit.blk_ch;
@@ -280,15 +252,13 @@ module wb_sched_core
   assign visit_unit.end_dyn        = visit.end_dyn;
   assign visit_unit.end_acc        = visit.end_acc;
 
-  // The visit unit's own context flag and stop mask are the flags that the
-  // copies follow.
+  // The engine takes the stop mask from the status copy, and the visit
+  // unit's own mask, which is the stop flags themselves, is left unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    unit_start_valid;
   logic [NUM_CHANNELS-1:0] unit_stop_mask;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unit_start_valid = visit_unit.start_valid;
-  assign unit_stop_mask   = visit_unit.stop_mask;
+  assign unit_stop_mask = visit_unit.stop_mask;
 
   // ---------------------------------------------------------------------------
   // Loop requests
@@ -320,7 +290,6 @@ module wb_sched_core
   assign loop_req.req_ch           = post_ch_q;
   assign loop_req.req_carr_applied = post_carr_q;
   assign loop_req.req_code_applied = post_code_q;
-  assign loop_req.stopping         = loop_stop_q;
 
   // ---------------------------------------------------------------------------
   // State bank access

@@ -47,7 +47,6 @@ module wb_sched_visit
     output logic                      land_band_we,
     output band_e                     land_band,
     output logic  [ NUM_CHANNELS-1:0] buffered,
-    output logic                      ctx_load,
 
     // engine ports of the state banks
     wb_bank_if.master cfg_port,
@@ -163,6 +162,7 @@ module wb_sched_visit
   logic                   rsp_fwd_q;
 
   logic                   ctx_valid_q;
+  logic                   ctx_valid_d;
   logic                   ctx_take;
 
   logic [   POS_BITS-1:0] lag_now;
@@ -264,14 +264,28 @@ module wb_sched_visit
   logic      [      ROW_W-1:0] ctx_dyn_q;
   sec_row_t                    ctx_sec_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_valid_q <= 1'b0;
-    end else begin
-      if (rsp_q) ctx_valid_q <= 1'b1;
-      else if (ctx_take) ctx_valid_q <= 1'b0;
-    end
+  always_comb begin
+    ctx_valid_d = ctx_valid_q;
+    if (rsp_q) ctx_valid_d = 1'b1;
+    else if (ctx_take) ctx_valid_d = 1'b0;
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctx_valid_q <= 1'b0;
+    else ctx_valid_q <= ctx_valid_d;
+  end
+
+  // The context flag also steers the read decision, so the engine's start
+  // valid leaves a copy of it.
+  logic start_valid;
+
+  wb_port_reg u_start_valid (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (1'b1),
+      .d    (ctx_valid_d),
+      .q    (start_valid)
+  );
 
   // A revisit takes the dynamic row from the write-back buffer when its last
   // write-back has not landed yet.
@@ -286,8 +300,7 @@ module wb_sched_visit
     end
   end
 
-  assign visit.start_valid = ctx_valid_q;
-  assign ctx_load          = rsp_q;
+  assign visit.start_valid = start_valid;
   assign visit.start_ch    = ctx_ch_q;
   assign visit.start_nblk  = ctx_nblk_q;
   assign visit.start_cfg   = ctx_cfg_q;

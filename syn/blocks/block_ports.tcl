@@ -78,7 +78,7 @@ set ::wb_crossings {
                             wb_ingest_block {ring_rd_en ring_rd_band ring_rd_addr}}
   {1167 wb_engine_block     {code_req code_addr}
                             wb_code_ram_block {code_req code_addr}}
-  {1167 wb_acq*block        {code_req code_addr}
+  {1000 wb_acq*block        {code_req code_addr}
                             wb_code_ram_block {acq_req acq_addr}}
   {400  wb_ingest_block     {ring_rd_data}
                             wb_engine_block {ring_rd_data}}
@@ -93,8 +93,6 @@ set ::wb_crossings {
                               visit_start_sec}}
   {400  wb_sched*block      {loop_rate_rdata loop_row_rdata}
                             wb_loop_block {loop_rate_rdata loop_row_rdata}}
-  {400  wb_sched*block      {regs_rdata}
-                            wb_host_block {regs_chan_rdata}}
   {400  wb_dump_block       {rec_rdata}
                             wb_loop_block {rec_rdata}}
   {400  wb_dump_block       {regs_rdata}
@@ -120,6 +118,23 @@ set ::wb_crossings {
                             wb_sched_core_block {bank_cfg_rdata bank_rate_rdata
                               bank_dyn_rdata bank_shadow_rdata bank_loop_rdata
                               bank_sec_rdata}}
+}
+
+# ---------------------------------------------------------------------------
+# Agreed paths through a block
+# ---------------------------------------------------------------------------
+# Every output of a block leaves a register through buffers only, and that
+# register drives nothing else. The sender's ports of wb_crossings are the
+# exceptions. No input reaches an output without a register in between,
+# except between the ports of one row below: the block (a glob on its top
+# module), its inputs and its outputs.
+set ::wb_port_paths {
+  {wb_engine_block {visit_stop_mask}
+                   {ring_rd_en ring_rd_band ring_rd_addr code_req code_addr}}
+  {wb_sched*block  {loop_rate_req loop_rate_we loop_rate_ch loop_row_req loop_row_we loop_row_ch}
+                   {loop_rate_gnt loop_row_gnt}}
+  {wb_dump_block   {rec_req rec_ch}
+                   {rec_gnt}}
 }
 
 proc wb_block_ports {{reference ""}} {
