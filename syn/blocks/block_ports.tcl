@@ -70,11 +70,13 @@ proc wb_port_delay {command limit delay ports reference} {
 # block (a glob on its top module), its output ports, the receiving block and
 # its input ports. The layout results list the same rows.
 set ::wb_crossings {
+  {300  wb_meas_block       {meas_pending}
+                            wb_engine_block {meas_pending}}
   {1317 wb_sched*block      {loop_rate_gnt loop_row_gnt}
                             wb_loop_block {loop_rate_gnt loop_row_gnt}}
   {1317 wb_dump_block       {rec_gnt}
                             wb_loop_block {rec_gnt}}
-  {1267 wb_engine_block     {ring_rd_en ring_rd_band ring_rd_addr}
+  {1067 wb_engine_block     {ring_rd_en ring_rd_band ring_rd_addr}
                             wb_ingest_block {ring_rd_en ring_rd_band ring_rd_addr}}
   {1167 wb_engine_block     {code_req code_addr}
                             wb_code_ram_block {code_req code_addr}}
