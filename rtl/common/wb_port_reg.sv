@@ -8,6 +8,7 @@
 module wb_port_reg #(
     parameter int               WIDTH       = 1,
     parameter bit               HAS_RESET   = 1'b1,
+    parameter bit               HAS_ENABLE  = 1'b1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
     input  logic             clk,
@@ -17,11 +18,27 @@ module wb_port_reg #(
     output logic [WIDTH-1:0] q
 );
 
+  // A constant enable at the instance does not reach into the kept module, so
+  // a copy loaded in every cycle is built without it. The hold mux would
+  // stay, and the flop would feed logic besides its port.
+  logic load;
+
+  if (HAS_ENABLE) begin : g_enable
+    assign load = en;
+  end else begin : g_no_enable
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_en;
+    assign unused_en = en;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign load = 1'b1;
+  end
+
   if (HAS_RESET) begin : g_reset
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         q <= RESET_VALUE;
-      end else if (en) begin
+      end else if (load) begin
         q <= d;
       end
     end
@@ -33,7 +50,7 @@ module wb_port_reg #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk) begin
-      if (en) begin
+      if (load) begin
         q <= d;
       end
     end

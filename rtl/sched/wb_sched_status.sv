@@ -256,7 +256,9 @@ module wb_sched_status
       else meas_overrun[c] <= (cause_d == CAUSE_OVERRUN);
     end
 
-    wb_port_reg u_host_active (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_host_active (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
@@ -264,7 +266,9 @@ module wb_sched_status
         .q    (host_active[c])
     );
 
-    wb_port_reg u_meas_active (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_meas_active (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
@@ -273,7 +277,8 @@ module wb_sched_status
     );
 
     wb_port_reg #(
-        .WIDTH(POS_BITS)
+        .WIDTH     (POS_BITS),
+        .HAS_ENABLE(1'b0)
     ) u_meas_pos (
         .clk  (clk),
         .rst_n(rst_n),
@@ -282,7 +287,9 @@ module wb_sched_status
         .q    (meas_pos[c])
     );
 
-    wb_port_reg u_loop_stopping (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_loop_stopping (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
@@ -290,7 +297,9 @@ module wb_sched_status
         .q    (loop_stopping[c])
     );
 
-    wb_port_reg u_visit_stop_mask (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_visit_stop_mask (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
@@ -352,7 +361,8 @@ module wb_sched_status
   end
 
   wb_port_reg #(
-      .WIDTH(POS_BITS)
+      .WIDTH     (POS_BITS),
+      .HAS_ENABLE(1'b0)
   ) u_worst_lag (
       .clk  (clk),
       .rst_n(rst_n),
@@ -361,7 +371,9 @@ module wb_sched_status
       .q    (worst_lag)
   );
 
-  wb_port_reg u_overrun_event (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_overrun_event (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),

@@ -279,7 +279,9 @@ module wb_sched_visit
   // valid leaves a copy of it.
   logic start_valid;
 
-  wb_port_reg u_start_valid (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_start_valid (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),
