@@ -29,38 +29,43 @@ The blocks are listed below.
 
 .. table:: Hardened blocks
 
-   ============ ======================== ========================================
-   Block        Top module               Content
-   ============ ======================== ========================================
-   engine       ``wb_engine_block``      correlator engine, through its wrapper
-   sched        ``wb_sched_block``       channel scheduler and state banks,
-                                         through its wrapper
-   acq          ``wb_acq_block``         acquisition unit, through its wrapper
-   acq_corr     ``wb_acq_corr``          acquisition correlators alone
-   acq_lead     ``wb_acq_lead``          one acquisition replica stream alone
-                                         (two are instantiated)
-   acq_power    ``wb_acq_power``         acquisition power sums alone
-   acq_seq      ``wb_acq_seq``           acquisition sequencer alone
-   acq_phase    ``wb_acq_phase``         acquisition code phase steps alone
-   acq_peak     ``wb_acq_peak``          acquisition peak search alone
-   acq_mix      ``wb_acq_mix``           acquisition carrier NCO and mixer alone
-   acq_front    ``wb_acq_front_block``   acquisition registers, code fill and
-                                         capture with its four snapshot macros,
-                                         through their wrapper
-   sched_small  ``wb_sched_block``       the scheduler at the small build's size
-   host         ``wb_host_block``        host interface with the AHB slave,
-                                         through its wrapper
-   loop         ``wb_loop_block``        loop assist, through its wrapper
-   meas         ``wb_meas_block``        measurement unit with its record RAM
-                                         macros, through its wrapper
-   ingest       ``wb_ingest_block``      sample ingest with both clocks, its
-                                         FIFOs and its ring macros, through its
-                                         wrapper
-   code_ram     ``wb_code_ram_block``    code RAM and its macros, through its
-                                         wrapper
-   dump         ``wb_dump_block``        dump and results unit with its record
-                                         macros, through its wrapper
-   ============ ======================== ========================================
+   ================ ======================== ========================================
+   Block            Top module               Content
+   ================ ======================== ========================================
+   engine           ``wb_engine_block``      correlator engine, through its wrapper
+   sched            ``wb_sched_block``       channel scheduler and state banks,
+                                             through its wrapper
+   acq              ``wb_acq_block``         acquisition unit, through its wrapper
+   acq_corr         ``wb_acq_corr``          acquisition correlators alone
+   acq_lead         ``wb_acq_lead``          one acquisition replica stream alone
+                                             (two are instantiated)
+   acq_power        ``wb_acq_power``         acquisition power sums alone
+   acq_seq          ``wb_acq_seq``           acquisition sequencer alone
+   acq_phase        ``wb_acq_phase``         acquisition code phase steps alone
+   acq_peak         ``wb_acq_peak``          acquisition peak search alone
+   acq_mix          ``wb_acq_mix``           acquisition carrier NCO and mixer alone
+   acq_front        ``wb_acq_front_block``   acquisition registers, code fill and
+                                             capture with its four snapshot macros,
+                                             through their wrapper
+   sched_small      ``wb_sched_block``       the scheduler at the small build's size
+   sched_banks      ``wb_sched_banks_block`` scheduler state bank macros, one select
+                                             per bank, through their wrapper
+   sched_core_small ``wb_sched_core_block``  the scheduler without its bank macros,
+                                             at the small build's size, through its
+                                             wrapper
+   host             ``wb_host_block``        host interface with the AHB slave,
+                                             through its wrapper
+   loop             ``wb_loop_block``        loop assist, through its wrapper
+   meas             ``wb_meas_block``        measurement unit with its record RAM
+                                             macros, through its wrapper
+   ingest           ``wb_ingest_block``      sample ingest with both clocks, its
+                                             FIFOs and its ring macros, through its
+                                             wrapper
+   code_ram         ``wb_code_ram_block``    code RAM and its macros, through its
+                                             wrapper
+   dump             ``wb_dump_block``        dump and results unit with its record
+                                             macros, through its wrapper
+   ================ ======================== ========================================
 
 The acquisition unit synthesizes to 72,221 cells on its own (section 5),
 more than the engine, whose detailed routing alone peaked at 17.3 GB. It is
@@ -74,7 +79,15 @@ are laid out together through one wrapper (``acq_front``), with the
 capture's four snapshot macros. The ``acq`` configuration, the whole unit
 through its wrapper, has not been run.
 The scheduler is laid out at the small build's size (``sched_small``) for
-the same reason.
+the same reason. It can also be laid out as two blocks that meet at the
+bank ports: the state bank macros with one select per bank
+(``sched_banks``) and the rest of the scheduler at the small build's size
+(``sched_core_small``). The core arbitrates the banks and drives one
+request, write enable, row and write data for each bank, and the bank block
+returns the read data of its macros to the core and to the loop assist.
+The two halves are not in the default list of ``make pnr`` and are laid out
+with ``make pnr BLOCK="sched_banks sched_core_small"``. The core has 40,747
+cells after synthesis, so it is routed alone.
 
 ``make pnr`` lays out every block of section 4, the engine and
 ``sched_small`` one after the other on four cores and the others two at a
@@ -201,6 +214,23 @@ block names differently is given in parentheses.
    (``regs_results_rdata``)
    ================================== ========= ========= ========= ====== =========
 
+The two halves of the split scheduler meet at the bank ports, whose budgets
+are listed below. A port name with ``*`` stands for the six banks (``cfg``,
+``rate``, ``dyn``, ``shadow``, ``loop`` and ``sec``).
+
+.. table:: Budget of the bank ports of the split scheduler
+
+   ========================== ================ ================ ========= ====== =========
+   Ports of the sender        Sender           Receiver         Sender's  Wire   Receiver's
+                                                                side             side
+   ========================== ================ ================ ========= ====== =========
+   ``bank_*_req``             sched_core_small sched_banks      1,067 ps  200 ps 400 ps
+   ``bank_*_we``,             sched_core_small sched_banks      1,167 ps  200 ps 300 ps
+   ``bank_*_ch``,
+   ``bank_*_wdata``
+   ``bank_*_rdata``           sched_banks      sched_core_small 400 ps    200 ps 1,067 ps
+   ========================== ================ ================ ========= ====== =========
+
 A flip-flop of the library takes about 107 ps from its clock to its Q at WC
 (DFFHQx4 at the loop assist's request ports), and the port buffer adds 30 to
 36 ps, so no sender's side is under 200 ps.
@@ -236,18 +266,18 @@ and a path between any other pair of ports fails the checks.
 
 .. table:: Agreed paths from an input port to an output port
 
-   ============ ========================================= ==========================
-   Block        Inputs                                    Outputs
-   ============ ========================================= ==========================
-   engine       ``visit_stop_mask``                       ``ring_rd_en``,
-                                                          ``ring_rd_band``,
-                                                          ``ring_rd_addr``,
-                                                          ``code_req``, ``code_addr``
-   sched,       ``loop_rate_req``, ``loop_rate_we``,      ``loop_rate_gnt``,
-   sched_small  ``loop_rate_ch``, ``loop_row_req``,       ``loop_row_gnt``
-                ``loop_row_we``, ``loop_row_ch``
-   dump         ``rec_req``, ``rec_ch``                   ``rec_gnt``
-   ============ ========================================= ==========================
+   ================ ========================================= ==========================
+   Block            Inputs                                    Outputs
+   ================ ========================================= ==========================
+   engine           ``visit_stop_mask``                       ``ring_rd_en``,
+                                                              ``ring_rd_band``,
+                                                              ``ring_rd_addr``,
+                                                              ``code_req``, ``code_addr``
+   sched,           ``loop_rate_req``, ``loop_rate_we``,      ``loop_rate_gnt``,
+   sched_small,     ``loop_rate_ch``, ``loop_row_req``,       ``loop_row_gnt``
+   sched_core_small ``loop_row_we``, ``loop_row_ch``
+   dump             ``rec_req``, ``rec_ch``                   ``rec_gnt``
+   ================ ========================================= ==========================
 
 The rule is checked on the netlist by ``syn/sta.tcl``, on the routed block by
 ``make pnr`` and on the synthesized block by ``bash syn/run_pnr.sh --check

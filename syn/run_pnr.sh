@@ -171,7 +171,7 @@ if [ "$mode" = layout ]; then
   small=()
   for block in "${blocks[@]}"; do
     case "$block" in
-      engine | sched | sched_small | acq) layout_block "$block" || exit 1 ;;
+      engine | sched | sched_small | sched_core_small | acq) layout_block "$block" || exit 1 ;;
       *) small+=("$block") ;;
     esac
   done
