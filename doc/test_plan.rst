@@ -2603,6 +2603,11 @@ only because a report flop of the capture side started at one. The case
 ``ingest_overflow_core_reset`` (section 2) was then added and kills it in the
 first pass.
 
+Rows M93 to M95 were written for the split scheduler: the loop assist's row
+grant in the bank access, the engine's stop mask copy loaded from the
+present stop flag instead of its next value, and the enable of a state bank
+macro. ``unit_sched`` kills all three.
+
 .. table:: Mutant results
 
    ============================ ==== ========================= ==================================
