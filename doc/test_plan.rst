@@ -565,7 +565,9 @@ channel became INACTIVE in that time. The status that leaves the scheduler
 block for the host, the measurement unit and the loop assist is a copy
 loaded from the next state, and ``a_copy_active``, ``a_copy_meas``,
 ``a_copy_stopping`` and ``a_copy_worst_lag`` of ``wb_sched_chk`` assert in
-every cycle that each copy equals the value it copies. The same build with the previous ``a_commit_target_ahead``,
+every cycle that each copy equals the value it copies. The engine's stop mask
+and start valid are copies of the same kind, checked by ``a_stop_mask`` and
+``a_copy_start_valid``. The same build with the previous ``a_commit_target_ahead``,
 which compared the target with the present head, stops on that assertion in
 this case.
 
@@ -2693,6 +2695,11 @@ clear to zero, passed the first seed of ``unit_ingest`` and failed the second
 only because a report flop of the capture side started at one. The case
 ``ingest_overflow_core_reset`` (section 2) was then added and kills it in the
 first pass.
+
+Rows M93 to M95 were written for the split scheduler: the loop assist's row
+grant in the bank access, the engine's stop mask copy loaded from the
+present stop flag instead of its next value, and the enable of a state bank
+macro. ``unit_sched`` kills all three.
 
 .. table:: Mutant results
 

@@ -318,10 +318,10 @@ class wb_test_commit_behind extends wb_test_base;
     while (watching) begin
       @(posedge $root.tb_top.clk);
       #2;
-      if ($root.tb_top.dut.u_sched.u_regs.commit_valid === 1'b1) begin
-        int channel = int'($root.tb_top.dut.u_sched.u_regs.commit_ch);
+      if ($root.tb_top.dut.u_sched.u_core.u_regs.commit_valid === 1'b1) begin
+        int channel = int'($root.tb_top.dut.u_sched.u_core.u_regs.commit_ch);
         store_cycle[channel] = env.master.cycle;
-        store_head[channel]  = int'($root.tb_top.dut.u_sched.u_regs.head[0]);
+        store_head[channel]  = int'($root.tb_top.dut.u_sched.u_core.u_regs.head[0]);
       end
       if ($root.tb_top.dut.visit.blk_valid === 1'b1) begin
         int channel = int'($root.tb_top.dut.visit.blk_ch);

@@ -40,6 +40,7 @@ module wb_sched_chk
     input logic                         end_track_dump,
     input dyn_row_t                     end_dyn,
     input logic      [   ACC_ROW_W-1:0] end_acc,
+    input logic                         ctx_valid,
 
     // status flops
     input own_state_e [NUM_CHANNELS-1:0]               own,
@@ -510,6 +511,9 @@ module wb_sched_chk
     a_copy_stopping :
     assert property (@(posedge clk) disable iff (!rst_n) loop_stopping[c] == stopping[c]);
   end
+
+  a_copy_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid == ctx_valid);
 
   a_copy_worst_lag :
   assert property (@(posedge clk) disable iff (!rst_n)

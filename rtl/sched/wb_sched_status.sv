@@ -64,12 +64,13 @@ module wb_sched_status
     output band_e       [NUM_CHANNELS-1:0]               band,
     output logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
 
-    // boundary copies for the host, the measurement unit and the loop assist
+    // boundary copies for the other blocks
     output logic [NUM_CHANNELS-1:0]               host_active,
     output logic [NUM_CHANNELS-1:0]               meas_active,
     output logic [NUM_CHANNELS-1:0]               meas_overrun,
     output logic [NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos,
     output logic [NUM_CHANNELS-1:0]               loop_stopping,
+    output logic [NUM_CHANNELS-1:0]               visit_stop_mask,
 
     // global status
     input  logic                worst_lag_clr,
@@ -255,7 +256,9 @@ module wb_sched_status
       else meas_overrun[c] <= (cause_d == CAUSE_OVERRUN);
     end
 
-    wb_port_reg u_host_active (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_host_active (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
@@ -263,7 +266,9 @@ module wb_sched_status
         .q    (host_active[c])
     );
 
-    wb_port_reg u_meas_active (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_meas_active (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
@@ -272,7 +277,8 @@ module wb_sched_status
     );
 
     wb_port_reg #(
-        .WIDTH(POS_BITS)
+        .WIDTH     (POS_BITS),
+        .HAS_ENABLE(1'b0)
     ) u_meas_pos (
         .clk  (clk),
         .rst_n(rst_n),
@@ -281,12 +287,24 @@ module wb_sched_status
         .q    (meas_pos[c])
     );
 
-    wb_port_reg u_loop_stopping (
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_loop_stopping (
         .clk  (clk),
         .rst_n(rst_n),
         .en   (1'b1),
         .d    (stopping_d),
         .q    (loop_stopping[c])
+    );
+
+    wb_port_reg #(
+        .HAS_ENABLE(1'b0)
+    ) u_visit_stop_mask (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (1'b1),
+        .d    (stopping_d),
+        .q    (visit_stop_mask[c])
     );
   end
 
@@ -343,7 +361,8 @@ module wb_sched_status
   end
 
   wb_port_reg #(
-      .WIDTH(POS_BITS)
+      .WIDTH     (POS_BITS),
+      .HAS_ENABLE(1'b0)
   ) u_worst_lag (
       .clk  (clk),
       .rst_n(rst_n),
@@ -352,7 +371,9 @@ module wb_sched_status
       .q    (worst_lag)
   );
 
-  wb_port_reg u_overrun_event (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_overrun_event (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),
