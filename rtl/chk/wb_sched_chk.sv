@@ -21,26 +21,25 @@ module wb_sched_chk
     input logic rst_n,
 
     // visit interface
-    input logic                         start_valid,
-    input logic                         start_ready,
-    input logic      [        CH_W-1:0] start_ch,
-    input logic      [ VISIT_CNT_W-1:0] start_nblk,
-    input cfg_row_t                     start_cfg,
-    input rate_row_t                    start_rate,
-    input dyn_row_t                     start_dyn,
-    input logic      [   ACC_ROW_W-1:0] start_acc,
-    input sec_row_t                     start_sec,
-    input logic      [NUM_CHANNELS-1:0] stop_mask,
-    input logic                         blk_valid,
-    input logic      [        CH_W-1:0] blk_ch,
-    input logic      [   BLK_IDX_W-1:0] blk_idx,
-    input logic                         end_valid,
-    input logic      [        CH_W-1:0] end_ch,
-    input logic      [ VISIT_CNT_W-1:0] end_nblk,
-    input logic                         end_track_dump,
-    input dyn_row_t                     end_dyn,
-    input logic      [   ACC_ROW_W-1:0] end_acc,
-    input logic                         ctx_valid,
+    input logic                        start_valid,
+    input logic                        start_ready,
+    input logic      [       CH_W-1:0] start_ch,
+    input logic      [VISIT_CNT_W-1:0] start_nblk,
+    input cfg_row_t                    start_cfg,
+    input rate_row_t                   start_rate,
+    input dyn_row_t                    start_dyn,
+    input logic      [  ACC_ROW_W-1:0] start_acc,
+    input sec_row_t                    start_sec,
+    input logic                        blk_valid,
+    input logic      [       CH_W-1:0] blk_ch,
+    input logic      [  BLK_IDX_W-1:0] blk_idx,
+    input logic                        end_valid,
+    input logic      [       CH_W-1:0] end_ch,
+    input logic      [VISIT_CNT_W-1:0] end_nblk,
+    input logic                        end_track_dump,
+    input dyn_row_t                    end_dyn,
+    input logic      [  ACC_ROW_W-1:0] end_acc,
+    input logic                        ctx_valid,
 
     // status flops
     input own_state_e [NUM_CHANNELS-1:0]               own,
@@ -96,18 +95,13 @@ module wb_sched_chk
     input logic                                    rate_write,
 
     // status leaving the block and the values that it copies
-    input chan_cause_e [NUM_CHANNELS-1:0]               cause,
-    input logic        [NUM_CHANNELS-1:0]               host_active,
-    input logic        [NUM_CHANNELS-1:0]               meas_active,
-    input logic        [NUM_CHANNELS-1:0]               meas_overrun,
-    input logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos,
-    input logic        [NUM_CHANNELS-1:0]               loop_stopping,
-    input logic        [    POS_BITS-1:0]               worst_lag,
-    input logic        [    POS_BITS-1:0]               worst_ref,
-    input logic        [    POS_BITS-1:0]               lag_sample,
-    input logic        [    POS_BITS-1:0]               sample_ref,
-    input logic                                         ev_overrun,
-    input logic                                         overrun_ref
+    input chan_cause_e [NUM_CHANNELS-1:0] cause,
+    input logic        [    POS_BITS-1:0] worst_lag,
+    input logic        [    POS_BITS-1:0] worst_ref,
+    input logic        [    POS_BITS-1:0] lag_sample,
+    input logic        [    POS_BITS-1:0] sample_ref,
+    input logic                           ev_overrun,
+    input logic                           overrun_ref
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -239,9 +233,6 @@ module wb_sched_chk
         loop_owed_q[c] |-> (own[c] == OWN_APPLY) && !buffered[c]);
   end
 
-
-  a_stop_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_mask == stopping);
 
   a_dump_to_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -499,19 +490,6 @@ module wb_sched_chk
   // ---------------------------------------------------------------------------
   // Every copy is loaded from the next state, so it equals the status in every
   // cycle and a read just after a command sees the new value.
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_copy
-    a_copy_active :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (host_active[c] == (own[c] != OWN_INACTIVE)) && (meas_active[c] == host_active[c]));
-
-    a_copy_meas :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (meas_overrun[c] == (cause[c] == CAUSE_OVERRUN)) && (meas_pos[c] == pos[c]));
-
-    a_copy_stopping :
-    assert property (@(posedge clk) disable iff (!rst_n) loop_stopping[c] == stopping[c]);
-  end
-
   a_copy_start_valid :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid == ctx_valid);
 

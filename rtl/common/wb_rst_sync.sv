@@ -93,7 +93,9 @@ module wb_rst_sync (
     else rd_peer_live <= peer_live_next;
   end
 
-  wb_port_reg u_peer_ready (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_peer_ready (
       .clk  (rd_clk),
       .rst_n(rd_rst_n),
       .en   (1'b1),

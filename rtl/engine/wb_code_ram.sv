@@ -181,7 +181,8 @@ module wb_code_ram
   // The engine's grant offers the cycle to its request, if any. The fill's
   // grant comes from a register, one cycle after its read and with its data.
   wb_port_reg #(
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b1),
+      .HAS_ENABLE (1'b0)
   ) u_engine_gnt (
       .clk  (clk),
       .rst_n(rst_n),
@@ -190,7 +191,9 @@ module wb_code_ram
       .q    (engine.gnt)
   );
 
-  wb_port_reg u_acq_gnt (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_acq_gnt (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),
@@ -198,7 +201,9 @@ module wb_code_ram
       .q    (acq.gnt)
   );
 
-  wb_port_reg u_acq_rvalid (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_acq_rvalid (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),

@@ -226,7 +226,8 @@ module wb_host_regs
     );
 
     wb_port_reg #(
-        .WIDTH(FREQ_W)
+        .WIDTH(FREQ_W),
+        .HAS_ENABLE(1'b0)
     ) u_if_word (
         .clk  (clk),
         .rst_n(rst_n),

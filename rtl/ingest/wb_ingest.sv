@@ -160,7 +160,8 @@ module wb_ingest
   end
 
   wb_port_reg #(
-      .WIDTH(BLK_IDX_W)
+      .WIDTH(BLK_IDX_W),
+      .HAS_ENABLE(1'b0)
   ) u_ring_head (
       .clk  (clk),
       .rst_n(rst_n),
@@ -170,7 +171,8 @@ module wb_ingest
   );
 
   wb_port_reg #(
-      .WIDTH(BLK_IDX_W)
+      .WIDTH(BLK_IDX_W),
+      .HAS_ENABLE(1'b0)
   ) u_csr_head (
       .clk  (clk),
       .rst_n(rst_n),

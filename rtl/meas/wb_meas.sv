@@ -759,7 +759,9 @@ module wb_meas
     end
   end
 
-  wb_port_reg u_bus_done (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_bus_done (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),

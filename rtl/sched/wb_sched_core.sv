@@ -59,7 +59,6 @@ module wb_sched_core
   band_e       [ NUM_CHANNELS-1:0]               band;
   logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] pos;
   logic        [ NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos;
-  logic        [ NUM_CHANNELS-1:0]               stop_mask;
   logic        [    NUM_BANDS-1:0][POS_BITS-1:0] head_next;
   logic        [ NUM_CHANNELS-1:0]               eligible;
   logic        [ NUM_CHANNELS-1:0][   LAG_W-1:0] lag_key;
@@ -106,57 +105,56 @@ module wb_sched_core
       .POS_BITS    (POS_BITS),
       .HALT_LAG    (HALT_LAG)
   ) u_status (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .head           (csr.head),
-      .threshold      (csr.threshold),
-      .head_next      (head_next),
-      .enable_valid   (enable_valid),
-      .enable_ch      (enable_ch),
-      .enable_ok      (enable_ok),
-      .enable_cause   (enable_cause),
-      .enable_pos     (enable_pos),
-      .enable_band    (enable_band),
-      .disable_valid  (disable_valid),
-      .disable_ch     (disable_ch),
-      .commit_valid   (commit_valid),
-      .commit_ch      (commit_ch),
-      .select_valid   (select_valid),
-      .select_ch      (select_ch),
-      .finish_valid   (finish_valid),
-      .finish_ch      (finish_ch),
-      .finish_nblk    (finish_nblk),
-      .finish_dump    (finish_dump),
-      .land_valid     (land_valid),
-      .land_ch        (land_ch),
-      .land_dump      (land_dump),
-      .land_applied   (land_applied),
-      .land_band_we   (land_band_we),
-      .land_band      (land_band),
-      .buffered       (buffered),
-      .done_valid     (loop_req.done_valid),
-      .done_ch        (loop_req.done_ch),
-      .eligible       (eligible),
-      .lag_key        (lag_key),
-      .cand_valid     (cand_valid),
-      .cand_key       (cand_key),
-      .own            (own),
-      .stopping       (stopping),
-      .commit         (commit),
-      .waiting        (waiting),
-      .cause          (cause),
-      .band           (band),
-      .pos            (pos),
-      .host_active    (csr.active),
-      .meas_active    (meas.active),
-      .meas_overrun   (meas.overrun),
-      .meas_pos       (meas_pos),
-      .loop_stopping  (loop_req.stopping),
-      .visit_stop_mask(stop_mask),
-      .worst_lag_clr  (csr.worst_lag_clr),
-      .worst_lag      (csr.worst_lag),
-      .lag_sample     (csr.worst_lag_sample),
-      .overrun_event  (csr.ev_overrun)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head         (csr.head),
+      .threshold    (csr.threshold),
+      .head_next    (head_next),
+      .enable_valid (enable_valid),
+      .enable_ch    (enable_ch),
+      .enable_ok    (enable_ok),
+      .enable_cause (enable_cause),
+      .enable_pos   (enable_pos),
+      .enable_band  (enable_band),
+      .disable_valid(disable_valid),
+      .disable_ch   (disable_ch),
+      .commit_valid (commit_valid),
+      .commit_ch    (commit_ch),
+      .select_valid (select_valid),
+      .select_ch    (select_ch),
+      .finish_valid (finish_valid),
+      .finish_ch    (finish_ch),
+      .finish_nblk  (finish_nblk),
+      .finish_dump  (finish_dump),
+      .land_valid   (land_valid),
+      .land_ch      (land_ch),
+      .land_dump    (land_dump),
+      .land_applied (land_applied),
+      .land_band_we (land_band_we),
+      .land_band    (land_band),
+      .buffered     (buffered),
+      .done_valid   (loop_req.done_valid),
+      .done_ch      (loop_req.done_ch),
+      .eligible     (eligible),
+      .lag_key      (lag_key),
+      .cand_valid   (cand_valid),
+      .cand_key     (cand_key),
+      .own          (own),
+      .stopping     (stopping),
+      .commit       (commit),
+      .waiting      (waiting),
+      .cause        (cause),
+      .band         (band),
+      .pos          (pos),
+      .host_active  (csr.active),
+      .meas_active  (meas.active),
+      .meas_overrun (meas.overrun),
+      .meas_pos     (meas_pos),
+      .loop_stopping(loop_req.stopping),
+      .worst_lag_clr(csr.worst_lag_clr),
+      .worst_lag    (csr.worst_lag),
+      .lag_sample   (csr.worst_lag_sample),
+      .overrun_event(csr.ev_overrun)
   );
 
   // status seen by the measurement unit
@@ -238,7 +236,7 @@ module wb_sched_core
   assign visit.start_dyn           = visit_unit.start_dyn;
   assign visit.start_acc           = visit_unit.start_acc;
   assign visit.start_sec           = visit_unit.start_sec;
-  assign visit.stop_mask           = stop_mask;
+  assign visit.stop_mask           = visit_unit.stop_mask;
   assign visit_unit.start_ready    = visit.start_ready;
   assign visit_unit.blk_valid      = visit.blk_valid;
   assign visit_unit.blk_ch         = visit.blk_ch;
@@ -251,14 +249,6 @@ module wb_sched_core
   assign visit_unit.end_dump_blk   = visit.end_dump_blk;
   assign visit_unit.end_dyn        = visit.end_dyn;
   assign visit_unit.end_acc        = visit.end_acc;
-
-  // The engine takes the stop mask from the status copy, and the visit
-  // unit's own mask, which is the stop flags themselves, is left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CHANNELS-1:0] unit_stop_mask;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unit_stop_mask = visit_unit.stop_mask;
 
   // ---------------------------------------------------------------------------
   // Loop requests

@@ -70,7 +70,6 @@ module wb_sched_status
     output logic [NUM_CHANNELS-1:0]               meas_overrun,
     output logic [NUM_CHANNELS-1:0][POS_BITS-1:0] meas_pos,
     output logic [NUM_CHANNELS-1:0]               loop_stopping,
-    output logic [NUM_CHANNELS-1:0]               visit_stop_mask,
 
     // global status
     input  logic                worst_lag_clr,
@@ -249,63 +248,14 @@ module wb_sched_status
       end
     end
 
-    // Boundary copies, one register for each receiver, loaded from the next
-    // state so that they change in the same cycle as the status.
-    always_ff @(posedge clk) begin
-      if (!rst_n) meas_overrun[c] <= 1'b0;
-      else meas_overrun[c] <= (cause_d == CAUSE_OVERRUN);
-    end
-
-    wb_port_reg #(
-        .HAS_ENABLE(1'b0)
-    ) u_host_active (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (own_d != OWN_INACTIVE),
-        .q    (host_active[c])
-    );
-
-    wb_port_reg #(
-        .HAS_ENABLE(1'b0)
-    ) u_meas_active (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (own_d != OWN_INACTIVE),
-        .q    (meas_active[c])
-    );
-
-    wb_port_reg #(
-        .WIDTH     (POS_BITS),
-        .HAS_ENABLE(1'b0)
-    ) u_meas_pos (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (pos_d),
-        .q    (meas_pos[c])
-    );
-
-    wb_port_reg #(
-        .HAS_ENABLE(1'b0)
-    ) u_loop_stopping (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (stopping_d),
-        .q    (loop_stopping[c])
-    );
-
-    wb_port_reg #(
-        .HAS_ENABLE(1'b0)
-    ) u_visit_stop_mask (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (stopping_d),
-        .q    (visit_stop_mask[c])
-    );
+    // The status flags and positions leave the block from the status
+    // registers themselves, through at most one decode gate, because a copy
+    // would add flip-flops to every channel.
+    assign host_active[c]   = (own_q[c] != OWN_INACTIVE);
+    assign meas_active[c]   = (own_q[c] != OWN_INACTIVE);
+    assign meas_overrun[c]  = (cause_q[c] == CAUSE_OVERRUN);
+    assign meas_pos[c]      = pos_q[c];
+    assign loop_stopping[c] = stopping_q[c];
   end
 
   assign own      = own_q;

@@ -72,6 +72,14 @@ proc wb_port_delay {command limit delay ports reference} {
 set ::wb_crossings {
   {300  wb_meas_block       {meas_pending}
                             wb_engine_block {meas_pending}}
+  {300  wb_sched*block      {visit_stop_mask}
+                            wb_engine_block {visit_stop_mask}}
+  {300  wb_sched*block      {csr_active}
+                            wb_host_block {csr_active}}
+  {300  wb_sched*block      {meas_active meas_overrun meas_pos}
+                            wb_meas_block {meas_active meas_overrun meas_pos}}
+  {300  wb_sched*block      {loop_stopping}
+                            wb_loop_block {loop_stopping}}
   {1317 wb_sched*block      {loop_rate_gnt loop_row_gnt}
                             wb_loop_block {loop_rate_gnt loop_row_gnt}}
   {1317 wb_dump_block       {rec_gnt}
