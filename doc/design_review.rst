@@ -238,3 +238,57 @@ README.
          section 5.5 accepted every target up to            response at H + 2^31 - 1, as it does at  at 2^31 - 1.
          2^31 - 1 blocks ahead.                             H.
    ===== ======================================== ========= ======================================== ========================================
+
+4. Findings on the block boundaries
+===================================
+
+The rule that every signal between two layout blocks leaves a register
+(layout results, section 3) was reviewed by a reader who
+had no part in it, against the plan, the layout results, the register map and
+the RTL at the crossings. The faults shown are listed below. A figure of
+``make pnr`` in the last column is one of the layout results, section 4, and a
+run that is named there as not made is not yet a cover.
+
+.. table:: Block boundary findings
+
+   ===== ======================================== ========= ======================================== ========================================
+   Id    Failing case                             Severity  Fix                                      Covered by
+   ===== ======================================== ========= ======================================== ========================================
+   DR-B1 A macro takes about 218 ps from its      serious   Read data that leaves a macro through at ``make pnr`` of the code RAM, the ingest,
+         clock to its read data, so the sample              most one select level has a 400 ps       the measurement unit and the dump unit
+         ring, code RAM, bank and record read               sender's side. The RAM wrapper selects   (layout results, section 4). The
+         data cannot leave their blocks with a              its rows one-hot, and the sample ring    scheduler's banks block has not been
+         200 ps sender's side.                              decodes its read into registers at the   laid out.
+                                                            read edge, so each leaves through one
+                                                            AND-OR level.
+   DR-B2 Splitting the scheduler between its      serious   The scheduler is split only between its  ``formal_sched``, ``formal_shadow``,
+         status and visit units registers                   state banks and the rest, and the        ``formal_chan_regs`` and ``make model``
+         ``buffered`` at the cut, so a disabled             arbiter's decisions stay in the rest, so unchanged on the split RTL. The two
+         channel goes INACTIVE with its                     no same-cycle path of the state          halves (``sched_banks``,
+         write-back still queued.                           protocol crosses the cut.                ``sched_core_small``) have not been
+                                                                                                     laid out.
+   DR-B3 The engine's routed run took 3.0 hours   serious   The engine runs alone at the start of a  Not run: ``make pnr BLOCK=engine`` on the
+         at 17.3 GB, over the limit of every                session, and every other block keeps     release commit.
+         other block, and the new input sides               within 2.5 hours and 16 GB.
+         force a new run.
+   DR-B4 Registering the active flags for the     moderate  The per-channel flags and positions      ``unit_sched`` (case
+         measurement unit makes an ACTIVE read              leave the status registers through at    ``sched_cx_active_write_read``),
+         just after ENABLE return the old value             most one decode gate, so a read just     ``write_read`` and ``write_read_small``
+         and moves a missed record a cycle                  after the write sees the new value. A    (ACTIVE after ENABLE and DISABLE),
+         later.                                             copy per channel would break the budget  ``unit_meas`` (cases
+                                                            of 32 flip-flops per added channel.      ``meas_count_across_missed`` and
+                                                                                                     ``meas_stop_at_scan_end``).
+   DR-B5 ``visit_stop_mask`` needed 199.3 ps      moderate  The stop mask leaves the stop flags      Not run: ``make pnr`` of the
+         from the clock after global routing,               themselves, which a copy per channel     scheduler's halves. ``make pnr`` of the
+         below the 20 ps repair margin of a                 would make too costly, so it has a 300   engine against the 300 ps side is not
+         200 ps side.                                       ps sender's side of its own.             run either.
+   DR-B6 The code RAM path adds up to 1,717 ps,   moderate  The engine's write port is removed, the  ``make pnr`` of the code RAM (layout
+         and the engine's write port, tied to               engine's grant comes from a register,    results, section 4). The engine has not
+         constants, is timed as a live input.               and the request keeps 1,067 ps in the    been laid out against the budget.
+                                                            engine and 400 ps in the code RAM.
+   DR-B7 The dump unit's record grant depends on  moderate  The host's record read and the engine's  ``unit_dump`` (case ``three_meet``),
+         the host's read decode and the engine's            dump write are taken into registers      ``record_contend`` and the port check
+         dump write in its cycle, so two block              before they meet the grant, which        of ``make pnr``, which allows only
+         boundaries are crossed in one cycle.               depends only on the loop's request and   ``rec_req`` and ``rec_ch`` to reach
+                                                            registers of the dump unit.              ``rec_gnt``.
+   ===== ======================================== ========= ======================================== ========================================
