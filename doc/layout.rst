@@ -189,12 +189,18 @@ block names differently is given in parentheses.
                                                           side             side
    ================================== ========= ========= ========= ====== =========
    every other port                   any       any       200 ps    200 ps 1,267 ps
+   ``meas_pending``                   meas      engine    300 ps    200 ps 1,167 ps
+   ``visit_stop_mask``                sched     engine    300 ps    200 ps 1,167 ps
+   ``csr_active``                     sched     host      300 ps    200 ps 1,167 ps
+   ``meas_active``,                   sched     meas      300 ps    200 ps 1,167 ps
+   ``meas_overrun``, ``meas_pos``
+   ``loop_stopping``                  sched     loop      300 ps    200 ps 1,167 ps
    ``loop_rate_gnt``,                 sched     loop      1,317 ps  200 ps 150 ps
    ``loop_row_gnt``
    ``rec_gnt``                        dump      loop      1,317 ps  200 ps 150 ps
-   ``ring_rd_en``, ``ring_rd_band``,  engine    ingest    1,267 ps  200 ps 200 ps
+   ``ring_rd_en``, ``ring_rd_band``,  engine    ingest    1,067 ps  200 ps 400 ps
    ``ring_rd_addr``
-   ``code_req``, ``code_addr``        engine    code_ram  1,167 ps  200 ps 300 ps
+   ``code_req``, ``code_addr``        engine    code_ram  1,067 ps  200 ps 400 ps
    ``code_req``, ``code_addr``        acq,      code_ram  1,000 ps  200 ps 467 ps
    (``acq_req``, ``acq_addr``)        acq_front
    ``ring_rd_data``                   ingest    engine    400 ps    200 ps 1,067 ps
@@ -235,22 +241,33 @@ A flip-flop of the library takes about 107 ps from its clock to its Q at WC
 (DFFHQx4 at the loop assist's request ports), and the port buffer adds 30 to
 36 ps, so no sender's side is under 200 ps.
 
+The flags and positions that the scheduler and the measurement unit keep for
+every channel leave their own status registers, through at most one decode
+gate, and these registers also feed the block's logic. A copy of each for its
+port would add about 18 flip-flops to every channel, against the budget of 32
+for an added channel, so these ports have a sender's side of 300 ps. The
+engine's path from ``visit_stop_mask`` to its ring request then keeps 567 ps
+between its ports, against the 497 ps that its second routed run needed. Every
+other copy of a register for a port is an instance of ``wb_port_reg``, which
+synthesis keeps as a module of its own, because Yosys merges flip-flops with
+equal inputs and the merged flop would drive the port and the block's logic
+together.
+
 Read data leaves a RAM macro through at most one level of select. The macros
 take about 218 ps from their clock to their read data, so read data has a
 sender's side of 400 ps.
 
 A request to a RAM macro in another block may be logic in its sender,
 because the macro registers it. The engine's code window needs about 914 ps
-up to ``code_addr``, and the code RAM needs about 250 ps after its port to
-reach the macro, so the code RAM request keeps 1,167 ps in the engine and
-300 ps in the code RAM. The code fill's request to the second port of the
-code RAM keeps 1,000 ps in the acquisition block and 467 ps in the code RAM.
-The sample ring request runs from
-the engine's ``visit_stop_mask`` input through its channel select to
-``ring_rd_en``, ``ring_rd_band`` and ``ring_rd_addr``. It has 1,267 ps in the
-engine, which leaves 867 ps between the two ports after the scheduler's
-side and the wire, and 200 ps in the ingest, which holds only the select of
-the ring macros.
+up to ``code_addr``. The code RAM needed about 265 ps after its port to reach
+the macro enables in its first start of this round, through the row decode of
+the address, so the code RAM request keeps 1,067 ps in the engine and 400 ps
+in the code RAM. The code fill's request to the second port of the code RAM
+keeps 1,000 ps in the acquisition block and 467 ps in the code RAM. The
+sample ring request runs from the engine's ``visit_stop_mask`` input through
+its channel select to ``ring_rd_en``, ``ring_rd_band`` and ``ring_rd_addr``.
+It has 1,067 ps in the engine and 400 ps in the ingest, which decodes the
+read's row compare and lane into registers at the read edge.
 
 The loop assist's bank and record grants are answered in the cycle of the
 request. A request leaves the loop assist's request registers, passes one
