@@ -29,38 +29,43 @@ The blocks are listed below.
 
 .. table:: Hardened blocks
 
-   ============ ======================== ========================================
-   Block        Top module               Content
-   ============ ======================== ========================================
-   engine       ``wb_engine_block``      correlator engine, through its wrapper
-   sched        ``wb_sched_block``       channel scheduler and state banks,
-                                         through its wrapper
-   acq          ``wb_acq_block``         acquisition unit, through its wrapper
-   acq_corr     ``wb_acq_corr``          acquisition correlators alone
-   acq_lead     ``wb_acq_lead``          one acquisition replica stream alone
-                                         (two are instantiated)
-   acq_power    ``wb_acq_power``         acquisition power sums alone
-   acq_seq      ``wb_acq_seq``           acquisition sequencer alone
-   acq_phase    ``wb_acq_phase``         acquisition code phase steps alone
-   acq_peak     ``wb_acq_peak``          acquisition peak search alone
-   acq_mix      ``wb_acq_mix``           acquisition carrier NCO and mixer alone
-   acq_front    ``wb_acq_front_block``   acquisition registers, code fill and
-                                         capture with its four snapshot macros,
-                                         through their wrapper
-   sched_small  ``wb_sched_block``       the scheduler at the small build's size
-   host         ``wb_host_block``        host interface with the AHB slave,
-                                         through its wrapper
-   loop         ``wb_loop_block``        loop assist, through its wrapper
-   meas         ``wb_meas_block``        measurement unit with its record RAM
-                                         macros, through its wrapper
-   ingest       ``wb_ingest_block``      sample ingest with both clocks, its
-                                         FIFOs and its ring macros, through its
-                                         wrapper
-   code_ram     ``wb_code_ram_block``    code RAM and its macros, through its
-                                         wrapper
-   dump         ``wb_dump_block``        dump and results unit with its record
-                                         macros, through its wrapper
-   ============ ======================== ========================================
+   ================ ======================== ========================================
+   Block            Top module               Content
+   ================ ======================== ========================================
+   engine           ``wb_engine_block``      correlator engine, through its wrapper
+   sched            ``wb_sched_block``       channel scheduler and state banks,
+                                             through its wrapper
+   acq              ``wb_acq_block``         acquisition unit, through its wrapper
+   acq_corr         ``wb_acq_corr``          acquisition correlators alone
+   acq_lead         ``wb_acq_lead``          one acquisition replica stream alone
+                                             (two are instantiated)
+   acq_power        ``wb_acq_power``         acquisition power sums alone
+   acq_seq          ``wb_acq_seq``           acquisition sequencer alone
+   acq_phase        ``wb_acq_phase``         acquisition code phase steps alone
+   acq_peak         ``wb_acq_peak``          acquisition peak search alone
+   acq_mix          ``wb_acq_mix``           acquisition carrier NCO and mixer alone
+   acq_front        ``wb_acq_front_block``   acquisition registers, code fill and
+                                             capture with its four snapshot macros,
+                                             through their wrapper
+   sched_small      ``wb_sched_block``       the scheduler at the small build's size
+   sched_banks      ``wb_sched_banks_block`` scheduler state bank macros, one select
+                                             per bank, through their wrapper
+   sched_core_small ``wb_sched_core_block``  the scheduler without its bank macros,
+                                             at the small build's size, through its
+                                             wrapper
+   host             ``wb_host_block``        host interface with the AHB slave,
+                                             through its wrapper
+   loop             ``wb_loop_block``        loop assist, through its wrapper
+   meas             ``wb_meas_block``        measurement unit with its record RAM
+                                             macros, through its wrapper
+   ingest           ``wb_ingest_block``      sample ingest with both clocks, its
+                                             FIFOs and its ring macros, through its
+                                             wrapper
+   code_ram         ``wb_code_ram_block``    code RAM and its macros, through its
+                                             wrapper
+   dump             ``wb_dump_block``        dump and results unit with its record
+                                             macros, through its wrapper
+   ================ ======================== ========================================
 
 The acquisition unit synthesizes to 72,221 cells on its own (section 5),
 more than the engine, whose detailed routing alone peaked at 17.3 GB. It is
@@ -74,7 +79,15 @@ are laid out together through one wrapper (``acq_front``), with the
 capture's four snapshot macros. The ``acq`` configuration, the whole unit
 through its wrapper, has not been run.
 The scheduler is laid out at the small build's size (``sched_small``) for
-the same reason.
+the same reason. It can also be laid out as two blocks that meet at the
+bank ports: the state bank macros with one select per bank
+(``sched_banks``) and the rest of the scheduler at the small build's size
+(``sched_core_small``). The core arbitrates the banks and drives one
+request, write enable, row and write data for each bank, and the bank block
+returns the read data of its macros to the core and to the loop assist.
+The two halves are not in the default list of ``make pnr`` and are laid out
+with ``make pnr BLOCK="sched_banks sched_core_small"``. The core has 40,747
+cells after synthesis, so it is routed alone.
 
 ``make pnr`` lays out every block of section 4, the engine and
 ``sched_small`` one after the other on four cores and the others two at a
@@ -176,12 +189,18 @@ block names differently is given in parentheses.
                                                           side             side
    ================================== ========= ========= ========= ====== =========
    every other port                   any       any       200 ps    200 ps 1,267 ps
+   ``meas_pending``                   meas      engine    300 ps    200 ps 1,167 ps
+   ``visit_stop_mask``                sched     engine    300 ps    200 ps 1,167 ps
+   ``csr_active``                     sched     host      300 ps    200 ps 1,167 ps
+   ``meas_active``,                   sched     meas      300 ps    200 ps 1,167 ps
+   ``meas_overrun``, ``meas_pos``
+   ``loop_stopping``                  sched     loop      300 ps    200 ps 1,167 ps
    ``loop_rate_gnt``,                 sched     loop      1,317 ps  200 ps 150 ps
    ``loop_row_gnt``
    ``rec_gnt``                        dump      loop      1,317 ps  200 ps 150 ps
-   ``ring_rd_en``, ``ring_rd_band``,  engine    ingest    1,267 ps  200 ps 200 ps
+   ``ring_rd_en``, ``ring_rd_band``,  engine    ingest    1,067 ps  200 ps 400 ps
    ``ring_rd_addr``
-   ``code_req``, ``code_addr``        engine    code_ram  1,167 ps  200 ps 300 ps
+   ``code_req``, ``code_addr``        engine    code_ram  1,067 ps  200 ps 400 ps
    ``code_req``, ``code_addr``        acq,      code_ram  1,000 ps  200 ps 467 ps
    (``acq_req``, ``acq_addr``)        acq_front
    ``ring_rd_data``                   ingest    engine    400 ps    200 ps 1,067 ps
@@ -202,9 +221,38 @@ block names differently is given in parentheses.
    ``samples``                        acq_front acq_mix   400 ps    200 ps 1,067 ps
    ================================== ========= ========= ========= ====== =========
 
+The two halves of the split scheduler meet at the bank ports, whose budgets
+are listed below. A port name with ``*`` stands for the six banks (``cfg``,
+``rate``, ``dyn``, ``shadow``, ``loop`` and ``sec``).
+
+.. table:: Budget of the bank ports of the split scheduler
+
+   ========================== ================ ================ ========= ====== =========
+   Ports of the sender        Sender           Receiver         Sender's  Wire   Receiver's
+                                                                side             side
+   ========================== ================ ================ ========= ====== =========
+   ``bank_*_req``             sched_core_small sched_banks      1,067 ps  200 ps 400 ps
+   ``bank_*_we``,             sched_core_small sched_banks      1,167 ps  200 ps 300 ps
+   ``bank_*_ch``,
+   ``bank_*_wdata``
+   ``bank_*_rdata``           sched_banks      sched_core_small 400 ps    200 ps 1,067 ps
+   ========================== ================ ================ ========= ====== =========
+
 A flip-flop of the library takes about 107 ps from its clock to its Q at WC
 (DFFHQx4 at the loop assist's request ports), and the port buffer adds 30 to
 36 ps, so no sender's side is under 200 ps.
+
+The flags and positions that the scheduler and the measurement unit keep for
+every channel leave their own status registers, through at most one decode
+gate, and these registers also feed the block's logic. A copy of each for its
+port would add about 18 flip-flops to every channel, against the budget of 32
+for an added channel, so these ports have a sender's side of 300 ps. The
+engine's path from ``visit_stop_mask`` to its ring request then keeps 567 ps
+between its ports, against the 497 ps that its second routed run needed. Every
+other copy of a register for a port is an instance of ``wb_port_reg``, which
+synthesis keeps as a module of its own, because Yosys merges flip-flops with
+equal inputs and the merged flop would drive the port and the block's logic
+together.
 
 Read data leaves a RAM macro through at most one level of select. The macros
 take about 218 ps from their clock to their read data, so read data has a
@@ -214,16 +262,15 @@ with one-hot selects registered at the read edge.
 
 A request to a RAM macro in another block may be logic in its sender,
 because the macro registers it. The engine's code window needs about 914 ps
-up to ``code_addr``, and the code RAM needs about 250 ps after its port to
-reach the macro, so the code RAM request keeps 1,167 ps in the engine and
-300 ps in the code RAM. The code fill's request to the second port of the
-code RAM keeps 1,000 ps in the acquisition block and 467 ps in the code RAM.
-The sample ring request runs from
-the engine's ``visit_stop_mask`` input through its channel select to
-``ring_rd_en``, ``ring_rd_band`` and ``ring_rd_addr``. It has 1,267 ps in the
-engine, which leaves 867 ps between the two ports after the scheduler's
-side and the wire, and 200 ps in the ingest, which holds only the select of
-the ring macros.
+up to ``code_addr``. The code RAM needed about 265 ps after its port to reach
+the macro enables in its first start of this round, through the row decode of
+the address, so the code RAM request keeps 1,067 ps in the engine and 400 ps
+in the code RAM. The code fill's request to the second port of the code RAM
+keeps 1,000 ps in the acquisition block and 467 ps in the code RAM. The
+sample ring request runs from the engine's ``visit_stop_mask`` input through
+its channel select to ``ring_rd_en``, ``ring_rd_band`` and ``ring_rd_addr``.
+It has 1,067 ps in the engine and 400 ps in the ingest, which decodes the
+read's row compare and lane into registers at the read edge.
 
 The loop assist's bank and record grants are answered in the cycle of the
 request. A request leaves the loop assist's request registers, passes one
@@ -239,18 +286,18 @@ and a path between any other pair of ports fails the checks.
 
 .. table:: Agreed paths from an input port to an output port
 
-   ============ ========================================= ==========================
-   Block        Inputs                                    Outputs
-   ============ ========================================= ==========================
-   engine       ``visit_stop_mask``                       ``ring_rd_en``,
-                                                          ``ring_rd_band``,
-                                                          ``ring_rd_addr``,
-                                                          ``code_req``, ``code_addr``
-   sched,       ``loop_rate_req``, ``loop_rate_we``,      ``loop_rate_gnt``,
-   sched_small  ``loop_rate_ch``, ``loop_row_req``,       ``loop_row_gnt``
-                ``loop_row_we``, ``loop_row_ch``
-   dump         ``rec_req``, ``rec_ch``                   ``rec_gnt``
-   ============ ========================================= ==========================
+   ================ ========================================= ==========================
+   Block            Inputs                                    Outputs
+   ================ ========================================= ==========================
+   engine           ``visit_stop_mask``                       ``ring_rd_en``,
+                                                              ``ring_rd_band``,
+                                                              ``ring_rd_addr``,
+                                                              ``code_req``, ``code_addr``
+   sched,           ``loop_rate_req``, ``loop_rate_we``,      ``loop_rate_gnt``,
+   sched_small,     ``loop_rate_ch``, ``loop_row_req``,       ``loop_row_gnt``
+   sched_core_small ``loop_row_we``, ``loop_row_ch``
+   dump             ``rec_req``, ``rec_ch``                   ``rec_gnt``
+   ================ ========================================= ==========================
 
 The rule is checked on the netlist by ``syn/sta.tcl``, on the routed block by
 ``make pnr`` and on the synthesized block by ``bash syn/run_pnr.sh --check
@@ -263,17 +310,14 @@ no driver, or when its register also feeds logic other than its own next
 value, unless it is a sender's port of ``wb_crossings``. An output tied to a
 constant has no path to time, so it is listed as tied and passes.
 
-A register that drives a port and also feeds logic of its own block gets a
-copy for the port, loaded with the same next state in the same cycle. The
-copy is an instance of ``wb_port_reg``, which synthesis keeps as a module of
-its own, because Yosys merges flip-flops with equal inputs. A copy that
-loads in every cycle is built without an enable (``HAS_ENABLE = 0``). A
-constant enable would leave the hold mux inside the kept module, and the
-timing would take the flop's output at that mux as a second load. Strobes
-that the sender decodes in logic, such as the acquisition unit's
-``acq_start`` and ``lead_valid``, are decoded a cycle ahead from the next
-state of the registers they depend on, so the receiver sees them in the same
-cycle as before.
+A copy of a register for a port is loaded with the same next state in the
+same cycle. A copy that loads in every cycle is built without an enable
+(``HAS_ENABLE = 0``), because a constant enable would leave the hold mux
+inside the kept module, and the timing would take the flop's output at that
+mux as a second load. A strobe that the sender decodes in logic, such as the
+acquisition unit's ``acq_start`` and ``lead_valid``, is decoded a cycle
+earlier from the next state of the registers it depends on and leaves a
+register, so the receiver sees it in the same cycle.
 
 The top balances every flop of the chip to one insertion delay. Each
 block's abstract carries its own clock tree delay, which the top's timing

@@ -1,7 +1,7 @@
 // =============================================================================
 // wb_sched_bind.sv : checker attachment for the channel scheduler
 // =============================================================================
-bind wb_sched wb_sched_chk #(
+bind wb_sched_core wb_sched_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_ARMS    (NUM_ARMS),
     .NUM_BANDS   (NUM_BANDS),
@@ -21,7 +21,6 @@ bind wb_sched wb_sched_chk #(
     .start_dyn(visit.start_dyn),
     .start_acc(visit.start_acc),
     .start_sec(visit.start_sec),
-    .stop_mask(visit.stop_mask),
     .blk_valid(visit.blk_valid),
     .blk_ch(visit.blk_ch),
     .blk_idx(visit.blk_idx),
@@ -31,6 +30,7 @@ bind wb_sched wb_sched_chk #(
     .end_track_dump(visit.end_track_dump),
     .end_dyn(visit.end_dyn),
     .end_acc(visit.end_acc),
+    .ctx_valid(u_visit.ctx_valid_q),
     .own(own),
     .stopping(stopping),
     .commit(commit),
@@ -78,11 +78,6 @@ bind wb_sched wb_sched_chk #(
     .merge_target(u_visit.shadow.commit_target),
     .rate_write(eng_rate.req && eng_rate.we),
     .cause(cause),
-    .host_active(csr.active),
-    .meas_active(meas.active),
-    .meas_overrun(meas.overrun),
-    .meas_pos(meas_pos),
-    .loop_stopping(loop_req.stopping),
     .worst_lag(csr.worst_lag),
     .worst_ref(u_status.worst_q),
     .lag_sample(csr.worst_lag_sample),

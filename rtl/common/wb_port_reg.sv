@@ -8,8 +8,8 @@
 module wb_port_reg #(
     parameter int               WIDTH       = 1,
     parameter bit               HAS_RESET   = 1'b1,
-    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
-    parameter bit               HAS_ENABLE  = 1'b1
+    parameter bit               HAS_ENABLE  = 1'b1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -18,18 +18,19 @@ module wb_port_reg #(
     output logic [WIDTH-1:0] q
 );
 
+  // A constant enable at the instance does not reach into the kept module, so
+  // a copy loaded in every cycle is built without it. The hold mux would
+  // stay, and the flop would feed logic besides its port.
   logic load;
 
-  // A copy that loads every cycle is built without the hold mux. A constant
-  // enable would stay on the mux inside the kept module, and the timing
-  // would see the flop's output end at the mux pin as a second load.
   if (HAS_ENABLE) begin : g_enable
     assign load = en;
-  end else begin : g_every_cycle
+  end else begin : g_no_enable
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_en;
     assign unused_en = en;
     /* verilator lint_on UNUSEDSIGNAL */
+
     assign load = 1'b1;
   end
 

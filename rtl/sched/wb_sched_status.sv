@@ -64,7 +64,7 @@ module wb_sched_status
     output band_e       [NUM_CHANNELS-1:0]               band,
     output logic        [NUM_CHANNELS-1:0][POS_BITS-1:0] pos,
 
-    // boundary copies for the host, the measurement unit and the loop assist
+    // boundary copies for the other blocks
     output logic [NUM_CHANNELS-1:0]               host_active,
     output logic [NUM_CHANNELS-1:0]               meas_active,
     output logic [NUM_CHANNELS-1:0]               meas_overrun,
@@ -248,46 +248,14 @@ module wb_sched_status
       end
     end
 
-    // Boundary copies, one register for each receiver, loaded from the next
-    // state so that they change in the same cycle as the status.
-    always_ff @(posedge clk) begin
-      if (!rst_n) meas_overrun[c] <= 1'b0;
-      else meas_overrun[c] <= (cause_d == CAUSE_OVERRUN);
-    end
-
-    wb_port_reg u_host_active (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (own_d != OWN_INACTIVE),
-        .q    (host_active[c])
-    );
-
-    wb_port_reg u_meas_active (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (own_d != OWN_INACTIVE),
-        .q    (meas_active[c])
-    );
-
-    wb_port_reg #(
-        .WIDTH(POS_BITS)
-    ) u_meas_pos (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (pos_d),
-        .q    (meas_pos[c])
-    );
-
-    wb_port_reg u_loop_stopping (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .en   (1'b1),
-        .d    (stopping_d),
-        .q    (loop_stopping[c])
-    );
+    // The status flags and positions leave the block from the status
+    // registers themselves, through at most one decode gate, because a copy
+    // would add flip-flops to every channel.
+    assign host_active[c]   = (own_q[c] != OWN_INACTIVE);
+    assign meas_active[c]   = (own_q[c] != OWN_INACTIVE);
+    assign meas_overrun[c]  = (cause_q[c] == CAUSE_OVERRUN);
+    assign meas_pos[c]      = pos_q[c];
+    assign loop_stopping[c] = stopping_q[c];
   end
 
   assign own      = own_q;
@@ -343,7 +311,8 @@ module wb_sched_status
   end
 
   wb_port_reg #(
-      .WIDTH(POS_BITS)
+      .WIDTH     (POS_BITS),
+      .HAS_ENABLE(1'b0)
   ) u_worst_lag (
       .clk  (clk),
       .rst_n(rst_n),
@@ -352,7 +321,9 @@ module wb_sched_status
       .q    (worst_lag)
   );
 
-  wb_port_reg u_overrun_event (
+  wb_port_reg #(
+      .HAS_ENABLE(1'b0)
+  ) u_overrun_event (
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),
