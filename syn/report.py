@@ -101,7 +101,17 @@ def build_paths(work):
 def read_stat(path, classes):
     total = None
     counts = Counter()
-    for line in path.read_text().splitlines():
+    lines = [line.rstrip() for line in path.read_text().splitlines()]
+    # A netlist with kept modules (the port registers) is counted from the
+    # totals of its design hierarchy, which include every submodule.
+    marks = [n for n, line in enumerate(lines) if line.strip() == "=== design hierarchy ==="]
+    if marks:
+        lines = lines[marks[-1]:]
+        headers = [n for n, line in enumerate(lines) if "Count including submodules" in line]
+        if len(headers) < 2:
+            raise ReportError(f"{path}: no cell totals in the design hierarchy")
+        lines = lines[headers[1]:]
+    for line in lines:
         match = re.match(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells$", line)
         if match:
             if total is not None:
@@ -111,6 +121,10 @@ def read_stat(path, classes):
         match = re.match(r"^\s*(\d+)\s+[\d.Ee+-]+\s+(\S+)$", line)
         if match and total is not None:
             cell = match.group(2)
+            # the instances of kept modules follow, and their cells are
+            # already in the totals
+            if cell == "submodules":
+                break
             if cell not in classes:
                 raise ReportError(f"{path}: cell {cell} is in no Liberty file")
             counts[cell] += int(match.group(1))
