@@ -1058,7 +1058,7 @@ cycle at most for an apply and the applies add at most four wait states to
 those of a COMMIT that meets none. A record word read does not wait in the
 result unit (section 7.1). A loop record read is granted within one cycle of
 its request. A measurement record read during the
-scan after an ARM waits at most six cycles for the record RAM (section 13.1),
+scan after an ARM waits at most five cycles for the record RAM (section 13.1),
 and the ARM itself takes a fixed number of cycles whatever the channel count.
 A measurement record read whose row is written in the cycle in which it would
 read waits one cycle more (section 10), also at the end of that wait for the

@@ -1606,9 +1606,8 @@ of the interface specification. The cases are listed in the table below.
                                                   time. The read must return the engine record
                                                   within the wait-state bound of ``MEAS_REC``,
                                                   and both kinds of meeting must occur. The
-                                                  case runs alone in ``make
-                                                  unit_meas_after_scan``, because the checker
-                                                  stops the run at ``a_read_moved_once``
+                                                  case also runs alone in ``make
+                                                  unit_meas_after_scan``
    ``meas_stop_at_scan_end``           unit_meas  Six ARMs. One channel whose row the scan has
                                                   read stops two cycles before the scan's last
                                                   write, one before, in it, one after or two
@@ -1618,9 +1617,10 @@ of the interface specification. The cases are listed in the table below.
                                                   specification, seen on the RAM write port
    =================================== ========== ==============================================
 
-In the last runs of ``make unit_host``, ``make unit_dump`` and
-``make unit_meas`` (both builds, seeds 1 and 2) every case passed, and
-``make unit_meas_after_scan`` failed in all four runs. Per run,
+In the last runs of ``make unit_host``, ``make unit_dump``,
+``make unit_meas`` and ``make unit_meas_after_scan`` (both builds, seeds 1
+and 2) every case passed. The figures below are those of the runs before the
+register bus was registered, which were not printed again. Per run,
 ``w1c_meet`` met 146 to 168 ``IRQ_STATUS`` bits, 80 to 163 ``BAND_STATUS``
 bits and 92 to 111 lag samples. ``ready_meet`` met 100 clears, ``record_meet``
 40 word-0 reads, 76 to 85 later words into the other half and 72 to 83 into
@@ -1631,14 +1631,9 @@ old record. ``meas_read_meets_scan`` met 65 to 66 scan writes and 4 to 6 stops
 at the last one in the large build, where the longest read took 8 wait
 states, and 30 to 31 scan writes and 5 stops in the small build, where it
 took 6. ``meas_stop_at_scan_end`` found every one of its eight missed
-records in its cycle. ``meas_record_after_scan`` fails in every run at its
-fifth ARM, the first read moved by the scan's last write and then by the
-engine record, where ``a_read_moved_once`` stops the simulation. Run with the
-checker's stop lifted (``+verilator+error+limit+1000``), it met eight records
-and four second moves, every read returned the engine record, and the
-assertion failed four times. The unit relies on the engine, which cannot send
-a record until the head has passed ``MEAS_BLK`` (interface specification,
-section 13.1), and not on its own logic, to move a read at most once. In the
+records in its cycle. ``meas_record_after_scan`` passes: a read moved once is
+made in the next cycle, and when that cycle writes its row again the read
+takes the record from the write port. In the
 last run of ``make unit_sched``
 ``sched_worst_lag_clear_meets_lag`` passed in all twelve runs and met 29 to
 374 new lags per run, fewer with more channels.
@@ -1657,14 +1652,17 @@ The following meetings are not tested at the exact cycle.
   code fill reads. The engine and the fill may take either word (section
   10), and ``busy_channel_e1`` rewrites the slots only with their own words.
 * A COMMIT whose four shadow requests all meet an apply. The largest wait
-  reached is 28 of the 30 that the bank arbitration allows (section 2).
+  reached is 28 of the 30 that the bank arbitration allows (section 2), and
+  the specification derives its bound of 33 from them (interface
+  specification, section 11).
 
 3. Known issues
 ===============
 
-``dv/known_issues.txt`` lists ``commit_behind`` and the four cases of
-``unit_meas_after_scan``, each with its reason (README, known issues 23 and
-24). The last ``.ci/run``, on commit a3fd0a5, passed the other 792 results of
+``dv/known_issues.txt`` lists no test. ``commit_behind`` and the four cases
+of ``unit_meas_after_scan`` pass since the COMMIT and ENABLE checks count the
+head's steps and the measurement unit makes a moved read in the next cycle.
+The last ``.ci/run``, on commit 8a2c7cf, passed all 841 results of
 ``make test``. A top-level case is limited to 240 s of processor time, with a wall-clock backstop of six times that, so a loaded
 machine does not fail a long case. The following limits of the suite are
 known.
