@@ -191,39 +191,28 @@ than the RTL says so.
 
 These are the open items of the release 1.0 candidate, a line and a reason each.
 
-1. Layout: `make pnr` is not met. Every unit was laid out on its own
-   (layout results, section 4). The engine, the eight acquisition blocks,
-   the ingest with its crossings, the dump unit and the loop assist meet
-   every target with 0 DRC and 0 antenna violations. The code RAM misses
-   setup by 48.6 ps on 66 paths from the engine's `code_req` and
-   `code_wdata` into its three macros after its second start, because the
-   block needs about 250 ps after the port against the 200 ps of the agreed
-   budget. The measurement unit misses by 177.9 ps from `meas_active` into
-   its record count, a compare that needs a register, and by 44.4 ps on its
-   100 ps side of `meas_sample` (item 2), after one start. The host meets
-   every target at the general share but misses by 297.6 ps against the
-   register bus budget: an access answers in the cycle of its request, and
-   the round trip from the host's request register through the answering
-   unit back into the host's registers takes about 1,710 ps against the
-   1,667 ps cycle, so it needs a register in the RTL, which would add a wait
-   state to `CMD` DISABLE at its bound. The scheduler was started three
-   times at the small build's size. The third start passed global routing
-   without overflow and met the hold margin of its clock tree step with
-   5,147 buffers, with setup at -99.3 ps on the stop mask and start rate
-   outputs (item 2). Its detailed routing on four threads reached 21.7 GB at
-   half of its first iteration beside other runs and was stopped, so its
-   routed figures are not known. The top is not assembled from the blocks,
-   and no routed netlist has been run in `make gls`.
-2. The agreed port budgets of the layout results (section 3) hold only
-   while the top keeps their far sides as they are, and the top has not been
-   assembled to show them. The 100 ps sides of `visit_stop_mask`,
-   `visit_start_rate` and `meas_sample` cannot be met by a register alone,
-   because a flip-flop takes about 104 to 109 ps from clock to output at WC,
-   so the scheduler and the measurement unit miss them. Moving them to
-   200 ps needs the engine laid out again against a 400 ps input delay. The
-   engine has not been re-timed against the 200 ps sides added after its
-   layout for its dump and measurement record outputs, because its routed
-   database was not kept.
+1. Layout: `make pnr` is not met on one commit. Every signal between two
+   layout blocks now leaves a register, the register bus is registered on
+   both sides, and the blocks whose sources changed were laid out again, each
+   alone (layout results, section 4). LAYOUT_SUMMARY The engine, the two
+   halves of the split scheduler and the acquisition blocks have not been
+   laid out on the changed sources, so no routed figure of them matches the
+   release commit, and `make pnr`'s source hashes fail for every block that
+   was not laid out again. The top is not assembled from the blocks, and no
+   routed netlist has been run in `make gls`.
+2. The budgets of the layout results (section 3) hold only while the top
+   keeps the far sides of its crossings as they are, and the top has not been
+   assembled to show them. The per-channel flags and positions of the
+   scheduler and the measurement unit (`visit_stop_mask`, `csr_active`,
+   `meas_active`, `meas_overrun`, `meas_pos`, `loop_stopping` and
+   `meas_pending`) leave their status registers, which also feed their own
+   block, through at most one decode gate, with a 300 ps sender's side. A
+   register of its own for each port would add about 18 flip-flops to every
+   channel against the budget of 32 (`make synth`: 31.38 as it is), so the
+   rule that a port register drives nothing else is not met for them. The
+   port check of `make pnr` does not check that macro read data passes at
+   most one select level, and the loop assist gives several of its ports one
+   shared register, which drives no other logic.
 3. The clock-crossing constraints are timed after routing on the ingest
    block alone (+1,333.7 ps into the core, +531.7 ps out of it) and on the
    whole design before placement only (`make synth`).
@@ -237,13 +226,15 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 6. Three covergroup bins are not hit. An unknown error cause must stay
    empty, and the code word error cause and a measurement crossing at
    sample 0 of a block cannot be reached (test plan, section 6.6). The
-   forward of a channel's state from the write-back buffer is reachable
-   (the `formal_sched` covers reach it with the selection trees of both
-   builds) and is hit by `forward_small` (66 forwards) and `forward_large`
-   (3 forwards), each checked against the model. Those counts depend on the
-   phase of the head steps against the bank frame, so a change of the bus
-   timing before `RUN` can make either test fail with no change to the
-   scheduler. The top-level build has no toggle coverage.
+   forward of a channel's state from the write-back buffer is hit by
+   `forward_small` (537 forwards) and by `forward_large` only 3 times, each
+   checked against the model. No large-build case that reaches it 50 times
+   was found: about 400 runs over channel counts, `THRESHOLD`, clock ratios,
+   delays before `RUN` and late starts gave no further forward, because every
+   head step falls on one phase of the four-cycle bank frame and the channel
+   is decided again six cycles after its end report, when its write-back has
+   landed (test plan, section 6.6). The count of `forward_large` depends on
+   the bus timing before `RUN`. The top-level build has no toggle coverage.
 7. The scheduler proofs run a harness of 4 channels, one band and 8-bit
    block indices, with the builds' four write-back entries and two waiting
    visit end reports (test plan, section 2.2). Every harness assumption is
@@ -279,15 +270,17 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 12. The mutant M69 survives and is waived, because it cannot change a
     result (`dv/mutants/waivers.txt`). CI does not run it again. Its reason
     holds by reading only and depends on abort being set during reset. M09
-    and M84 survive their unit tests and are proved equivalent by eqy on both
-    builds (`make mutant_eqy`, section 7 of the test plan). The proof of M09
-    relies on the step register of the channel registers topping out at the
-    last enable step, which holds for both builds. The row of M76 lost its
-    line to the overflow handshake and was pointed at the new send logic
-    under the same name, where `unit_ingest` kills it. The row of M81 lost
-    its line to the code RAM's registered grants and was pointed at the new
-    fill grant under the same name, as a dropped negation that
-    `unit_engine` kills.
+    survives its unit test and is proved equivalent by eqy on both builds
+    (`make mutant_eqy`, section 7 of the test plan), a proof that relies on
+    the step register of the channel registers topping out at the last enable
+    step. The line of M84 was rewritten in the measurement unit's answer
+    registers, so its row was pointed at the new line under the same name and
+    `unit_meas` kills it, and its eqy proof was retired. Rows whose lines were
+    rewritten this round (among them M15, M19, M25 to M30, M38, M48, M66 to
+    M68, M70, M73, M79 to M84, M92 and M94) were pointed at their new lines
+    with the same kind of fault. Rows M91 to M95 were added by hand on new
+    lines, not drawn by the script, and M94 now keeps the stop flag set at a
+    retire, because the stop mask copy it first named was removed.
 13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
     half the core clock, as a stress run. Tests within the ratio are the
     ones that count.
@@ -325,32 +318,32 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 20. The tracking-while-searching review case runs at one channel and at
     64 (`acq_track_only0`, `acq_track64`), not at the four channels of the
     review table's first case.
-21. `commit_wait` reaches a `COMMIT` wait of 28 cycles with shadow
-    applies at the bank, against the bound of 33, and not the worst case of
-    30 that the test plan computes. `commit_wait_single` shows that an apply
-    delays only two of the four shadow requests that the bus can reach.
+21. `commit_wait` reaches a `COMMIT` wait of 28 cycles with shadow applies
+    at the bank, and `commit_wait_single` 27. The specification derives its
+    bound of 33 from 26 wait states without an apply and at most four added by
+    applies, one for each shadow request, a worst case of 30 that no case
+    reaches (interface specification, section 11).
 22. The ADC side's overflow report flops are cleared through a
     synchronizer that `adc_rst_n` itself holds, so from power-on they are
     unknown until two `adc_clk` edges after `adc_rst_n` rises. The core
     ignores them until `CAPTURE_READY` is set, so no report is taken from
     them.
-23. `unit_meas_after_scan` fails and is listed in `dv/known_issues.txt`.
-    It drives an engine measurement record in the cycle after the scan's
-    last write, which the interface specification rules out (section 13.1),
-    and a host record read is then moved a second time, so
-    `a_read_moved_once` fires. The read still returns the right record
-    within its bound. The missed record of a channel that stops at the end
-    of the scan is written in the second cycle after the scan's last write,
-    as section 13.1 states and `meas_stop_at_scan_end` checks.
-24. `commit_behind` fails and is listed in `dv/known_issues.txt`. With
-    `clk` held inside a `COMMIT` while `adc_clk` runs, the queued blocks
-    move the head a block a cycle. A target behind the head of the check
-    cycle is then accepted (`a_commit_target_ahead`, against the target
-    rule of section 5.5 of the interface specification), and a commit is
-    stored two or more blocks behind the head (`a_env_commit_target`, a
-    harness assumption of the shadow proof). Every commit still applies at
-    its target dump. At the clock ratio of section 2 the head cannot pass
-    the target between the check and the store.
+23. The measurement unit takes an engine record only while its scan is
+    idle, and the specification rules a record during the scan out, because
+    the head must pass `MEAS_BLK` first. While the sample FIFO drains a
+    backlog at one block a cycle, after `clk` was held while `adc_clk` ran,
+    the head can pass `MEAS_BLK` during the 38-cycle scan. A record in that
+    window would be dropped while its pending flag clears, so `MEAS_STATUS`
+    would never show DONE and `irq_meas` would not rise. No test reaches this
+    case, and no assertion rules it out.
+24. The `commit_behind`, `enable_behind` and `arm_behind` cases hold
+    `clk` inside a `COMMIT`, an ENABLE and an ARM while the FIFO drains. The
+    COMMIT and ENABLE checks count the head's steps over their two cycles,
+    which relies on every step being one block. An ADC reset that moved the
+    head by more than one block inside a check could leave the head used one
+    block off. `enable_behind` cannot see the cycle of its check at the ports
+    and relies on the bound checkers for an ENABLE accepted against an older
+    head.
 25. The code RAM now takes the host's and the fill's cycles from
     registers a cycle ahead, so a host access always waits two cycles and a
     fill read always waits 16, also when the engine is idle. A short memory
@@ -359,3 +352,16 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 26. `make acq_detect` (a model-only figure) and the 300 ms pull-in's times
     below 2 Hz were not taken again on the final RTL, and their rows name
     the commit they were measured on.
+
+27. The port registers that copy a register for a port are instances of
+    `wb_port_reg`, which carries Yosys's `keep_hierarchy` attribute, because
+    Yosys merges flip-flops with equal inputs. Another synthesis tool needs
+    its own means to keep them apart.
+28. A read of `ACTIVE` just after a DISABLE can still show the channel,
+    while a `STATUS` read after it shows INACTIVE, because the channel leaves
+    STOPPING after the write (interface specification, section 5.4).
+    `write_read` checks both orders.
+29. The figures of `make accept`, `make gls`, `make coverage`,
+    `make loop_jitter`, `make unit_acq_full`, `make pull_in` and `make probe`
+    were not taken again on the changed RTL, and their rows name the commit
+    they were measured on.
