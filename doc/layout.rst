@@ -361,8 +361,65 @@ when one of them is missing or negative.
 4. Results
 ==========
 
-Every block of the large build has been started, and the status of each is
-listed below. A block meets its targets when it is routed with 0 DRC and 0
+Since the boundary rule of section 3, the blocks whose sources changed have
+been laid out again, each alone on two cores beside other runs, with the
+report of ``make pnr``: its port checks and its source and budget hashes.
+Their figures are listed below, each from the sign-off timing of its routed
+netlist. A figure counts for a release only on the release commit, so the
+commit of each run is given. The engine, the two scheduler halves and the
+acquisition blocks have not been laid out since the rule, and the figures of
+the earlier runs further below describe sources that have changed since.
+
+.. table:: Blocks laid out under the boundary rule
+
+   ============ ========= ============ ============ ========= ======= ========= ================================
+   Block        Commit    Setup WNS    Hold WNS     DRC and   Cells   Run time  Port checks and remarks
+                          at WC        at BC        antenna           and peak
+   ============ ========= ============ ============ ========= ======= ========= ================================
+   code_ram     067146e   -53.4 ps     +53.7 ps     0 and 0   2,938   43 min    read data through an encoded
+                                                                      3.7 GB    row select, fill request at
+                                                                                its old budget
+   code_ram     f2c80ee   -16.9 ps     +36.0 ps     0 and 0   2,838   25 min    request at 300 ps; in brackets
+                          (+7.7 ps)                                   3.3 GB    re-timed at 400 ps; grants
+                                                                                failed the port check
+   code_ram     fabad53   -0.5 ps      +37.0 ps     0 and 0   2,834   45 min    port checks pass; one read
+                                                                      3.4 GB    data bit misses its 400 ps
+   ingest       295d357   -122.7 ps    +23.3 ps     0 and 0   4,608   43 min    ring read data through lane,
+                                                                      3.5 GB    bypass and band select
+   ingest       06383d2   -7.3 ps      +45.6 ps     0 and 0   4,818   24 min    head copies failed the port
+                                                                      3.5 GB    check (hold mux)
+   meas         f2c80ee   +47.3 ps     +50.9 ps     0 and 0   13,076  67 min    two copies failed the port
+                                                                      4.4 GB    check, changed since
+   host         06383d2   +52.1 ps     +60.2 ps     0 and 0   3,579   21 min    merged copies failed the
+                                                                      2.5 GB    port check
+   host         fabad53   +58.8 ps     +57.9 ps     0 and 0   3,837   26 min    meets every target and the
+                                                                      1.8 GB    port checks
+   ============ ========= ============ ============ ========= ======= ========= ================================
+
+The code RAM misses by 0.5 ps on one read data bit at its third start, on
+commit fabad53, with the port checks met and its request at +11.5 ps. The
+read data leaves the macros through the one-hot AND-OR select of the RAM
+wrapper, and its row select registers fan out to 39 bits each. Its first
+start missed by 53.4 ps on the encoded row select, and its second by 16.9
+ps from ``code_addr`` into the macro enables, through the row decode, with
+300 ps on its side. That request now keeps 400 ps (section 3). The
+measurement unit meets its timing with the record count restructured and
+its register answers registered, where its earlier start missed by 177.9 ps
+and 540.6 ps, and the host meets every target with the registered register
+bus, where its earlier start missed by 297.6 ps against the round trip. The
+ingest misses by 7.3 ps from the ring macro through the read data's AND-OR
+level, an OR of ten inputs that the repair left at its smallest size. The
+measurement unit's and the ingest's runs on the final sources were stopped
+to free memory for the CI run and were not made again. The dump unit and the
+loop assist were started on commit 4193bfd, DUMP_LOOP_TEXT
+
+Every start of this round has failed ``make pnr``'s hash check against the
+final commit, because the budget file changed after each of them (the
+acquisition's ``samples`` row, commit 8a2c7cf), and the blocks are not
+re-timed on it.
+
+The figures of the runs before the boundary rule follow. Every block of the
+large build had been started, and the status of each is listed below. A block meets its targets when it is routed with 0 DRC and 0
 antenna violations and its setup WNS at WC and hold WNS at BC are 0 ps or
 more with the port delays of section 3. The figures are the best start of
 each block, timed by ``bash syn/run_pnr.sh --report`` against the budget

@@ -3,12 +3,13 @@
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
 baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
-is not met. Every unit has been laid out on its own, the scheduler at the
-small build's size, and twelve of the sixteen blocks are routed within every
-target. The code RAM misses setup by 48.6 ps, the measurement unit by
-177.9 ps and the host by 297.6 ps against the register bus budget, the
-scheduler has not been routed, and the top is not assembled from the blocks
-(known issue 1). One time-multiplexed correlator engine at 600 MHz serves
+is not met. Every signal between two layout blocks now leaves a register
+and the register bus is registered on both sides, so the blocks are being
+laid out again. The host and the measurement unit meet their timing, the
+code RAM misses by 0.5 ps and the ingest by 7.3 ps, and the engine, the
+scheduler's two halves and the acquisition blocks have not been laid out on
+the changed sources. The top is not assembled from the blocks (known issue
+1). One time-multiplexed correlator engine at 600 MHz serves
 every channel, eight samples of one channel per cycle, and every channel's
 state lives in SRAM banks between visits. The large build has 64 channels,
 six arms (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands.
@@ -88,7 +89,8 @@ These work in this release and are covered by the tests:
   replaying the snapshot at eight samples per cycle over a Doppler grid,
   coherent and noncoherent sums, and the peak, second peak and power sum.
 - An AHB-Lite slave with the register map of `doc/interface.rst`, ERROR
-  responses for every refused access and four level interrupts. The C header
+  responses for every refused access and four level interrupts. The
+  internal register bus is registered in the host and in every unit. The C header
   is `sw/wb_gnss_regs.h`, generated with `doc/rows.rst` by `sw/gen_regs.py`.
 
 ## Use
@@ -143,19 +145,18 @@ small build's size and the acquisition unit as its sub-units, as
 
 ## Measured results
 
-The final RTL of the release 1.0 candidate is commit 51f2c82. Its design
-differs from that of commit 960677c in the acquisition sequencer and
-capture, the loop assist's requests, the code RAM arbitration, the sample
-ring's read and the dump stream's collision compare, where timing paths
-were shortened. Each row names the commit it was measured on. The rows
-measured by `make test` and `.ci/run` come from the last `.ci/run`, on commit
-a3fd0a5, whose RTL is that of commit 51f2c82. The 300 ms pull-in's times
-below 2 Hz were not taken again. A figure taken from the model rather
-than the RTL says so.
+The RTL of this candidate is that of commit 8a2c7cf, on which every
+signal between two layout blocks leaves a register and the register bus is
+registered on both sides. Commit 51f2c82 was the RTL before that change.
+Each row names the commit it was measured on, and a row measured on 51f2c82
+or earlier was not taken again on the changed RTL. The rows measured by
+`make test` and `.ci/run` come from the last `.ci/run`, on commit 9336113,
+whose RTL is that of 8a2c7cf. A figure taken from the model rather than the
+RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 792 passed, 0 failed, 5 known failures (`commit_behind` and the four cases of `unit_meas_after_scan`, known issues 23 and 24) | all pass | `make test`, commit a3fd0a5 |
+| Top-level and unit tests, proofs | 841 passed, 0 failed, no known failure | all pass | `make test`, commit 9336113 |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -168,7 +169,7 @@ than the RTL says so.
 | Pass with a long hypothesis step (step 64, K N = 32) | 120 cycles | max(K N, ceil(15 step / 8)) + 16 = 136 | `make test` (`unit_acq`, `bounds_step_ahead`) |
 | Memory-code fill of 10,240 chips with the engine requesting the code RAM in every cycle | 5,818 cycles | at most 10,240 | `make test` (`unit_acq`, `memory_longest_full_load`) |
 | Memory-code fill with the host and 8 memory-code channels on the code RAM | within the bound; 747 cycles on commit 960677c, not printed by the later runs | at most 10,240 | `make test` (`acq_busy_fill`) |
-| Wait states of every access in the table of the interface specification, section 11 | every class within its bound, among them `COMMIT` 28 of 33 with shadow applies at the bank (`commit_wait`) and 26 without, code RAM word 5 of 5, `STATUS` read 2 of 2, `CMD` DISABLE 3 of 3, `CMD` ENABLE 44 of 57, row word read 6 of 8 and write 9 of 14, acquisition register read 4 of 4 and write 5 of 5, record word 2 of 3 | the bounds of the table | `make test` (`wait_states`, `wait_states_acq`, `wait_states_loop`, `wait_states_small`, `commit_wait`) |
+| Wait states of every access in the table of the interface specification, section 11, with the register bus registered on both sides | every class within its bound, among them global register write 3 of 3, ready register read 2 of 2 and write 3 of 3, record word 3 of 3, measurement register read 2 of 2 and write 3 of 3, `MEAS_STATUS` read 2 of 4, `CMD` DISABLE 3 of 3, `COMMIT` 26 of 33 without shadow applies and 28 of 33 with them (`commit_wait`); the other classes were not printed again | the bounds of the table | `make test` (`wait_states`, `wait_states_acq`, `wait_states_loop`, `wait_states_small`, `commit_wait`), commit b3604ec |
 | Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart on commit 960677c; within the bound in the later runs, which do not print the figure | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
@@ -176,16 +177,16 @@ than the RTL says so.
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,842 ps inside the ADC domain in the large and large-32 builds and +1,861 ps in the small build | 0 ps or more | `make synth`, commit 51f2c82 |
 | Flip-flops per added channel | 31.3 (28,331 at 64 channels, 27,329 at 32) | at most 32 | `make synth`, commit 51f2c82 |
 | Cells and macros | 206,467 cells and 49 macros large, 189,944 and 49 large-32, 156,494 and 37 small | | `make synth`, commit 51f2c82 |
-| Layout of the engine block, routed, ports timed from its own clock tree with the agreed budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI); the engine's RTL has not changed since that run |
-| Layout of the acquisition sub-units with flat ports, each alone, routed, timed against the budgets as they stand | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI); commits 07e3ed4 and 760c61b for the first six, 08830c1 for the sequencer and d8d248c for the registers, code fill and capture, re-timed at fb352ca |
-| Layout of the sample ingest, dump, loop assist, code RAM, host and measurement unit, each alone, routed | ingest +23.2 and +16.5 ps with its crossings at +1,333.7 ps into the core and +531.7 ps out of it (4,467 cells, 2 macros); dump +166.0 and +51.9 ps (9,528 cells, 14 macros); loop assist +14.7 and +52.2 ps (16,695 cells); code RAM -48.6 ps setup on 66 endpoints and +19.4 ps hold after two starts; host +23.8 ps at the general share and -297.6 ps against the register bus budget, +59.7 ps hold; measurement unit -177.9 ps setup and +60.5 ps hold after one start; 0 DRC and 0 antenna violations in every one (known issue 1) | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=ingest` and the others (outside CI); commits 9133a94, 3551dcf and 32fd4da, re-timed at fb352ca and 51f2c82 |
-| Layout of the scheduler at the small build's size | not routed: the third start passed global routing without overflow, with a hold margin of 60 ps met by 5,147 buffers and setup at -99.3 ps on the stop mask and start rate outputs, and its detailed routing was stopped at 21.7 GB (known issue 1) | setup and hold at or above 0 | `make pnr BLOCK=sched_small` (outside CI), three starts, the last on commit 30d44f3 |
+| Layout of the engine block, routed, ports timed from its own clock tree with the earlier budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI), before commit 51f2c82; the engine's outputs and code RAM port have changed since, and it has not been laid out again |
+| Layout of the acquisition sub-units with flat ports, each alone, routed, against the earlier budgets | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI), commits 07e3ed4 to d8d248c; the port registers of commit 8a2c7cf came after, and the blocks have not been laid out again |
+| Layout under the boundary rule, each block alone, routed, with the port checks and source hashes of `make pnr` | host +58.8 ps setup at WC and +57.9 ps hold at BC, port checks met (3,837 cells, commit fabad53); measurement unit +47.3 and +50.9 ps (13,076 cells, 8 macros, commit f2c80ee, two port copies changed since); code RAM -0.5 ps and +37.0 ps with the port checks met (commit fabad53, third start); ingest -7.3 and +45.6 ps (commit 06383d2, second start); DUMP_LOOP_ROW 0 DRC and 0 antenna violations in every one (layout results, section 4) | setup and hold at or above 0, no DRC or antenna violation, port checks | `make pnr BLOCK=host` and the others (outside CI) |
+| Layout of the scheduler | not routed: split into its state banks (`sched_banks`, 1,845 cells, 13 macros) and the rest at the small build's size (`sched_core_small`, 40,747 cells), neither laid out yet; the port checks of both pass after synthesis | setup and hold at or above 0 | `bash syn/run_pnr.sh --check sched_banks sched_core_small` (outside CI) |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
-| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit a3fd0a5 |
+| Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
-| Mutants, 68 rows of deliberate test bugs | 65 killed, 2 proved equivalent by eqy on both builds (M09, M84), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`), `make mutant_eqy_M09` and `make mutant_eqy_M84` (in `make test`), commit a3fd0a5 |
-| CI on 2 cores | passed in about 24 minutes on a clean clone of cc84992 with an empty HOME: lint 0.2, elab 0.1, test 19.3 and mutants 4.5, pinned to two cores of an otherwise quiet machine; `make test` used 38.0 minutes of processor time (792 passed, 5 known); an earlier run on a3fd0a5 took about 26 minutes at a load average of about 10 | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Mutants, 73 rows of deliberate test bugs | 71 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 9336113 |
+| CI | passed in 16.6 minutes on a clean clone of 9336113 with an empty HOME, on the eight cores of a machine that ran three layouts and a synthesis beside it (lint 0.5, elab 0.2, test 11.7 and mutants 4.2 minutes); `make test` used 57 minutes of processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
 
 ## Known issues
 
@@ -194,7 +195,13 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 1. Layout: `make pnr` is not met on one commit. Every signal between two
    layout blocks now leaves a register, the register bus is registered on
    both sides, and the blocks whose sources changed were laid out again, each
-   alone (layout results, section 4). LAYOUT_SUMMARY The engine, the two
+   alone (layout results, section 4). The host meets every target with its
+   port checks. The measurement unit meets its timing, where it missed by
+   177.9 ps before, but its run predates two port copies. The code RAM misses
+   setup by 0.5 ps on one read data bit after three starts, with its port
+   checks met, and the ingest by 7.3 ps on its ring read data after two. The
+   measurement unit's and the ingest's runs on the final sources were stopped
+   to free memory and were not made again. DUMP_LOOP_KI The engine, the two
    halves of the split scheduler and the acquisition blocks have not been
    laid out on the changed sources, so no routed figure of them matches the
    release commit, and `make pnr`'s source hashes fail for every block that
@@ -214,8 +221,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    most one select level, and the loop assist gives several of its ports one
    shared register, which drives no other logic.
 3. The clock-crossing constraints are timed after routing on the ingest
-   block alone (+1,333.7 ps into the core, +531.7 ps out of it) and on the
-   whole design before placement only (`make synth`).
+   block alone (+1,349.5 ps into the core and +1,038.8 ps out of it on commit
+   06383d2) and on the whole design before placement only (`make synth`).
 4. The acquisition unit is still larger than the tracking engine, although
    the rebuilt delay line took 11,162 cells out.
 5. The code window budget of the engine against the host and fill slots at
