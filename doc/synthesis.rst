@@ -18,9 +18,10 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run, on commit 51f2c82, took 11 minutes on a shared machine with a load
-average of 8 to 12, in which the synthesis of the large build used
-8.3 minutes of processor time and 1.2 GB. It writes every
+run, on commit bfc3f77 (the RTL of commit 8a2c7cf), took 26 minutes on a
+machine that ran three layouts and a CI run beside it, in which the
+synthesis of the large build used 11.6 minutes of processor time and
+1.2 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
@@ -75,29 +76,33 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on commit 51f2c82, the
-final RTL of the release 1.0 candidate, with every unit in place.
+The figures below were measured by ``make synth`` on commit bfc3f77, whose
+RTL is that of commit 8a2c7cf, with every unit in place. The copy registers
+of the block ports are kept as modules of their own (``wb_port_reg``), so the
+counts are taken from the totals of the design hierarchy.
 
 .. table:: Synthesis results at WC
 
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            206,467   189,944   156,494
-   Flip-flops                       28,331    27,329    22,793
+   Cells                            212,010   197,547   162,556
+   Flip-flops                       31,453    30,449    25,418
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       72,547    70,376    49,370
-   Worst setup slack on ``clk``     +502 ps   +492 ps   +504 ps   250 ps or more
+   Chip area from Yosys (um2)       73,921    72,020    50,674
+   Worst setup slack on ``clk``     +358 ps   +481 ps   +406 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
-   ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
-   ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
-   ``adc_clk`` domain               +1,842 ps +1,842 ps +1,861 ps 0 ps or more
-   Worst hold slack, no clock tree  +47 ps    +47 ps    +47 ps
+   ``adc_clk`` to ``clk`` crossing  +1,356 ps +1,381 ps +1,381 ps 0 ps or more
+   ``clk`` to ``adc_clk`` crossing  +1,513 ps +1,511 ps +1,511 ps 0 ps or more
+   ``adc_clk`` domain               +1,843 ps +1,842 ps +1,872 ps 0 ps or more
+   Worst hold slack, no clock tree  +39 ps    +39 ps    +39 ps
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (28,331 - 27,329) / 32 = 31.3, against
-a limit of 32. The status flip-flops of the scheduler, the selection tree, the
+The flip-flops per added channel are (31,453 - 30,449) / 32 = 31.38,
+against a limit of 32. The per-channel flags and positions that cross to
+other blocks leave the status registers themselves, because a copy of each
+for its port would add about 18 to this figure (layout results, section 3). The status flip-flops of the scheduler, the selection tree, the
 result flags and the measurement unit's pending flag make up that cost.
 
 The worst crossing path into the core is a FIFO word into the ingest's read
@@ -181,8 +186,13 @@ scheduler's selection root (now followed by a candidate and an issue
 register, section 5.3 of the interface specification), the worst-lag compare
 and the channel register checks, the code and carrier NCO measurement adds of
 the engine, and the acquisition unit's NCOs, multiplies, power sums and head
-compares. The five worst endpoint groups on ``clk`` of the large build are
-listed below, with the worst of the small build after them.
+compares. On commit bfc3f77 the worst path on ``clk`` of every build runs
+from the measurement unit's ``MEAS_BLK`` register through the ARM's head
+compare into the enable of its port copy (``u_meas.u_port_blk``), with
++358 ps and 29 levels in the large build and +406 ps in the small build. The
+five worst endpoint groups of the large build on commit 51f2c82, before the
+boundary registers, are listed below, with the worst of the small build
+after them, and were not listed again.
 
 .. table:: Worst paths on ``clk``
 

@@ -173,10 +173,10 @@ RTL says so.
 | Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart on commit 960677c; within the bound in the later runs, which do not print the figure | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +502 ps large, +492 ps large-32, +504 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit 51f2c82 (11 minutes) |
-| Clock crossings and the ADC domain at half the core clock, before placement | +1,381 ps into the core and +1,511 ps out of it in every build; +1,842 ps inside the ADC domain in the large and large-32 builds and +1,861 ps in the small build | 0 ps or more | `make synth`, commit 51f2c82 |
-| Flip-flops per added channel | 31.3 (28,331 at 64 channels, 27,329 at 32) | at most 32 | `make synth`, commit 51f2c82 |
-| Cells and macros | 206,467 cells and 49 macros large, 189,944 and 49 large-32, 156,494 and 37 small | | `make synth`, commit 51f2c82 |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +358 ps large, +481 ps large-32, +406 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit bfc3f77 (26 minutes beside other runs) |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,356 to +1,381 ps into the core and +1,511 to +1,513 ps out of it; +1,842 to +1,872 ps inside the ADC domain | 0 ps or more | `make synth`, commit bfc3f77 |
+| Flip-flops per added channel | 31.38 (31,453 at 64 channels, 30,449 at 32) | at most 32 | `make synth`, commit bfc3f77 |
+| Cells and macros | 212,010 cells and 49 macros large, 197,547 and 49 large-32, 162,556 and 37 small | | `make synth`, commit bfc3f77 |
 | Layout of the engine block, routed, ports timed from its own clock tree with the earlier budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI), before commit 51f2c82; the engine's outputs and code RAM port have changed since, and it has not been laid out again |
 | Layout of the acquisition sub-units with flat ports, each alone, routed, against the earlier budgets | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI), commits 07e3ed4 to d8d248c; the port registers of commit 8a2c7cf came after, and the blocks have not been laid out again |
 | Layout under the boundary rule, each block alone, routed, with the port checks and source hashes of `make pnr` | host +58.8 ps setup at WC and +57.9 ps hold at BC, port checks met (3,837 cells, commit fabad53); measurement unit +47.3 and +50.9 ps (13,076 cells, 8 macros, commit f2c80ee, two port copies changed since); code RAM -0.5 ps and +37.0 ps with the port checks met (commit fabad53, third start); ingest -7.3 and +45.6 ps (commit 06383d2, second start); DUMP_LOOP_ROW 0 DRC and 0 antenna violations in every one (layout results, section 4) | setup and hold at or above 0, no DRC or antenna violation, port checks | `make pnr BLOCK=host` and the others (outside CI) |
@@ -215,7 +215,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    `meas_pending`) leave their status registers, which also feed their own
    block, through at most one decode gate, with a 300 ps sender's side. A
    register of its own for each port would add about 18 flip-flops to every
-   channel against the budget of 32 (`make synth`: 31.38 as it is), so the
+   channel against the budget of 32 (`make synth`: 31.38 as it is, commit
+   bfc3f77), so the
    rule that a port register drives nothing else is not met for them. The
    port check of `make pnr` does not check that macro read data passes at
    most one select level, and the loop assist gives several of its ports one
