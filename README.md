@@ -216,8 +216,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    block, through at most one decode gate, with a 300 ps sender's side. A
    register of its own for each port would add about 18 flip-flops to every
    channel against the budget of 32 (`make synth`: 31.38 as it is, commit
-   bfc3f77), so the
-   rule that a port register drives nothing else is not met for them. The
+   bfc3f77), so the rule that a port register drives nothing else is not met
+   for them. The
    port check of `make pnr` does not check that macro read data passes at
    most one select level, and the loop assist gives several of its ports one
    shared register, which drives no other logic.
