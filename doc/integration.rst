@@ -525,47 +525,15 @@ ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
 (``make pnr BLOCK=acq_lead``), and the other sub-units laid out alone 123.0
 to 149.4 ps. The registers, the code fill and the capture have no tree yet
 (Whitebeam-GNSS Layout Results, section 4).
-Every block port also carries a minimum external delay of 50 ps for hold, so
-the part of a path between two blocks that lies outside a block must take at
-least 50 ps. Some ports have an agreed budget in place of the 733 ps share,
-listed below, and the top must keep its part of each. The budgets apply to
-every block that has such a port, so the code RAM port of the acquisition
-unit has the same budget as that of the engine.
-
-.. table:: Agreed port budgets of the blocks
-
-   ========================================= ========= ======================= ===============================================
-   Ports                                     Direction Budget                  Top must keep
-   ========================================= ========= ======================= ===============================================
-   ``visit_stop_mask``,                      input     arrives 300 ps after    a direct connection from the scheduler's
-   ``visit_start_rate``                                the clock               register (100 ps clock to output) with at most
-                                                                               200 ps of wire; the scheduler block drives
-                                                                               both within 100 ps of its clock (output
-                                                                               delay 1,567 ps)
-   ``meas_sample``                           input     arrives 300 ps after    a direct connection from the measurement
-                                                       the clock               unit's ``arm_sample_q`` with at most 200 ps of
-                                                                               wire
-   ``mix_valid``, ``mix_flags``,             input     arrives 400 ps after    a direct connection from the output stage of
-   ``mix_ctx``, ``mix_i``, ``mix_q`` of the            the clock               the acquisition mixer with at most 200 ps of
-   correlators                                                                 wire; the mixer block drives them within
-                                                                               200 ps of its clock (output delay 1,467 ps)
-   ``taps`` of the correlators               input     arrives 400 ps after    a direct connection from a replica stream's
-                                                       the clock               tap registers with at most 200 ps of wire; a
-                                                                               replica stream block drives them within
-                                                                               200 ps of its clock (output delay 1,467 ps)
-   ``data_valid``, ``data_block``,           input     arrives 400 ps after    a direct connection from the acquisition
-   ``data_first``, ``data_flags``,                     the clock               sequencer's data stage and frequency multiple
-   ``data_ctx``, ``stream_mult`` of the                                        registers with at most 200 ps of wire; the
-   mixer                                                                       sequencer block drives them within 200 ps of
-                                                                               its clock (output delay 1,467 ps)
-   ``ring_rd_en``, ``ring_rd_band``,         output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
-   ``ring_rd_addr``                                    edge                    50 ps setup of the sample ring's macro
-   ``code_req``, ``code_we``, ``code_addr``, output    400 ps before the clock 200 ps of wire, 150 ps of select logic and the
-   ``code_wdata`` of the engine and the                edge                    50 ps setup of the code RAM's macro
-   acquisition unit
-   ========================================= ========= ======================= ===============================================
-
-The path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is
-combinational, so the stop mask budget and the ring budget together bound it
-within one cycle. Whitebeam-GNSS Layout Results, section 4, gives how far the
-engine block meets these budgets after routing.
+Every signal between two blocks leaves a register of its sender, and each
+crossing is budgeted as the sender's side, 200 ps of top-level wire and the
+receiver's side. The top must connect every crossing directly, with no
+register and no logic of its own, and keep its wire within 200 ps. Every
+block port also carries a minimum external delay of 50 ps for hold, so the
+part of a path between two blocks that lies outside a block must take at
+least 50 ps. The sides of every crossing, the agreed exceptions among them
+(RAM requests, read data of the macros, the loop grants and the per-channel
+status flags), are listed once in ``syn/blocks/block_ports.tcl`` and in
+Whitebeam-GNSS Layout Results, section 3. The path from ``visit_stop_mask``
+through the engine to ``ring_rd_en`` is combinational, so the stop mask's
+side and the ring request's side together bound it within one cycle.
