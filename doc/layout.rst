@@ -394,6 +394,8 @@ the earlier runs further below describe sources that have changed since.
                                                                       2.5 GB    port check
    host         fabad53   +58.8 ps     +57.9 ps     0 and 0   3,837   26 min    meets every target and the
                                                                       1.8 GB    port checks
+   dump         4193bfd   -204.8 ps    +39.7 ps     0 and 0   9,684   64 min    record word read data through
+                                                                      4.5 GB    about four select levels
    ============ ========= ============ ============ ========= ======= ========= ================================
 
 The code RAM misses by 0.5 ps on one read data bit at its third start, on
@@ -411,7 +413,14 @@ ingest misses by 7.3 ps from the ring macro through the read data's AND-OR
 level, an OR of ten inputs that the repair left at its smallest size. The
 measurement unit's and the ingest's runs on the final sources were stopped
 to free memory for the CI run and were not made again. The dump unit and the
-loop assist were started on commit 4193bfd, DUMP_LOOP_TEXT
+loop assist were started on commit 4193bfd. The dump unit, with its record
+grant taken only from the loop's request and its own registers, routed with
+0 DRC and 0 antenna violations, +39.7 ps of hold slack and its port checks
+met (9,684 cells, 14 macros, 64 minutes, 4.5 GB), but misses setup by
+204.8 ps on ``regs_rdata``: a record word leaves the record macros through
+the word, half and stream selects, about four levels, where the read data
+side allows one. The path from ``rec_ch`` to ``rec_gnt`` takes 655.3 ps of
+the arbiter's 917. LOOP_TEXT
 
 Every start of this round has failed ``make pnr``'s hash check against the
 final commit, because the budget file changed after each of them (the
