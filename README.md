@@ -105,6 +105,7 @@ make mutant_eqy    # eqy proofs of the mutants that survive without a waiver (al
 make model         # Murphi models of the channel-state protocol (outside CI, needs rumur and cpp)
 make synth         # ASAP7 synthesis and timing of the builds (outside CI)
 make pnr           # layout of the hardened blocks (outside CI), BLOCK=engine for one
+make pnr-check     # synthesis of the hardened blocks and their port checks, without layout (outside CI), BLOCK=host for one
 make gls           # synthesized large netlist in the top-level testbench and a reset from X in Icarus (outside CI, after make synth)
 make coverage      # line, branch, toggle and covergroup coverage of every test (outside CI)
 make probe SEEDS=N # random channel programming against the model, N seeds per build (outside CI)
@@ -124,8 +125,9 @@ layout wrappers in `rtl/blocks.f`. A test that fails and is listed in
 `dv/known_issues.txt` is reported as known and does not fail the run. A
 top-level case is limited by processor time (`TB_TIMEOUT`, 240 s), with a
 wall-clock backstop of six times that. The large build is laid out unit by
-unit from the configurations in `syn/blocks/`, with the scheduler at the
-small build's size and the acquisition unit as its sub-units, as
+unit from the configurations in `syn/blocks/`, with the scheduler split
+into its state banks and the rest (the rest at the small build's size) and
+the acquisition unit as its sub-units, as
 `doc/layout.rst` describes.
 
 ## Layout
