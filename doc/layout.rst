@@ -388,6 +388,8 @@ the earlier runs further below describe sources that have changed since.
                                                                       3.5 GB    bypass and band select
    ingest       06383d2   -7.3 ps      +45.6 ps     0 and 0   4,818   24 min    head copies failed the port
                                                                       3.5 GB    check (hold mux)
+   ingest       ac8b980   -14.5 ps     +54.8 ps     0 and 0   4,692   13 min    port checks pass; sources and
+                                                                      2.2 GB    budgets of the final commit
    meas         f2c80ee   +47.3 ps     +50.9 ps     0 and 0   13,076  67 min    two copies failed the port
                                                                       4.4 GB    check, changed since
    host         06383d2   +52.1 ps     +60.2 ps     0 and 0   3,579   21 min    merged copies failed the
@@ -409,10 +411,12 @@ measurement unit meets its timing with the record count restructured and
 its register answers registered, where its earlier start missed by 177.9 ps
 and 540.6 ps, and the host meets every target with the registered register
 bus, where its earlier start missed by 297.6 ps against the round trip. The
-ingest misses by 7.3 ps from the ring macro through the read data's AND-OR
-level, an OR of ten inputs that the repair left at its smallest size. The
-measurement unit's and the ingest's runs on the final sources were stopped
-to free memory for the CI run and were not made again. The dump unit and the
+ingest misses by 7.3 ps at its second start and by 14.5 ps at its third,
+on the final sources with its port checks met, from the ring macro through
+the read data's AND-OR level, an OR of ten inputs that the repair left at
+its smallest size. Its crossings have +1,348.9 ps into the core and
++1,057.1 ps out of it. The measurement unit's run on the final sources was
+started late and had not ended when these results were written. The dump unit and the
 loop assist were started on commit 4193bfd. The dump unit, with its record
 grant taken only from the loop's request and its own registers, routed with
 0 DRC and 0 antenna violations, +39.7 ps of hold slack and its port checks
