@@ -6,8 +6,8 @@ baseband in SystemVerilog. This is the candidate for release 1.0, and its
 is not met. Every signal between two layout blocks now leaves a register
 and the register bus is registered on both sides, so the blocks are being
 laid out again. The host and the measurement unit meet their timing, the
-code RAM misses by 0.5 ps, the ingest by 7.3 ps and the dump unit by
-204.8 ps, and the engine, the scheduler's two halves and the acquisition
+code RAM misses by 0.5 ps, the ingest by 14.5 ps (7.3 ps at its best
+start) and the dump unit by 204.8 ps, and the engine, the scheduler's two halves and the acquisition
 blocks have not been laid out on the changed sources. The top is not assembled from the blocks (known issue
 1). One time-multiplexed correlator engine at 600 MHz serves
 every channel, eight samples of one channel per cycle, and every channel's
@@ -225,8 +225,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    most one select level, and the loop assist gives several of its ports one
    shared register, which drives no other logic.
 3. The clock-crossing constraints are timed after routing on the ingest
-   block alone (+1,349.5 ps into the core and +1,038.8 ps out of it on commit
-   06383d2) and on the whole design before placement only (`make synth`).
+   block alone (+1,348.9 ps into the core and +1,057.1 ps out of it on commit
+   ac8b980) and on the whole design before placement only (`make synth`).
 4. The acquisition unit is still larger than the tracking engine, although
    the rebuilt delay line took 11,162 cells out.
 5. The code window budget of the engine against the host and fill slots at
