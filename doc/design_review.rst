@@ -267,8 +267,8 @@ run that is named there as not made is not yet a cover.
          channel goes INACTIVE with its                     no same-cycle path of the state          halves (``sched_banks``,
          write-back still queued.                           protocol crosses the cut.                ``sched_core_small``) have not been
                                                                                                      laid out.
-   DR-B3 The engine's routed run took 3.0 hours   serious   The engine runs alone at the start of a  Not run: ``make pnr BLOCK=engine`` on the
-         at 17.3 GB, over the limit of every                session, and every other block keeps     release commit.
+   DR-B3 The engine's routed run took 3.0 hours   serious   The engine is laid out alone on the      Not run: ``make pnr BLOCK=engine`` on the
+         at 17.3 GB, over the limit of every                machine, and every other block keeps     release commit.
          other block, and the new input sides               within 2.5 hours and 16 GB.
          force a new run.
    DR-B4 Registering the active flags for the     moderate  The per-channel flags and positions      ``unit_sched`` (case
