@@ -398,6 +398,8 @@ the earlier runs further below describe sources that have changed since.
                                                                       1.8 GB    port checks
    dump         4193bfd   -204.8 ps    +39.7 ps     0 and 0   9,684   64 min    record word read data through
                                                                       4.5 GB    about four select levels
+   loop         4193bfd   +28.9 ps     +56.7 ps     0 and 0   18,777  85 min    meets every target and the
+                                                                      5.4 GB    port checks
    ============ ========= ============ ============ ========= ======= ========= ================================
 
 The code RAM misses by 0.5 ps on one read data bit at its third start, on
@@ -424,7 +426,9 @@ met (9,684 cells, 14 macros, 64 minutes, 4.5 GB), but misses setup by
 204.8 ps on ``regs_rdata``: a record word leaves the record macros through
 the word, half and stream selects, about four levels, where the read data
 side allows one. The path from ``rec_ch`` to ``rec_gnt`` takes 655.3 ps of
-the arbiter's 917. LOOP_TEXT
+the arbiter's 917. The loop assist meets every target with its port checks
+(+28.9 ps of setup and +56.7 ps of hold slack, 18,777 cells, 85 minutes,
+5.4 GB), with every output now leaving a register of its own.
 
 Every start of this round has failed ``make pnr``'s hash check against the
 final commit, because the budget file changed after each of them (the

@@ -181,7 +181,7 @@ RTL says so.
 | Cells and macros | 212,010 cells and 49 macros large, 197,547 and 49 large-32, 162,556 and 37 small | | `make synth`, commit bfc3f77 |
 | Layout of the engine block, routed, ports timed from its own clock tree with the earlier budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI), before commit 51f2c82; the engine's outputs and code RAM port have changed since, and it has not been laid out again |
 | Layout of the acquisition sub-units with flat ports, each alone, routed, against the earlier budgets | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI), commits 07e3ed4 to d8d248c; the port registers of commit 8a2c7cf came after, and the blocks have not been laid out again |
-| Layout under the boundary rule, each block alone, routed, with the port checks and source hashes of `make pnr` | host +58.8 ps setup at WC and +57.9 ps hold at BC, port checks met (3,837 cells, commit fabad53); measurement unit +47.3 and +50.9 ps (13,076 cells, 8 macros, commit f2c80ee, two port copies changed since); code RAM -0.5 ps and +37.0 ps with the port checks met (commit fabad53, third start); ingest -7.3 and +45.6 ps (commit 06383d2, second start) and -14.5 and +54.8 ps on the final sources with its port checks met (commit ac8b980, third start); dump unit -204.8 and +39.7 ps on its record word read data (9,684 cells, 14 macros, commit 4193bfd, port checks met); LOOP_ROW 0 DRC and 0 antenna violations in every one (layout results, section 4) | setup and hold at or above 0, no DRC or antenna violation, port checks | `make pnr BLOCK=host` and the others (outside CI) |
+| Layout under the boundary rule, each block alone, routed, with the port checks and source hashes of `make pnr` | host +58.8 ps setup at WC and +57.9 ps hold at BC, port checks met (3,837 cells, commit fabad53); measurement unit +47.3 and +50.9 ps (13,076 cells, 8 macros, commit f2c80ee, two port copies changed since); code RAM -0.5 ps and +37.0 ps with the port checks met (commit fabad53, third start); ingest -7.3 and +45.6 ps (commit 06383d2, second start) and -14.5 and +54.8 ps on the final sources with its port checks met (commit ac8b980, third start); dump unit -204.8 and +39.7 ps on its record word read data (9,684 cells, 14 macros, commit 4193bfd, port checks met); loop assist +28.9 and +56.7 ps with its port checks met (18,777 cells, commit 4193bfd); 0 DRC and 0 antenna violations in every one (layout results, section 4) | setup and hold at or above 0, no DRC or antenna violation, port checks | `make pnr BLOCK=host` and the others (outside CI) |
 | Layout of the scheduler | not routed: split into its state banks (`sched_banks`, 1,845 cells, 13 macros) and the rest at the small build's size (`sched_core_small`, 40,747 cells), neither laid out yet; the port checks of both pass after synthesis | setup and hold at or above 0 | `bash syn/run_pnr.sh --check sched_banks sched_core_small` (outside CI) |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
@@ -204,7 +204,7 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    checks met, and the ingest by 7.3 ps on its ring read data at its second
    start and by 14.5 ps at its third, on the final sources with its port
    checks met. The measurement unit was not laid out again on the final
-   sources within this round. The dump unit misses by 204.8 ps on its record word read data, which leaves the record macros through about four select levels where one is allowed, after one start. LOOP_KI The engine, the two
+   sources within this round. The dump unit misses by 204.8 ps on its record word read data, which leaves the record macros through about four select levels where one is allowed, after one start. The loop assist meets every target with its port checks. The engine, the two
    halves of the split scheduler and the acquisition blocks have not been
    laid out on the changed sources, so no routed figure of them matches the
    release commit, and `make pnr`'s source hashes fail for every block that
