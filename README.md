@@ -5,10 +5,11 @@ baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
 is not met. Every signal between two layout blocks now leaves a register
 and the register bus is registered on both sides, so the blocks are being
-laid out again. The host and the measurement unit meet their timing, the
-code RAM misses by 0.5 ps, the ingest by 14.5 ps (7.3 ps at its best
-start) and the dump unit by 204.8 ps, and the engine, the scheduler's two halves and the acquisition
-blocks have not been laid out on the changed sources. The top is not assembled from the blocks (known issue
+laid out again. The host, the loop assist and the measurement unit meet
+their timing, the code RAM misses by 0.5 ps, the ingest by 14.5 ps (7.3 ps
+at its best start) and the dump unit by 204.8 ps, and the engine, the
+scheduler's two halves and the acquisition blocks have not been laid out on
+the changed sources. The top is not assembled from the blocks (known issue
 1). One time-multiplexed correlator engine at 600 MHz serves
 every channel, eight samples of one channel per cycle, and every channel's
 state lives in SRAM banks between visits. The large build has 64 channels,
