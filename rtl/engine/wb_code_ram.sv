@@ -145,6 +145,7 @@ module wb_code_ram
   // Port arbitration: the engine in every cycle left open
   // ===========================================================================
   logic                   engine_open;
+  logic                   engine_open_next;
   logic                   engine_gnt;
   logic                   ram_en;
   logic                   ram_we;
@@ -154,11 +155,13 @@ module wb_code_ram
   // The open cycle is a register of its own, loaded from the next state of
   // the host and fill reservations, because it leaves the block as the
   // engine's grant.
+  assign engine_open_next = !host_forced_next && (acq_waited_next != FILL_WAIT_MAX);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       engine_open <= 1'b1;
     end else begin
-      engine_open <= !host_forced_next && (acq_waited_next != FILL_WAIT_MAX);
+      engine_open <= engine_open_next;
     end
   end
 
@@ -187,7 +190,7 @@ module wb_code_ram
       .clk  (clk),
       .rst_n(rst_n),
       .en   (1'b1),
-      .d    (!host_forced_next && (acq_waited_next != FILL_WAIT_MAX)),
+      .d    (engine_open_next),
       .q    (engine.gnt)
   );
 
