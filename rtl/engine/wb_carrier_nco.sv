@@ -103,9 +103,12 @@ module wb_carrier_nco
   logic [     DELTA_W-1:0] meas_top_d;
   logic [     DELTA_W-1:0] meas_top;
   logic [     DELTA_W-1:0] meas_top_up;
-  logic [     DELTA_W-1:0] meas_top_down;
   logic [        HALF_W:0] meas_low_sum;
-  logic [        HIGH_W:0] meas_high_sum;
+  // only the carries of the high sum are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [      HIGH_W+1:0] meas_high_sum;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [             1:0] meas_high_carry;
   logic [     DELTA_W-1:0] meas_carry;
 
   always_ff @(posedge clk) begin
@@ -130,28 +133,24 @@ module wb_carrier_nco
 
   always_ff @(posedge clk) begin
     if (issue.prime) begin
-      meas_low      <= meas_low_d;
-      meas_top      <= meas_top_d;
-      meas_top_up   <= meas_top_d + DELTA_W'(1);
-      meas_top_down <= meas_top_d - DELTA_W'(1);
+      meas_low    <= meas_low_d;
+      meas_top    <= meas_top_d;
+      meas_top_up <= meas_top_d + DELTA_W'(1);
     end
   end
 
   // Only the carry of the sum is taken here, less a wrap still held in the
   // halves. The sum itself is formed a stage later from registered halves.
+  // With a held wrap the high half is all ones and the carry is set, so the
+  // two carries of the halves can reach 2 and the count is one more, never
+  // less, than the multiple's own.
   assign meas_low_sum = {1'b0, phase_low} + {1'b0, meas_low[HALF_W-1:0]};
-  assign meas_high_sum = {1'b0, phase_high} + {1'b0, meas_low[PHASE_W-1:HALF_W]}
-                         + (HIGH_W + 1)'(phase_carry) + (HIGH_W + 1)'(meas_low_sum[HALF_W]);
+  assign meas_high_sum = {2'b00, phase_high} + {2'b00, meas_low[PHASE_W-1:HALF_W]}
+                         + (HIGH_W + 2)'(phase_carry) + (HIGH_W + 2)'(meas_low_sum[HALF_W]);
+  assign meas_high_carry = meas_high_sum[HIGH_W+1:HIGH_W];
 
-  always_comb begin
-    case ({
-      meas_high_sum[HIGH_W], wrap_now
-    })
-      2'b10:   meas_carry = meas_top_up;
-      2'b01:   meas_carry = meas_top_down;
-      default: meas_carry = meas_top;
-    endcase
-  end
+  assign meas_carry = (meas_high_carry[1] || (meas_high_carry[0] && !wrap_now)) ? meas_top_up
+                                                                                 : meas_top;
 
   // ===========================================================================
   // B0 -> B1: table index of every sample
