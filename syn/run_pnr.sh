@@ -42,12 +42,31 @@ block_env() {
   export WB_VERILOG_FILES
 }
 
+# Source files of one block: the file of every module under its top (one
+# module per file) and every file that holds no module, such as a package or
+# an interface.
+block_files() {
+  local top modules file
+  top=$(sed -n 's/^export DESIGN_NAME *= *//p' "$root/syn/blocks/$1/config.mk")
+  [ -n "$top" ] || { echo "run_pnr: no DESIGN_NAME for $1" >&2; return 1; }
+  modules=$(cd "$root" && yosys -p "read_slang -D SYNTHESIS -f $list syn/wb_macros_bb.sv --top $top \
+    --keep-hierarchy; ls" | sed -n '/^[0-9]* modules:$/,/^$/s/^  \([^$]*\).*/\1/p' | sort -u)
+  [ -n "$modules" ] || { echo "run_pnr: no modules under $top" >&2; return 1; }
+  for file in $(bash syn/list_files.sh "$list" | sed "s|^$root/||"); do
+    if grep -qx "$(basename "$file" .sv)" <<< "$modules" || ! grep -q '^module ' "$root/$file"; then
+      echo "$file"
+    fi
+  done
+}
+
 # Hashes of the files a block is built from, in file list order, relative to
 # the checkout: the sources, the settings, the constraints and the budgets.
 sources() {
+  local files
+  files=$(cd "$root" && block_files "$1") || return 1
   (
     cd "$root"
-    sha256sum $(bash syn/list_files.sh "$list" | sed "s|^$root/||") \
+    sha256sum $files \
       syn/config.mk syn/blocks/block.mk syn/blocks/block.sdc syn/blocks/cts_ports.tcl \
       syn/blocks/block_ports.tcl syn/blocks/"$1"/*
   )
