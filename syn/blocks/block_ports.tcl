@@ -184,20 +184,32 @@ proc wb_block_ports {{reference ""}} {
 
 # Ports of the chip itself, which only the host block carries, keep the top's
 # own delays of syn/constraint.sdc from the clock port, as the top gives them.
-# They are set after wb_block_ports, each time it runs.
+# They are set after wb_block_ports, each time it runs. The host block takes
+# rst_n from its pin, which also feeds the top's reset registers of the other
+# units, so there its arrival adds the top-level wire to the pin's delay. Every
+# other block takes rst_n from one of those registers at the general budget.
+set ::wb_chip_reset_block wb_host_block
 set ::wb_chip_inputs    {HSEL HADDR HTRANS HWRITE HSIZE HBURST HPROT HWDATA HREADY}
 set ::wb_chip_outputs   {HREADYOUT HRESP HRDATA irq_result irq_meas irq_acq irq_error}
+set ::wb_chip_reset     {rst_n}
 set ::wb_chip_max_delay 500
 set ::wb_chip_min_delay 50
 
 proc wb_chip_ports {} {
-  global wb_chip_inputs wb_chip_outputs wb_chip_max_delay wb_chip_min_delay
+  global wb_chip_inputs wb_chip_outputs wb_chip_reset wb_chip_max_delay wb_chip_min_delay
+  global wb_wire_budget wb_chip_reset_block
   set inputs  [wb_ports_named $wb_chip_inputs]
   set outputs [wb_ports_named $wb_chip_outputs]
+  set reset   {}
+  if {[string match $wb_chip_reset_block [wb_block_name]]} {
+    set reset [wb_ports_named $wb_chip_reset]
+  }
   wb_port_delay set_input_delay  -max $wb_chip_max_delay $inputs  ""
   wb_port_delay set_input_delay  -min $wb_chip_min_delay $inputs  ""
   wb_port_delay set_output_delay -max $wb_chip_max_delay $outputs ""
   wb_port_delay set_output_delay -min $wb_chip_min_delay $outputs ""
+  wb_port_delay set_input_delay  -max [expr {$wb_chip_max_delay + $wb_wire_budget}] $reset ""
+  wb_port_delay set_input_delay  -min $wb_chip_min_delay $reset ""
 }
 
 # Mean core clock arrival at the flops of the block, and the flop clock pin
