@@ -74,13 +74,47 @@ module wb_gnss_top
   wb_loop_req_if #(.NUM_CHANNELS(NUM_CHANNELS)) loop_req ();
 
   // ---------------------------------------------------------------------------
+  // Core reset distribution
+  // ---------------------------------------------------------------------------
+  // Every unit behind the AHB slave takes rst_n from a register of its own, so
+  // the reset crosses to a unit within the budget of any other signal between
+  // two units. These units enter and leave reset one clk edge after the
+  // slave, whose requests reach them through registers.
+  typedef enum int {
+    RST_INGEST,
+    RST_SCHED,
+    RST_ENGINE,
+    RST_CODE_RAM,
+    RST_DUMP,
+    RST_LOOP,
+    RST_MEAS,
+    RST_ACQ,
+    RST_UNITS
+  } unit_rst_e;
+
+  logic [RST_UNITS-1:0] unit_rst_n;
+
+  for (genvar u = 0; u < RST_UNITS; u++) begin : g_unit_rst
+    wb_port_reg #(
+        .HAS_RESET (1'b0),
+        .HAS_ENABLE(1'b0)
+    ) u_rst (
+        .clk  (clk),
+        .rst_n(1'b1),
+        .en   (1'b1),
+        .d    (rst_n),
+        .q    (unit_rst_n[u])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
   // Sample ingest
   // ---------------------------------------------------------------------------
   wb_ingest #(
       .NUM_BANDS(NUM_BANDS)
   ) u_ingest (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_INGEST]),
       .adc_clk  (adc_clk),
       .adc_rst_n(adc_rst_n),
       .adc_l1   (adc_l1),
@@ -100,7 +134,7 @@ module wb_gnss_top
       .CODE_SLOTS  (CODE_SLOTS)
   ) u_sched (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_SCHED]),
       .visit    (visit.sched),
       .csr      (csr.sched),
       .regs     (chan_regs.slave),
@@ -120,7 +154,7 @@ module wb_gnss_top
       .CODE_SLOTS  (CODE_SLOTS)
   ) u_engine (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RST_ENGINE]),
       .visit(visit.engine),
       .ring (ring.engine),
       .code (code_engine.client),
@@ -132,7 +166,7 @@ module wb_gnss_top
       .CODE_SLOTS(CODE_SLOTS)
   ) u_code_ram (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (unit_rst_n[RST_CODE_RAM]),
       .engine(code_engine.ram),
       .acq   (code_acq.ram),
       .host  (code_regs.slave)
@@ -146,7 +180,7 @@ module wb_gnss_top
       .NUM_ARMS    (NUM_ARMS)
   ) u_dump (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RST_DUMP]),
       .dump (dump.dump),
       .loop (loop_record.server),
       .regs (result_regs.slave),
@@ -197,7 +231,7 @@ module wb_gnss_top
       .NUM_BANDS   (NUM_BANDS)
   ) u_loop (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n[RST_LOOP]),
       .req      (loop_req.loop),
       .rate_port(loop_rate.master),
       .loop_port(loop_row.master),
@@ -213,7 +247,7 @@ module wb_gnss_top
       .NUM_BANDS   (NUM_BANDS)
   ) u_meas (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RST_MEAS]),
       .regs (meas_regs.slave),
       .csr  (csr.meas),
       .meas (meas.meas)
@@ -228,7 +262,7 @@ module wb_gnss_top
       .CODE_ADDR_W(CODE_ADDR_W)
   ) u_acq (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[RST_ACQ]),
       .regs (acq_regs.slave),
       .csr  (csr.acq),
       .snap (snap.acq),
