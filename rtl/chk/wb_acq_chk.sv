@@ -6,7 +6,7 @@ module wb_acq_chk
   import wb_acq_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
     input acq_state_e state,
     input logic start,
     input logic abort,
@@ -58,6 +58,19 @@ module wb_acq_chk
     input logic [HYP_W-1:0] second_hyp,
     input logic [SUM_W-1:0] power_sum
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam int LAST = ACQ_CORRELATORS - 1;
 

@@ -3,7 +3,7 @@
 // =============================================================================
 module wb_code_ram_chk (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // engine and acquisition ports, and the cycles they take
     input logic engine_req,
@@ -24,6 +24,19 @@ module wb_code_ram_chk (
     input logic host_gnt,
     input logic host_forced
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   // done follows the first cycle of req by at most this many cycles
   localparam int HOST_BOUND = 3;

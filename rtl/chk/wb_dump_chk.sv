@@ -8,7 +8,7 @@ module wb_dump_chk
     parameter int NUM_ARMS     = 6
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // dump stream
     input logic            ch_valid,
@@ -32,6 +32,19 @@ module wb_dump_chk
     // result event
     input logic ev_result
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
   // cycles from a request to its done, a moved record read included

@@ -7,7 +7,7 @@ module wb_dump_stream_chk
     parameter int NUM_CHANNELS = 64
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // record write
     input logic            wr_valid,
@@ -36,6 +36,19 @@ module wb_dump_stream_chk
     input logic [NUM_CHANNELS-1:0]           visible_q,
     input logic [NUM_CHANNELS-1:0]           ready_q
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam int HALVES = 2;
 

@@ -8,7 +8,7 @@ module wb_engine_chk
     parameter int NUM_ARMS     = 6
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // visit port
     input logic                   start_valid,
@@ -68,6 +68,19 @@ module wb_engine_chk
     input logic code_gnt,
     input logic code_rvalid
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam int MAX_OPEN = 8;
   localparam int SLOT_SEL_W = 3;

@@ -6,7 +6,7 @@ bind wb_host wb_host_chk #(
     .UNITS    (6)
 ) u_host_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .HSEL           (HSEL),
     .HTRANS         (HTRANS),
     .HWRITE         (HWRITE),

@@ -9,7 +9,7 @@ module wb_host_chk
     parameter int UNITS     = 6
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // AHB-Lite
     input logic        HSEL,
@@ -50,6 +50,19 @@ module wb_host_chk
     input logic                             worst_lag_write,
     input logic                             worst_lag_clr
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -7,7 +7,7 @@ module wb_ingest_chk
     parameter int NUM_BANDS = 2
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
     input logic adc_clk,
     input logic adc_rst_n,
 
@@ -34,6 +34,19 @@ module wb_ingest_chk
     input logic [  NUM_BANDS-1:0]              ev_overflow,
     input logic                                overflow_ack
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   // Longest wait from a dropped word to its event, in ADC cycles while the
   // core clock runs. The bound is that of the overflow bits, which are set one

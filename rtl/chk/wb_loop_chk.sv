@@ -8,7 +8,7 @@ module wb_loop_chk
     localparam int COUNT_W      = $clog2(NUM_CHANNELS + 1)
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // requests
     input logic            req_valid,
@@ -81,6 +81,19 @@ module wb_loop_chk
     input logic                           core_busy,
     input logic                           sat_load
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam logic signed [LOOP_INT_W-1:0] INT_MAX = {1'b0, {(LOOP_INT_W - 1) {1'b1}}};
   localparam logic signed [LOOP_INT_W-1:0] INT_MIN = {1'b1, {(LOOP_INT_W - 1) {1'b0}}};

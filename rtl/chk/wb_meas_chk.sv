@@ -7,7 +7,7 @@ module wb_meas_chk
     parameter int NUM_CHANNELS = 64
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // measurement state
     input logic                    arm_accept,
@@ -53,6 +53,19 @@ module wb_meas_chk
     input logic [       31:0] wdata,
     input logic               done_bus
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   default clocking cb @(posedge clk);
   endclocking

@@ -18,7 +18,7 @@ module wb_sched_chk
     // channels uses only their low bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // visit interface
     input logic                        start_valid,
@@ -104,6 +104,19 @@ module wb_sched_chk
     input logic                           overrun_ref
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int TREE_LEVELS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;

@@ -14,7 +14,7 @@ module wb_sched_env_chk
     // channels uses only their low bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // time base and threshold
     input logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
@@ -57,6 +57,19 @@ module wb_sched_env_chk
     input logic [NUM_BANKS-1:0] bank_rvalid
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // Checks start at the unit's first reset. The unit takes its reset from a
+  // register of the top, which holds no value before the first clk edge.
+  logic reset_seen_q;
+  logic rst_n;
+
+  initial reset_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && reset_seen_q;
 
   localparam int OPEN_W = $clog2(NUM_CHANNELS + 1);
   localparam int ORDER_W = OPEN_W + 1;

@@ -92,11 +92,22 @@ module wb_host_regs
   // ---------------------------------------------------------------------------
   // Status inputs
   // ---------------------------------------------------------------------------
+  // The units take the core reset through a register, one edge after this
+  // unit. In the first cycle after a reset their status and events still come
+  // from before it, so they are read as the reset values for that cycle.
+  logic                                units_live_q;
+  logic                                capture_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) units_live_q <= 1'b0;
+    else units_live_q <= 1'b1;
+  end
+
   for (genvar band = 0; band < MAX_BANDS; band++) begin : g_band
     if (band < NUM_BANDS) begin : g_present
-      assign band_events[2*band]   = csr.ev_overflow[band];
-      assign band_events[2*band+1] = csr.ev_gap[band];
-      assign head[band]            = csr.head[band];
+      assign band_events[2*band]   = units_live_q && csr.ev_overflow[band];
+      assign band_events[2*band+1] = units_live_q && csr.ev_gap[band];
+      assign head[band]            = units_live_q ? csr.head[band] : '0;
       assign csr.fmt[band]         = adc_fmt_e'(fmt_port_q[band]);
       assign csr.if_word[band]     = if_word_port_q[band];
     end else begin : g_absent
@@ -106,12 +117,14 @@ module wb_host_regs
     end
   end
 
-  assign active = MAX_CHANNELS'(csr.active);
+  assign active = units_live_q ? MAX_CHANNELS'(csr.active) : '0;
+  assign capture_ready = units_live_q && csr.capture_ready;
 
-  assign irq_events[IRQ_BIT_RESULT] = csr.ev_result;
-  assign irq_events[IRQ_BIT_MEAS] = csr.ev_meas;
-  assign irq_events[IRQ_BIT_ACQ] = csr.ev_acq;
-  assign irq_events[IRQ_BIT_ERROR] = (|band_events) || csr.ev_overrun || csr.ev_acq_error;
+  assign irq_events[IRQ_BIT_RESULT] = units_live_q && csr.ev_result;
+  assign irq_events[IRQ_BIT_MEAS] = units_live_q && csr.ev_meas;
+  assign irq_events[IRQ_BIT_ACQ] = units_live_q && csr.ev_acq;
+  assign irq_events[IRQ_BIT_ERROR] = (|band_events)
+                                     || (units_live_q && (csr.ev_overrun || csr.ev_acq_error));
 
   // ---------------------------------------------------------------------------
   // Zero-wait writes
@@ -151,7 +164,7 @@ module wb_host_regs
   // given from a register one cycle later. The data is checked in that
   // cycle, the last wait state, and the write takes effect at its end.
   assign ctrl_ok           = (checked.wdata[2:1] != 2'b11) && (checked.wdata[4:3] != 2'b11)
-                             && (!checked.wdata[0] || csr.capture_ready);
+                             && (!checked.wdata[0] || capture_ready);
   assign threshold_ok      = (checked.wdata[THRESH_W-1:0] >= THRESH_W'(1))
                              && (checked.wdata[THRESH_W-1:0] <= THRESH_W'(VISIT_MAX));
   assign checked_ok = (checked.addr[11:0] == REG_CTRL) ? ctrl_ok : threshold_ok;
@@ -201,7 +214,7 @@ module wb_host_regs
       irq_q           <= irq_status_q & irq_mask_q;
       if_word_q       <= if_word_d;
       run_q           <= run_d;
-      capture_en_q    <= run_d && csr.capture_ready;
+      capture_en_q    <= run_d && capture_ready;
       worst_lag_clr_q <= fast_start && (look_addr == HADDR_W'(REG_WORST_LAG));
 
       if (ctrl_write) begin
@@ -258,22 +271,23 @@ module wb_host_regs
   always_comb begin
     look_rdata = '0;
     case (look_addr[11:0])
-      REG_ID:          look_rdata = ID_VALUE;
-      REG_BUILD:       look_rdata = BUILD_VALUE;
-      REG_CTRL:        look_rdata = 32'({fmt_q[1], fmt_q[0], run_q});
+      REG_ID: look_rdata = ID_VALUE;
+      REG_BUILD: look_rdata = BUILD_VALUE;
+      REG_CTRL: look_rdata = 32'({fmt_q[1], fmt_q[0], run_q});
       REG_BAND_STATUS: look_rdata = 32'(band_status_d);
-      REG_HEAD_L1:     look_rdata = head[0];
-      REG_HEAD_L5:     look_rdata = head[1];
-      REG_THRESHOLD:   look_rdata = 32'(threshold_q);
-      REG_WORST_LAG:   look_rdata = 32'(write_worst_lag ? csr.worst_lag_sample : csr.worst_lag);
-      REG_IRQ_STATUS:  look_rdata = 32'(irq_status_d);
-      REG_IRQ_MASK:    look_rdata = 32'(irq_mask_d);
-      REG_ADC_STATUS:  look_rdata = 32'(csr.capture_ready);
-      REG_ACTIVE_LO:   look_rdata = active[31:0];
-      REG_ACTIVE_HI:   look_rdata = active[63:32];
-      REG_IF_L1:       look_rdata = if_word_d[0];
-      REG_IF_L5:       look_rdata = if_word_d[1];
-      default:         look_rdata = '0;
+      REG_HEAD_L1: look_rdata = head[0];
+      REG_HEAD_L5: look_rdata = head[1];
+      REG_THRESHOLD: look_rdata = 32'(threshold_q);
+      REG_WORST_LAG:
+      look_rdata = units_live_q ? 32'(write_worst_lag ? csr.worst_lag_sample : csr.worst_lag) : '0;
+      REG_IRQ_STATUS: look_rdata = 32'(irq_status_d);
+      REG_IRQ_MASK: look_rdata = 32'(irq_mask_d);
+      REG_ADC_STATUS: look_rdata = 32'(capture_ready);
+      REG_ACTIVE_LO: look_rdata = active[31:0];
+      REG_ACTIVE_HI: look_rdata = active[63:32];
+      REG_IF_L1: look_rdata = if_word_d[0];
+      REG_IF_L5: look_rdata = if_word_d[1];
+      default: look_rdata = '0;
     endcase
   end
 
