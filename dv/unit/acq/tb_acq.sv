@@ -80,7 +80,7 @@ module tb_acq
 
   wb_code_ram_chk u_code_ram_chk (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .unit_rst_n     (rst_n),
       .engine_req     (engine_code.req),
       .engine_port_gnt(engine_code.gnt),
       .engine_gnt     (u_code_ram.engine_gnt),
