@@ -102,8 +102,8 @@ For every block it prints the following to ``build/pnr_report.txt``:
   timed against and of the checkout's,
 * the paths from an input port to an output port and the outputs that are
   not driven straight from a register (section 3),
-* the setup WNS and TNS at WC, the hold WNS and TNS at BC, the clock skew,
-  the cells, macros, utilization and core area, and the DRC and antenna
+* the setup and hold WNS and TNS at WC and at BC, the clock skew, the
+  cells, macros, utilization and core area, and the DRC and antenna
   violations after routing,
 * the time and peak memory of every step.
 
@@ -113,9 +113,10 @@ The sources are the files of the block's file list, ``syn/config.mk``,
 ``syn/blocks/block_ports.tcl`` and the files of ``syn/blocks/<block>/``.
 Their hashes are written to ``sources.sha256`` in the block's work folder
 when the layout starts. The target fails when a step fails, when a report or
-a section of one is missing or cannot be parsed, when a figure misses its
-target, when a port check of section 3 fails, and when the sources or the
-budget file differ from the checkout.
+a section of one is missing or cannot be parsed at either corner, when a
+figure misses its target, when a port check of section 3 fails, and when the
+sources or the budget file differ from the checkout. The setup and hold WNS
+must be 0 ps or more at both corners.
 
 ``bash syn/run_pnr.sh --check <block>...`` (``make pnr-check
 BLOCK=<block>``) synthesizes each block with the flow's settings into
@@ -163,7 +164,10 @@ With the agreed budgets that limit was removed.
 
 A routed block is timed by OpenSTA (``syn/sta.tcl``) on the netlist, the
 SDC and the extracted parasitics that the flow writes, with propagated clocks,
-once with the WC libraries for setup and once with the BC libraries for hold.
+once with the WC libraries and once with the BC libraries. Each run writes the
+setup and hold figures of its corner to ``sta_WC/summary.txt`` or
+``sta_BC/summary.txt`` in the block's work folder, and the port checks are
+run at WC only.
 
 3. Boundary budget
 ==================
@@ -354,9 +358,9 @@ as the top has them: one core period without clock latency in each direction
 (``set_max_delay -ignore_clock_latency``) and no hold check across the
 crossing. The ports named ``adc_*`` keep the top's ADC delays, and every
 other port gets the core budget of this section from a flop of the core
-clock's tree. The sign-off timing lists the setup slack of the ADC domain and
-of each crossing and the hold slack of the ADC domain, and ``make pnr`` fails
-when one of them is missing or negative.
+clock's tree. At each corner the sign-off timing lists the setup slack of the
+ADC domain and of each crossing and the hold slack of the ADC domain, and
+``make pnr`` fails when one of them is missing or negative at either corner.
 
 4. Results
 ==========

@@ -11,6 +11,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 BUDGET_FILE = "syn/blocks/block_ports.tcl"
 CLOCK_PERIOD_PS = 1667
+CORNERS = ("WC", "BC")
 MEMORY_LIMIT_KB = 24 * 1024 * 1024
 
 # Steps whose log must carry a run-time line. Every other step log that has
@@ -199,28 +200,34 @@ def block_figures(work):
     logs = work / "logs" / "asap7" / design / "base"
     results = work / "results" / "asap7" / design / "base"
 
-    setup = read_summary(work / "sta_WC" / "summary.txt", [
+    # setup and hold are both checked at each corner
+    corners = {corner: read_summary(work / f"sta_{corner}" / "summary.txt", [
+        "clock_count",
         "worst_setup_slack_all_clocks_ps",
         "total_negative_slack_ps",
+        "worst_hold_slack_ps",
+        "total_negative_hold_slack_ps",
+    ]) for corner in CORNERS}
+    setup = read_summary(work / "sta_WC" / "summary.txt", [
         "worst_slack_from_registers_ps",
         "worst_slack_from_inputs_ps",
         "worst_slack_to_outputs_ps",
         "clock_insertion_ps",
     ])
-    hold = read_summary(work / "sta_BC" / "summary.txt",
-                        ["worst_hold_slack_ps", "total_negative_hold_slack_ps"])
     # a block with the ADC clock is signed off on its domain and both crossings
-    clocks = read_summary(work / "sta_WC" / "summary.txt", ["clock_count"])["clock_count"]
-    if clocks not in (1, 2):
-        raise ReportError(f"{work.name}: {clocks:.0f} clocks, the flow times clk and adc_clk")
+    wc, bc = corners["WC"], corners["BC"]
+    clocks = wc["clock_count"]
+    if clocks not in (1, 2) or bc["clock_count"] != clocks:
+        raise ReportError(f"{work.name}: {clocks} clocks at WC and {bc['clock_count']} at BC, "
+                          "the flow times clk and adc_clk")
     if clocks == 2:
-        crossings = read_summary(work / "sta_WC" / "summary.txt", [
-            "adc_domain_slack_ps",
-            "crossing_into_core_slack_ps",
-            "crossing_out_of_core_slack_ps",
-        ])
-        adc_hold = read_summary(work / "sta_BC" / "summary.txt",
-                                ["adc_domain_hold_slack_ps"])
+        for corner in CORNERS:
+            corners[corner].update(read_summary(work / f"sta_{corner}" / "summary.txt", [
+                "adc_domain_slack_ps",
+                "crossing_into_core_slack_ps",
+                "crossing_out_of_core_slack_ps",
+                "adc_domain_hold_slack_ps",
+            ]))
     final = read_metrics(logs / "6_report.json", [
         "finish__clock__skew__setup",
         "finish__design__instance__count",
@@ -241,21 +248,26 @@ def block_figures(work):
             raise ReportError(f"{results / name} missing")
 
     figures = [
-        ("Setup WNS at WC (ps)", setup["worst_setup_slack_all_clocks_ps"], ">= 0"),
-        ("Setup TNS at WC (ps)", setup["total_negative_slack_ps"], None),
+        ("Setup WNS at WC (ps)", wc["worst_setup_slack_all_clocks_ps"], ">= 0"),
+        ("Setup TNS at WC (ps)", wc["total_negative_slack_ps"], None),
         ("  from registers (ps)", setup["worst_slack_from_registers_ps"], None),
         ("  from inputs (ps)", setup["worst_slack_from_inputs_ps"], None),
         ("  to outputs (ps)", setup["worst_slack_to_outputs_ps"], None),
-        ("Hold WNS at BC (ps)", hold["worst_hold_slack_ps"], ">= 0"),
-        ("Hold TNS at BC (ps)", hold["total_negative_hold_slack_ps"], None),
+        ("Setup WNS at BC (ps)", bc["worst_setup_slack_all_clocks_ps"], ">= 0"),
+        ("Setup TNS at BC (ps)", bc["total_negative_slack_ps"], None),
+        ("Hold WNS at WC (ps)", wc["worst_hold_slack_ps"], ">= 0"),
+        ("Hold TNS at WC (ps)", wc["total_negative_hold_slack_ps"], None),
+        ("Hold WNS at BC (ps)", bc["worst_hold_slack_ps"], ">= 0"),
+        ("Hold TNS at BC (ps)", bc["total_negative_hold_slack_ps"], None),
     ]
     if clocks == 2:
-        figures += [
-            ("ADC setup WNS at WC (ps)", crossings["adc_domain_slack_ps"], ">= 0"),
-            ("ADC to core at WC (ps)", crossings["crossing_into_core_slack_ps"], ">= 0"),
-            ("Core to ADC at WC (ps)", crossings["crossing_out_of_core_slack_ps"], ">= 0"),
-            ("ADC hold WNS at BC (ps)", adc_hold["adc_domain_hold_slack_ps"], ">= 0"),
-        ]
+        for corner, figure in corners.items():
+            figures += [
+                (f"ADC setup WNS at {corner} (ps)", figure["adc_domain_slack_ps"], ">= 0"),
+                (f"ADC to core at {corner} (ps)", figure["crossing_into_core_slack_ps"], ">= 0"),
+                (f"Core to ADC at {corner} (ps)", figure["crossing_out_of_core_slack_ps"], ">= 0"),
+                (f"ADC hold WNS at {corner} (ps)", figure["adc_domain_hold_slack_ps"], ">= 0"),
+            ]
     figures += [
         ("Clock skew (ps)", final["finish__clock__skew__setup"], None),
         ("Clock insertion at WC (ps)", setup["clock_insertion_ps"], None),

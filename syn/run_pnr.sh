@@ -209,7 +209,7 @@ if [ "$mode" = layout ]; then
   [ "$status" -eq 0 ] || exit 1
 fi
 
-# Setup at WC and hold at BC
+# Setup and hold at WC and at BC
 for block in "${blocks[@]}"; do
   sign_off "$block" "$root/build/pnr_$block" 6_final WC BC || exit 1
 done
