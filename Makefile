@@ -28,7 +28,7 @@ lint-%:
 	$(SLANG) --quiet --top wb_gnss_top -f rtl/$*.f -f rtl/chk.f
 
 # -----------------------------------------------------------------------------
-# Elaboration: latches, loops, undriven and multiply driven nets
+# Elaboration: latches, loops, undriven and multiply driven nets, unit resets
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -52,3 +52,53 @@ yosys opt_clean
 # latches, then loops and multiply driven nets
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert
+
+# core reset distribution
+# The design is read again with its hierarchy kept and every net split into
+# bits, because the check follows one reset bit from a unit's rst_n back to
+# the register that drives it.
+yosys design -reset
+yosys read_slang -D SYNTHESIS --top wb_gnss_top --keep-hierarchy -f $filelist syn/wb_macros_bb.sv
+yosys hierarchy -top wb_gnss_top
+yosys opt_clean
+yosys splitnets -ports wb_gnss_top
+yosys cd wb_gnss_top
+
+proc members {selection} {
+  set names [split [string trim [yosys tee -q -s result.string select -list {*}$selection]] "\n"]
+  return [lsort [lmap name $names {regsub {^wb_gnss_top/} $name {}}]]
+}
+
+# Every unit but the host takes rst_n from a wb_port_reg whose output drives
+# nothing else. The host takes the rst_n port.
+set units [members {c:* t:$* %d t:wb_port_reg* %d}]
+set wrong 0
+foreach unit $units {
+  yosys select -set net $unit {%x1:+[rst_n]} w:* %i
+  set net [members @net]
+  if {$unit eq "u_host"} {
+    set source [expr {$net eq "rst_n" ? "the rst_n port" : ""}]
+  } else {
+    yosys select -set register @net {%x1:+[q]} c:* %i t:wb_port_reg* %i
+    set register [members @register]
+    set source ""
+    if {[llength $net] == 1 && [llength $register] == 1
+        && [members {@net x:* %i}] eq ""
+        && [members {@net %x1 c:* %i}] eq [lsort [concat $register $unit]]
+        && [members {@register %x1:+[q] w:* %i}] eq $net} {
+      set source "[join $register], alone"
+    }
+  }
+  if {$source eq ""} {
+    puts "reset: $unit rst_n from [join $net] ([join [members {@net %x1 c:* %i}]]) FAIL"
+    incr wrong
+  } else {
+    puts "reset: $unit rst_n from $source"
+  }
+}
+if {[lsearch -exact $units u_host] < 0 || [llength $units] < 2} {
+  error "no host or no other unit in wb_gnss_top"
+}
+if {$wrong > 0} {
+  error "$wrong units without their own core reset"
+}

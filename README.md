@@ -98,7 +98,7 @@ These work in this release and are covered by the tests:
 
 ```
 make lint          # Verilator -Wall and slang on every build, the block wrappers and the engine's lint tops; generated header and tables against their generator
-make elab          # Yosys elaboration: latches, loops, undriven and multiply driven nets
+make elab          # Yosys elaboration: latches, loops, undriven and multiply driven nets, and each unit's core reset register
 make test          # every unit and top-level test and every proof, ending with 'N passed, M failed'
 make formal        # SymbiYosys proofs, one line each (also run by make test, one target per proof)
 make mutants       # the mutant table of deliberate test bugs
