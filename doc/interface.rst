@@ -377,8 +377,8 @@ When several checks fail, the cause reported is the first in the order of
 the table. A rate or shadow row write that sets a code rate word above
 0x4000_0000, or band L5 in a one-band build, gets an ERROR response, so the
 CODE_RATE and BAND causes are seen only for rows left over from before a core
-reset. The small build ignores ``data_en``, so it keeps ``data_cnt`` and
-``data_seq`` unchanged.
+reset. The small build ignores ``data_en``, in the enable checks too, and
+keeps ``data_cnt`` and ``data_seq`` unchanged.
 The host must write ``epoch_next`` as zero unless ``code_chip`` is zero, and
 ``dline_epoch`` with marks at least one code period apart. A row that breaks
 this rule can put two prompt epochs into one block, and the engine then
