@@ -954,6 +954,9 @@ other fields of the row behave as in the large build.
    commit and dump                decided by the target block alone (section 5.5)
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
+                                  delivered. A DISABLE before the write-back of
+                                  the visit that holds a commit's dump cancels
+                                  the commit, although that dump's record is
                                   delivered
    host record read and dump      the dump never waits for the read, and the
                                   first-word rule of section 7 applies. A read of
