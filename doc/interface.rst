@@ -235,7 +235,9 @@ L5/E5a.
 
 Each band has its own format, selected in ``CTRL`` by the value 0
 (sign-magnitude), 1 (offset binary) or 2 (two's complement). The two-bit
-code is converted on the core side to the levels {+-1, +-3}.
+code is converted on the core side to the levels {+-1, +-3}. A format
+written while ``RUN`` is set applies to whole blocks, from a block that is
+not specified.
 
 .. table:: Code to level
 
