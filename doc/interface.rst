@@ -849,7 +849,7 @@ the build does not have, read as zero and are ignored on write.
                               build too, and so does RUN set while
                               ``CAPTURE_READY`` is clear (section 3.4)
    0x00C  BAND_STATUS    W1C  [0] L1 overflow, [1] L1 gap, [2] L5 overflow,
-                              [3] L5 gap
+                              [3] L5 gap ([3:2] read 0 in the small build)
    0x010  HEAD_L1        RO   next block index of band L1
    0x014  HEAD_L5        RO   next block index of band L5 (0 in the small build)
    0x018  THRESHOLD      RW   [6:0] visit start threshold, 1 to 64, reset 32;
