@@ -826,7 +826,9 @@ is the largest lag among the channels that were eligible for a visit in the
 cycle that ended L + 1 edges before, each lag counted against the head of the
 cycle before that one, and zero when no channel was eligible in that cycle
 (L as in section 5.3). A status event in the same cycle is included, as in
-any other read.
+any other read. A zero-wait read returns the register as it stands in its
+address phase, except that ``BAND_STATUS`` and ``IRQ_STATUS`` also include an
+event at the edge that ends it.
 
 8.2 Global registers
 --------------------
