@@ -570,8 +570,8 @@ index c.
 register s with feedback mask t is s' = ((s << 1) | parity(s & t)) mod 2^14,
 so stage 1 is bit 0. The output of a register is parity(s & o) with its output
 mask o. A and B have their own feedback mask, output mask, initial state and
-short-cycle length. B2 uses the feedback mask, output mask and short-cycle
-length of B and its own initial state. At chip 0 the registers hold their
+short-cycle length. B2 uses the feedback mask, output mask, short-cycle
+length and counter (``cnt_b``) of B and its own initial state. At chip 0 the registers hold their
 initial states and the short-cycle counters ``cnt_a`` and ``cnt_b`` are zero.
 From chip c to chip c + 1 each register steps and its counter increments,
 except that a register whose short-cycle length S is not zero and whose
