@@ -493,24 +493,29 @@ Results, section 3).
 6.4 Hardened blocks
 -------------------
 
-The large build can also be laid out as hardened blocks (the engine, the
-scheduler with its state banks and the acquisition unit), each timed alone
-with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 3). The
-acquisition unit can instead be hardened as its correlators (``acq_corr``)
-and its two replica streams (``acq_lead``), with the rest of the unit in the
-top. A chip that assembles the block from them must build its top so that
-every path between two blocks keeps the budget below, because each block was
-closed against that budget and not against its neighbours.
+The large build can also be laid out as hardened blocks, each timed alone
+with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 1). The
+blocks are the engine, the scheduler split into its state banks and the rest,
+the acquisition unit as its sub-units, the ingest, the code RAM, the dump
+unit, the host, the loop assist and the measurement unit. A chip that
+assembles the block from them must build its top so that every path between
+two blocks keeps its budget, because each block was closed against that
+budget and not against its neighbours. The default budget of a path between
+two blocks is given below.
 
-.. table:: Budget of a path between two blocks
+.. table:: Default budget of a path between two blocks
 
    ================================================ ========
    Share                                            Time
    ================================================ ========
-   inside the driving block                         733 ps
+   sender's side, from the clock to the port        200 ps
    top-level wire                                   200 ps
-   inside the receiving block                       734 ps
+   receiver's side, the rest of the cycle           1,267 ps
    ================================================ ========
+
+The crossings with another split of the cycle (RAM requests, read data of
+the macros, the loop grants and the per-channel status flags) are listed in
+Whitebeam-GNSS Layout Results, section 3.
 
 Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
@@ -525,15 +530,12 @@ ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
 (``make pnr BLOCK=acq_lead``), and the other sub-units laid out alone 123.0
 to 149.4 ps. The registers, the code fill and the capture have no tree yet
 (Whitebeam-GNSS Layout Results, section 4).
-Every signal between two blocks leaves a register of its sender, and each
-crossing is budgeted as the sender's side, 200 ps of top-level wire and the
-receiver's side. The top must connect every crossing directly, with no
-register and no logic of its own, and keep its wire within 200 ps. Every
-block port also carries a minimum external delay of 50 ps for hold, so the
-part of a path between two blocks that lies outside a block must take at
-least 50 ps. The sides of every crossing, the agreed exceptions among them
-(RAM requests, read data of the macros, the loop grants and the per-channel
-status flags), are listed once in ``syn/blocks/block_ports.tcl`` and in
-Whitebeam-GNSS Layout Results, section 3. The path from ``visit_stop_mask``
-through the engine to ``ring_rd_en`` is combinational, so the stop mask's
-side and the ring request's side together bound it within one cycle.
+
+The top must connect every crossing directly, with no register and no logic
+of its own, and keep its wire within 200 ps. Every block port also carries a
+minimum external delay of 50 ps for hold, so the part of a path between two
+blocks that lies outside a block must take at least 50 ps. The sides of every
+crossing are kept once in ``syn/blocks/block_ports.tcl``. The path from
+``visit_stop_mask`` through the engine to ``ring_rd_en`` is combinational, so
+the stop mask's side and the ring request's side together bound it within one
+cycle.
