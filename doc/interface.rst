@@ -105,18 +105,23 @@ synchronized write pointer shows them.
 ----------------------------------
 
 While ``rst_n`` is low the AHB slave accepts no transfer. ``HREADYOUT`` is
-high, ``HRESP`` is OKAY and ``HRDATA`` is zero, and a transfer addressed to the
-slave in this time is ignored. Every register returns to its reset value,
+high, ``HRESP`` is OKAY and ``HRDATA`` is zero, and a transfer addressed to
+the slave in this time is ignored. Every register returns to its reset value,
 every channel becomes inactive, the block counter returns to zero and
-``CTRL.RUN`` clears. The read side of both FIFOs shows empty from the first
-``clk`` edge of the reset, and after the reset the handshake of section 3.4
-clears the read and write pointers before any word is popped, so no word
-written before the reset is ever popped after it. The SRAM contents are not
-cleared, so the host must write every row of a channel before enabling it. A
-row or code RAM write whose wait states are cut by ``rst_n`` may leave the old
-or the new word. The first transfer in the first cycle after ``rst_n`` rises
-is accepted normally, except that a ``CTRL`` write with ``RUN`` set is refused
-until the FIFO handshake has ended (section 3.4).
+``CTRL.RUN`` clears. The host (the AHB slave and the global registers) takes
+``rst_n`` from the pin. Every other unit takes it from a register of its own,
+so it enters and leaves the reset one ``clk`` edge after the slave. The
+slave's requests reach the units through registers, so a unit never sees a
+request while it is in reset. The read side of both FIFOs shows empty from the
+``clk`` edge after the first edge at which ``rst_n`` is low, and after the
+reset the handshake of section 3.4 clears the read and write pointers before
+any word is popped, so no word written before the reset is ever popped after
+it. The SRAM contents are not cleared, so the host must write every row of a
+channel before enabling it. A row or code RAM write whose wait states are cut
+by ``rst_n`` may leave the old or the new word. The first transfer in the
+first cycle after ``rst_n`` rises is accepted normally, except that a ``CTRL``
+write with ``RUN`` set is refused until the FIFO handshake has ended (section
+3.4).
 
 3.3 Reset of the ADC domain alone
 ---------------------------------
@@ -163,12 +168,14 @@ effect. Both resets must be asserted at power-on, and they may be released in
 either order.
 
 After a reset ends, or the later of two resets that overlap, the FIFO
-handshake of section 3.1 runs before any sample is captured. It passes a
-request into the ADC domain and its acknowledge back, clears both pointers and
-releases the write side. The core then waits until the acknowledge has
-dropped again, which shows that the write side is live, and sets
-``ADC_STATUS.CAPTURE_READY``. Until then the FIFO read side shows empty, the
-heads do not move and ``CAPTURE_READY`` reads 0.
+handshake of section 3.1 runs before any sample is captured. After a core
+reset it starts at the second ``clk`` edge with ``rst_n`` high, the first at
+which the ingest is out of reset (section 3.2). It passes a request into the
+ADC domain and its acknowledge back, clears both pointers and releases the
+write side. The core then waits until the acknowledge has dropped again, which
+shows that the write side is live, and sets ``ADC_STATUS.CAPTURE_READY``.
+Until then the FIFO read side shows empty, the heads do not move and
+``CAPTURE_READY`` reads 0.
 
 While ``CAPTURE_READY`` is 0, a ``CTRL`` write with ``RUN`` set gets an ERROR
 response and changes nothing, its format fields included. A ``CTRL`` write
@@ -201,7 +208,9 @@ synchronizers. In silicon each synchronizer can add one edge.
    ========================= ========================================== ==========================================
 
 The bound of 12 ``adc_clk`` cycles holds at any clock ratio that section 2
-allows. With the extra synchronizer edges of silicon it is 15 cycles.
+allows, and after a core reset it includes the edge by which the ingest
+follows the pin. With the extra synchronizer edges of silicon it is 15
+cycles.
 
 The opening edge after an ADC reset is counted in ``clk`` edges and does not
 depend on the clock ratio. The first ``adc_clk`` edge at which ``adc_rst_n``
