@@ -450,9 +450,11 @@ the inputs and take the outputs within these budgets.
    ADC inputs   ``adc_rst_n``, ``adc_l1``, ``adc_l5``            adc_clk 1,000 ps 100 ps
    ============ ================================================ ======= ======== ======
 
-``rst_n`` is a synchronous reset with the fanout of the whole core domain, and
-it is timed as data at 600 MHz. ``adc_l1`` and ``adc_l5`` go straight into
-one register each.
+``rst_n`` is a synchronous reset, timed as data at 600 MHz. The pin feeds
+the host (the AHB slave and the global registers) and one register per unit,
+which drives that unit's reset, and the distribution inside the chip's top is
+budgeted as in section 6.4 of this guide. ``adc_l1`` and ``adc_l5`` go
+straight into one register each.
 
 6.3 Clock-domain crossings
 --------------------------
@@ -531,11 +533,16 @@ ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
 to 149.4 ps. The registers, the code fill and the capture have no tree yet
 (Whitebeam-GNSS Layout Results, section 4).
 
-The top must connect every crossing directly, with no register and no logic
-of its own, and keep its wire within 200 ps. Every block port also carries a
-minimum external delay of 50 ps for hold, so the part of a path between two
-blocks that lies outside a block must take at least 50 ps. The sides of every
-crossing are kept once in ``syn/blocks/block_ports.tcl``. The path from
-``visit_stop_mask`` through the engine to ``ring_rd_en`` is combinational, so
-the stop mask's side and the ring request's side together bound it within one
-cycle.
+The top must connect every crossing directly, with no register and no logic of
+its own, and keep its wire within 200 ps. The core reset registers are the one
+exception. The top keeps them beside the units they drive, loads each from the
+``rst_n`` pin at every ``clk`` edge, and lets each drive only its unit's
+``rst_n``, so every block but the host takes its reset at the default budget.
+The host block takes ``rst_n`` from the pin, and its budget gives it the pin's
+500 ps plus 200 ps of top-level wire, an arrival of 700 ps. Every block port
+also carries a minimum external delay of 50 ps for hold, so the part of a path
+between two blocks that lies outside a block must take at least 50 ps. The
+sides of every crossing are kept once in ``syn/blocks/block_ports.tcl``. The
+path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is
+combinational, so the stop mask's side and the ring request's side together
+bound it within one cycle.
