@@ -450,9 +450,11 @@ the inputs and take the outputs within these budgets.
    ADC inputs   ``adc_rst_n``, ``adc_l1``, ``adc_l5``            adc_clk 1,000 ps 100 ps
    ============ ================================================ ======= ======== ======
 
-``rst_n`` is a synchronous reset with the fanout of the whole core domain, and
-it is timed as data at 600 MHz. ``adc_l1`` and ``adc_l5`` go straight into
-one register each.
+``rst_n`` is a synchronous reset, timed as data at 600 MHz. The pin feeds
+the host (the AHB slave and the global registers) and one register per unit,
+which drives that unit's reset, and the distribution inside the chip's top is
+budgeted as in section 6.4 of this guide. ``adc_l1`` and ``adc_l5`` go
+straight into one register each.
 
 6.3 Clock-domain crossings
 --------------------------
@@ -493,24 +495,29 @@ Results, section 3).
 6.4 Hardened blocks
 -------------------
 
-The large build can also be laid out as hardened blocks (the engine, the
-scheduler with its state banks and the acquisition unit), each timed alone
-with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 3). The
-acquisition unit can instead be hardened as its correlators (``acq_corr``)
-and its two replica streams (``acq_lead``), with the rest of the unit in the
-top. A chip that assembles the block from them must build its top so that
-every path between two blocks keeps the budget below, because each block was
-closed against that budget and not against its neighbours.
+The large build can also be laid out as hardened blocks, each timed alone
+with ``syn/blocks/block.sdc`` (Whitebeam-GNSS Layout Results, section 1). The
+blocks are the engine, the scheduler split into its state banks and the rest,
+the acquisition unit as its sub-units, the ingest, the code RAM, the dump
+unit, the host, the loop assist and the measurement unit. A chip that
+assembles the block from them must build its top so that every path between
+two blocks keeps its budget, because each block was closed against that
+budget and not against its neighbours. The default budget of a path between
+two blocks is given below.
 
-.. table:: Budget of a path between two blocks
+.. table:: Default budget of a path between two blocks
 
    ================================================ ========
    Share                                            Time
    ================================================ ========
-   inside the driving block                         733 ps
+   sender's side, from the clock to the port        200 ps
    top-level wire                                   200 ps
-   inside the receiving block                       734 ps
+   receiver's side, the rest of the cycle           1,267 ps
    ================================================ ========
+
+The crossings with another split of the cycle (RAM requests, read data of
+the macros, the loop grants and the per-channel status flags) are listed in
+Whitebeam-GNSS Layout Results, section 3.
 
 Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
@@ -525,15 +532,17 @@ ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
 (``make pnr BLOCK=acq_lead``), and the other sub-units laid out alone 123.0
 to 149.4 ps. The registers, the code fill and the capture have no tree yet
 (Whitebeam-GNSS Layout Results, section 4).
-Every signal between two blocks leaves a register of its sender, and each
-crossing is budgeted as the sender's side, 200 ps of top-level wire and the
-receiver's side. The top must connect every crossing directly, with no
-register and no logic of its own, and keep its wire within 200 ps. Every
-block port also carries a minimum external delay of 50 ps for hold, so the
-part of a path between two blocks that lies outside a block must take at
-least 50 ps. The sides of every crossing, the agreed exceptions among them
-(RAM requests, read data of the macros, the loop grants and the per-channel
-status flags), are listed once in ``syn/blocks/block_ports.tcl`` and in
-Whitebeam-GNSS Layout Results, section 3. The path from ``visit_stop_mask``
-through the engine to ``ring_rd_en`` is combinational, so the stop mask's
-side and the ring request's side together bound it within one cycle.
+
+The top must connect every crossing directly, with no register and no logic of
+its own, and keep its wire within 200 ps. The core reset registers are the one
+exception. The top keeps them beside the units they drive, loads each from the
+``rst_n`` pin at every ``clk`` edge, and lets each drive only its unit's
+``rst_n``, so every block but the host takes its reset at the default budget.
+The host block takes ``rst_n`` from the pin, and its budget gives it the pin's
+500 ps plus 200 ps of top-level wire, an arrival of 700 ps. Every block port
+also carries a minimum external delay of 50 ps for hold, so the part of a path
+between two blocks that lies outside a block must take at least 50 ps. The
+sides of every crossing are kept once in ``syn/blocks/block_ports.tcl``. The
+path from ``visit_stop_mask`` through the engine to ``ring_rd_en`` is
+combinational, so the stop mask's side and the ring request's side together
+bound it within one cycle.

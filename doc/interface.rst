@@ -105,18 +105,23 @@ synchronized write pointer shows them.
 ----------------------------------
 
 While ``rst_n`` is low the AHB slave accepts no transfer. ``HREADYOUT`` is
-high, ``HRESP`` is OKAY and ``HRDATA`` is zero, and a transfer addressed to the
-slave in this time is ignored. Every register returns to its reset value,
+high, ``HRESP`` is OKAY and ``HRDATA`` is zero, and a transfer addressed to
+the slave in this time is ignored. Every register returns to its reset value,
 every channel becomes inactive, the block counter returns to zero and
-``CTRL.RUN`` clears. The read side of both FIFOs shows empty from the first
-``clk`` edge of the reset, and after the reset the handshake of section 3.4
-clears the read and write pointers before any word is popped, so no word
-written before the reset is ever popped after it. The SRAM contents are not
-cleared, so the host must write every row of a channel before enabling it. A
-row or code RAM write whose wait states are cut by ``rst_n`` may leave the old
-or the new word. The first transfer in the first cycle after ``rst_n`` rises
-is accepted normally, except that a ``CTRL`` write with ``RUN`` set is refused
-until the FIFO handshake has ended (section 3.4).
+``CTRL.RUN`` clears. The host (the AHB slave and the global registers) takes
+``rst_n`` from the pin. Every other unit takes it from a register of its own,
+so it enters and leaves the reset one ``clk`` edge after the slave. The
+slave's requests reach the units through registers, so a unit never sees a
+request while it is in reset. The read side of both FIFOs shows empty from the
+``clk`` edge after the first edge at which ``rst_n`` is low, and after the
+reset the handshake of section 3.4 clears the read and write pointers before
+any word is popped, so no word written before the reset is ever popped after
+it. The SRAM contents are not cleared, so the host must write every row of a
+channel before enabling it. A row or code RAM write whose wait states are cut
+by ``rst_n`` may leave the old or the new word. The first transfer in the
+first cycle after ``rst_n`` rises is accepted normally, except that a ``CTRL``
+write with ``RUN`` set is refused until the FIFO handshake has ended (section
+3.4).
 
 3.3 Reset of the ADC domain alone
 ---------------------------------
@@ -163,12 +168,14 @@ effect. Both resets must be asserted at power-on, and they may be released in
 either order.
 
 After a reset ends, or the later of two resets that overlap, the FIFO
-handshake of section 3.1 runs before any sample is captured. It passes a
-request into the ADC domain and its acknowledge back, clears both pointers and
-releases the write side. The core then waits until the acknowledge has
-dropped again, which shows that the write side is live, and sets
-``ADC_STATUS.CAPTURE_READY``. Until then the FIFO read side shows empty, the
-heads do not move and ``CAPTURE_READY`` reads 0.
+handshake of section 3.1 runs before any sample is captured. After a core
+reset it starts at the second ``clk`` edge with ``rst_n`` high, the first at
+which the ingest is out of reset (section 3.2). It passes a request into the
+ADC domain and its acknowledge back, clears both pointers and releases the
+write side. The core then waits until the acknowledge has dropped again, which
+shows that the write side is live, and sets ``ADC_STATUS.CAPTURE_READY``.
+Until then the FIFO read side shows empty, the heads do not move and
+``CAPTURE_READY`` reads 0.
 
 While ``CAPTURE_READY`` is 0, a ``CTRL`` write with ``RUN`` set gets an ERROR
 response and changes nothing, its format fields included. A ``CTRL`` write
@@ -201,7 +208,9 @@ synchronizers. In silicon each synchronizer can add one edge.
    ========================= ========================================== ==========================================
 
 The bound of 12 ``adc_clk`` cycles holds at any clock ratio that section 2
-allows. With the extra synchronizer edges of silicon it is 15 cycles.
+allows, and after a core reset it includes the edge by which the ingest
+follows the pin. With the extra synchronizer edges of silicon it is 15
+cycles.
 
 The opening edge after an ADC reset is counted in ``clk`` edges and does not
 depend on the clock ratio. The first ``adc_clk`` edge at which ``adc_rst_n``
@@ -235,7 +244,9 @@ L5/E5a.
 
 Each band has its own format, selected in ``CTRL`` by the value 0
 (sign-magnitude), 1 (offset binary) or 2 (two's complement). The two-bit
-code is converted on the core side to the levels {+-1, +-3}.
+code is converted on the core side to the levels {+-1, +-3}. A format
+written while ``RUN`` is set applies to whole blocks, from a block that is
+not specified.
 
 .. table:: Code to level
 
@@ -377,8 +388,8 @@ When several checks fail, the cause reported is the first in the order of
 the table. A rate or shadow row write that sets a code rate word above
 0x4000_0000, or band L5 in a one-band build, gets an ERROR response, so the
 CODE_RATE and BAND causes are seen only for rows left over from before a core
-reset. The small build ignores ``data_en``, so it keeps ``data_cnt`` and
-``data_seq`` unchanged.
+reset. The small build ignores ``data_en``, in the enable checks too, and
+keeps ``data_cnt`` and ``data_seq`` unchanged.
 The host must write ``epoch_next`` as zero unless ``code_chip`` is zero, and
 ``dline_epoch`` with marks at least one code period apart. A row that breaks
 this rule can put two prompt epochs into one block, and the engine then
@@ -568,8 +579,8 @@ index c.
 register s with feedback mask t is s' = ((s << 1) | parity(s & t)) mod 2^14,
 so stage 1 is bit 0. The output of a register is parity(s & o) with its output
 mask o. A and B have their own feedback mask, output mask, initial state and
-short-cycle length. B2 uses the feedback mask, output mask and short-cycle
-length of B and its own initial state. At chip 0 the registers hold their
+short-cycle length. B2 uses the feedback mask, output mask, short-cycle
+length and counter (``cnt_b``) of B and its own initial state. At chip 0 the registers hold their
 initial states and the short-cycle counters ``cnt_a`` and ``cnt_b`` are zero.
 From chip c to chip c + 1 each register steps and its counter increments,
 except that a register whose short-cycle length S is not zero and whose
@@ -824,7 +835,9 @@ is the largest lag among the channels that were eligible for a visit in the
 cycle that ended L + 1 edges before, each lag counted against the head of the
 cycle before that one, and zero when no channel was eligible in that cycle
 (L as in section 5.3). A status event in the same cycle is included, as in
-any other read.
+any other read. A zero-wait read returns the register as it stands in its
+address phase, except that ``BAND_STATUS`` and ``IRQ_STATUS`` also include an
+event at the edge that ends it.
 
 8.2 Global registers
 --------------------
@@ -847,7 +860,7 @@ the build does not have, read as zero and are ignored on write.
                               build too, and so does RUN set while
                               ``CAPTURE_READY`` is clear (section 3.4)
    0x00C  BAND_STATUS    W1C  [0] L1 overflow, [1] L1 gap, [2] L5 overflow,
-                              [3] L5 gap
+                              [3] L5 gap ([3:2] read 0 in the small build)
    0x010  HEAD_L1        RO   next block index of band L1
    0x014  HEAD_L5        RO   next block index of band L5 (0 in the small build)
    0x018  THRESHOLD      RW   [6:0] visit start threshold, 1 to 64, reset 32;
@@ -954,6 +967,9 @@ other fields of the row behave as in the large build.
    commit and dump                decided by the target block alone (section 5.5)
    disable and visit              the visit ends before its next block; blocks
                                   already issued complete and their records are
+                                  delivered. A DISABLE before the write-back of
+                                  the visit that holds a commit's dump cancels
+                                  the commit, although that dump's record is
                                   delivered
    host record read and dump      the dump never waits for the read, and the
                                   first-word rule of section 7 applies. A read of
