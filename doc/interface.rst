@@ -112,7 +112,10 @@ every channel becomes inactive, the block counter returns to zero and
 ``rst_n`` from the pin. Every other unit takes it from a register of its own,
 so it enters and leaves the reset one ``clk`` edge after the slave. The
 slave's requests reach the units through registers, so a unit never sees a
-request while it is in reset. The read side of both FIFOs shows empty from the
+request while it is in reset. In the first cycle after ``rst_n`` rises the
+global registers read the units' status as its reset value and take no event
+from them, so even a reset of one cycle leaves nothing of the time before it
+in a register. The read side of both FIFOs shows empty from the
 ``clk`` edge after the first edge at which ``rst_n`` is low, and after the
 reset the handshake of section 3.4 clears the read and write pointers before
 any word is popped, so no word written before the reset is ever popped after
@@ -580,8 +583,9 @@ register s with feedback mask t is s' = ((s << 1) | parity(s & t)) mod 2^14,
 so stage 1 is bit 0. The output of a register is parity(s & o) with its output
 mask o. A and B have their own feedback mask, output mask, initial state and
 short-cycle length. B2 uses the feedback mask, output mask, short-cycle
-length and counter (``cnt_b``) of B and its own initial state. At chip 0 the registers hold their
-initial states and the short-cycle counters ``cnt_a`` and ``cnt_b`` are zero.
+length and counter (``cnt_b``) of B and its own initial state. At chip 0 the
+registers hold their initial states and the short-cycle counters ``cnt_a`` and
+``cnt_b`` are zero.
 From chip c to chip c + 1 each register steps and its counter increments,
 except that a register whose short-cycle length S is not zero and whose
 counter equals S - 1 reloads its initial state and clears its counter. From
