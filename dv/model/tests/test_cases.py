@@ -17,9 +17,9 @@ SCRIPT_LINE = re.compile(
     r"|POLL_GAP \d+|MARK|WITHIN \d+|WAIT_HEAD \d+ \d+|ENABLE_RETRY \d+ \d+|END)")
 RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a-f]{8})+)")
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
-# measurement cases whose channels stop before a dump or never run, so that no
-# record is cut
-NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm")
+# measurement cases whose channels stop before a dump, never run or run too
+# briefly for one, so that no record is cut
+NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm", "meas_carrier_wrap")
 # written outside CI by make accept and make pull_in (minutes and hundreds of
 # MB) and by make gls
 OUTSIDE_CI_CASES = ("accept_100ms", "loop_pull_in_300ms", "accept_gate")

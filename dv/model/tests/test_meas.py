@@ -62,6 +62,29 @@ class HandWorkedTest(unittest.TestCase):
         record = latch(channel, 12, 4)
         self.assertEqual((record.cycles, record.phase), ((-13) & 0xFFFFFFFF, (1 << 28) + (1 << 31)))
 
+    def test_carrier_just_wrapped(self):
+        # Phase theta at block 12 below 2^16 after a block that wrapped. The
+        # count moves by floor((theta + i w) / 2^32) on top of the cycles of
+        # the 12 blocks before, found by summing theta_0 + 96 w.
+        cycles = 712437006
+        rows = (
+            (-1, 0x7FCA, 4, 0, 0x7FC6),
+            (-4000, 20000, 4, 0, 4000),
+            (-4369, 30583, 7, 0, 0),
+            (-4369, 30582, 7, -1, 0xFFFF_FFFF),
+            (0x7FFF_FFFF, 2, 2, 48 + 1, 0),
+            (0x5555_5555, 0x1234, 3, 32 + 1, 0x1233),
+            (-715827883, 2, 6, -16 - 1, 0),
+        )
+        for word, theta, sample, moved, phase in rows:
+            channel = simple_channel(rate={"carr_freq": word & 0xFFFFFFFF},
+                                     dyn={"carr_phase": (theta - 96 * word) & 0xFFFFFFFF,
+                                          "carr_cycles": cycles})
+            for plain in (True, False):
+                record = latch(channel, 12, sample, plain=plain)
+                self.assertEqual((record.cycles, record.phase),
+                                 ((cycles + moved) & 0xFFFFFFFF, phase), f"word {word}")
+
     def test_rate_commit_before_the_index(self):
         # the dump at block 129 applies a double rate from block 130; prompt
         # delay 11 puts sample 1042 - 11 = 1031 in block 128 at the old rate
@@ -251,6 +274,42 @@ class MeasCaseTest(unittest.TestCase):
         self.assertEqual((first[0].chip, first[0].frac), (old[0].chip, old[0].frac))
         self.assertNotEqual(first[0].phase, old[0].phase)
         self.assertNotEqual(first[1].frac, old[1].frac)
+
+    def test_carrier_wrap_indices(self):
+        case = cases_meas.meas_carrier_wrap()
+        arms, channels = self.model_arms(case)
+        plan = case.script.args[0]
+        self.assertEqual([arm.sample for arm in arms], list(cases_meas.WRAP_SAMPLES))
+        self.assertEqual(sorted(arm.sample for arm in arms), list(range(1, 8)))
+
+        # MEAS_BLK - 1 lies in the visit of MEAS_BLK for every channel
+        bounds = cases_meas.visit_bounds(0, plan.threshold, [], case.blocks)
+        for number, arm in enumerate(arms):
+            self.assertNotIn(arm.block, [0] + bounds)
+            self.assertIn(plan.visit_ends[number][1], bounds)
+            self.assertLess(arm.block - plan.visit_ends[number][1], plan.threshold)
+
+        # The reported case: word -1, phase 0x7FCA at MEAS_BLK, sample 4
+        first = arms[0].records[0]
+        self.assertEqual(channels[0].rate["carr_freq"], 0xFFFF_FFFF)
+        self.assertEqual((first.cycles, first.phase), (cases_meas.WRAP_CYCLES, 0x7FC6))
+
+        # Each channel meets a held wrap at its own index, and in all but the
+        # word -3 the low half of theta + i w carries into a high half of i w
+        # of all ones.
+        carrying = []
+        for channel, (word, number, phase) in zip(channels, cases_meas.WRAP_CHANNELS):
+            arm = arms[number]
+            theta = (channel.dyn["carr_phase"] + 8 * word * arm.block) & 0xFFFFFFFF
+            self.assertEqual(theta, phase)
+            self.assertTrue(cases_meas.held_wrap(word, theta), f"channel {channel.index}")
+            step = (arm.sample * word) & 0xFFFFFFFF
+            if step >> 16 == 0xFFFF and theta + (step & 0xFFFF) >= 1 << 16:
+                carrying.append(word)
+        self.assertEqual(len(carrying), len(cases_meas.WRAP_CHANNELS) - 1)
+        self.assertNotIn(-3, carrying)
+        self.assertLessEqual(min(carrying), -4000)
+        self.assertEqual(len({number for _, number, _ in cases_meas.WRAP_CHANNELS}), len(arms))
 
     def test_future_start_records(self):
         case = cases_meas.meas_future_start()

@@ -485,6 +485,83 @@ def boundary_script(threshold, offsets, case, directory, model_channels, records
     return meas_script(plan, case, directory, model_channels, records, final, levels, ram)
 
 
+# -----------------------------------------------------------------------------
+# Carrier cycle count on a phase that has just wrapped
+# -----------------------------------------------------------------------------
+
+# MEAS_SAMPLE of each ARM, the sample of the reported case first
+WRAP_SAMPLES = (4, 1, 2, 3, 5, 6, 7)
+WRAP_THRESHOLD = 64
+WRAP_CYCLES = 712437006
+
+# Carrier word, the ARM whose MEAS_BLK the phase is set for, and that phase.
+# Words -1, 0x7FFF_FFFF and -7 step the phase down by 8 or 56 a block, so
+# they keep a just-wrapped phase at every index. The words just below
+# k 2^32 / i (k = 1, 1, -1, 2 for i = 3, 5, 6, 7) make i w fall short of k
+# whole cycles by 1 to 8, as -1 does for k = 0. The word -3 takes
+# theta + i w to -1, one below the others.
+WRAP_CHANNELS = (
+    (-1,          0, 0x7FCA),
+    (0x7FFF_FFFF, 2, 0x8000),
+    (-7,          3, 0x8000),
+    (-4000,       0, 20000),
+    (-4369,       6, 30583),
+    (-2500,       1, 2500),
+    (-3000,       5, 41535),
+    (-3,          2, 5),
+    (0x5555_5555, 3, 0x1234),
+    (858993459,   4, 0x8000),
+    (-715827883,  5, 2),
+    (1227133512,  6, 37439),
+)
+
+
+def wrap_block(number):
+    """MEAS_BLK of ARM `number`, the middle of every second 64-block visit."""
+    return WRAP_THRESHOLD * (2 * number + 1) + WRAP_THRESHOLD // 2
+
+
+def held_wrap(word, phase):
+    """The block before carried out of the low half into a high half of all ones."""
+    return phase < min(1 << 16, (8 * word) & 0xFFFF)
+
+
+def meas_carrier_wrap():
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=-600.0,
+                    code_phase=44.4, cn0_dbhz=55.0, carrier_phase=0.6)
+    blocks = WRAP_THRESHOLD * (2 * len(WRAP_SAMPLES) + 1)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=74)
+    spacings = [(1, 1), (2, 3), (4, 8), (8, 16), (3, 7), (16, 16), (6, 12), (11, 16)]
+    setups = []
+    for index, (word, number, phase) in enumerate(WRAP_CHANNELS):
+        el, vv = spacings[index % len(spacings)]
+        start_phase = phase - 8 * word * wrap_block(number)
+        setups.append(ChannelSetup(index, sat, code=M7, track_len=NO_DUMP, el_spacing=el,
+                                   vv_spacing=vv, code_offset=0.1 * index,
+                                   carrier=(word, start_phase, WRAP_CYCLES)))
+    case = cases.Case("meas_carrier_wrap", "cycle count at a phase that has just wrapped",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_TWOS_COMP), blocks, scenario,
+                      setups)
+
+    # A visit of a lone run of 64 blocks ends 32 blocks before each MEAS_BLK
+    arms = [(wrap_block(number), sample) for number, sample in enumerate(WRAP_SAMPLES)]
+    ends = {number: (0, block - WRAP_THRESHOLD // 2) for number, (block, _) in enumerate(arms)}
+    plan = Plan(arms, threshold=WRAP_THRESHOLD, visit_ends=ends)
+    case.script = functools.partial(wrap_script, plan)
+    return case
+
+
+def wrap_script(plan, case, directory, model_channels, records, final, levels, ram):
+    if records:
+        raise AssertionError("a dump would end a visit before MEAS_BLK")
+    for channel, (_, number, phase) in zip(model_channels, WRAP_CHANNELS):
+        word = tlm.signed32(channel.rate["carr_freq"])
+        start = (channel.dyn["carr_phase"] + 8 * word * plan.arms[number][0]) & tlm.MASK32
+        if start != phase or not held_wrap(word, phase):
+            raise AssertionError(f"channel {channel.index}: no wrap held at its MEAS_BLK")
+    return meas_script(plan, case, directory, model_channels, records, final, levels, ram)
+
+
 def meas_rate_change():
     sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=2500.0,
                     code_phase=3.1, cn0_dbhz=55.0, carrier_phase=0.15)
@@ -988,6 +1065,7 @@ CASES = {
     "meas_visit": meas_visit,
     "meas_boundary_near": lambda: meas_boundary("meas_boundary_near", 1, 1, (1, 2, 7, 0)),
     "meas_boundary_far": lambda: meas_boundary("meas_boundary_far", 3, 6, (0, 2, 5, 7)),
+    "meas_carrier_wrap": meas_carrier_wrap,
     "meas_visit_disable": lambda: meas_visit(latched_disable=True),
     "meas_rate_change": meas_rate_change,
     "meas_future_start": meas_future_start,

@@ -39,6 +39,8 @@ class ChannelSetup:
     commits: list = field(default_factory=list)
     intermediate_hz: float = None
     loop: dict = field(default_factory=dict)
+    # carrier word, phase at the start block and cycle count, in place of the satellite's
+    carrier: tuple = None
 
 
 def rate_words(setup, intermediate_hz):
@@ -118,6 +120,9 @@ def initial_channel(setup, build, intermediate_hz, code_ram):
     carrier = (intermediate_hz + sat.doppler_hz) * 8 * setup.start_block / signal.SAMPLE_RATE
     carrier += sat.carrier_phase - setup.carrier_offset
     dyn["carr_phase"] = (int((carrier % 1.0) * TWO32) - LUT_HALF_STEP) % TWO32
+    if setup.carrier is not None:
+        word, phase, cycles = (value % TWO32 for value in setup.carrier)
+        rate["carr_freq"], dyn["carr_phase"], dyn["carr_cycles"] = word, phase, cycles
 
     for arm in build.arms:
         for part in "iq":

@@ -124,7 +124,7 @@ Signals are built as follows. E1 carries the data code (E1B-like) and the pilot 
 
 `tlm.PlainChannel` processes one block at a time with the carrier table, code NCO, generator stepping, delay line, prompt-epoch split and 24-bit accumulators exactly as the specification states them. `tlm.FastChannel` computes the same quantities with NumPy over a run of blocks, splitting the run where a shadow commit applies. It requires the generator registers in the dynamic row to match the chip index, and `run_channels` falls back to the plain path when they do not. The self-tests compare the two paths on 40 random configurations and on every committed case.
 
-The rows that a case writes are derived from the satellite. The leading NCO is placed the prompt delay ahead of the signal's code phase, the delay line holds the true replica of the 32 samples before the start block, and the integration counters are aligned with the code period count, so dumps fall on data symbol edges.
+The rows that a case writes are derived from the satellite, except that a setup can give the carrier word, the phase at the start block and the cycle count itself. The leading NCO is placed the prompt delay ahead of the signal's code phase, the delay line holds the true replica of the 32 samples before the start block, and the integration counters are aligned with the code period count, so dumps fall on data symbol edges.
 
 ## 6. Test cases
 
@@ -172,6 +172,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_visit` | no | THRESHOLD 16 and one channel, the index on the first block of a visit with m - d_P in the visit before, and on the last block of a visit |
 | `meas_visit_disable` | no | as `meas_visit`, with the channel disabled after the visit that latched the code part and before the index |
 | `meas_boundary_near`, `meas_boundary_far` | no | THRESHOLD 16 and one channel with prompt delays 1 and 6, four indices each on the first block of a visit, at samples 1, 2, 7 and 0 and at 0, 2, 5 and 7 |
+| `meas_carrier_wrap` | no | THRESHOLD 64 and 12 channels without dumps, seven indices at samples 4, 1, 2, 3, 5, 6 and 7, each in the middle of a visit. Each channel's carrier word and phase put a phase that has just wrapped to below 2^16 at one index, with words -1 (phase 0x7FCA), -7, -2,500 to -4,369, 0x7FFF_FFFF and words just below k 2^32 / i |
 | `meas_rate_change` | no | code and carrier rate commit, and a code rate and epoch adjust commit, at the dump just before the index, VE/VL spacing 16 and 2 |
 | `meas_future_start` | no | start blocks at the last block that can latch, one block later and after the index, a channel enabled after ARM |
 | `meas_refusals` | no | refused ARM and register writes, 257 ARMs with no channel so that GEN wraps, then the nearest legal index at head zero and a later one |
@@ -256,7 +257,7 @@ The `meas_halt` case is run by the test `meas_halt`, which is the overrun test w
 
 The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur.
 
-The self-tests in `tests/test_meas.py` check hand-worked records, the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
+The self-tests in `tests/test_meas.py` check hand-worked records (among them the cycle count on a phase that has just wrapped, for negative and positive words), the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
 The loop assist and the measurement unit are not modelled.
 
 ## 10. Acquisition
