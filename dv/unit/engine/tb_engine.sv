@@ -272,6 +272,13 @@ module tb_engine;
   int                        n_meas_records;
   int                        n_meas_rate_changes;
 
+  // jobs measured on a just-wrapped carrier phase: 0 before the ARM, 1 armed, 2 recorded
+  localparam int WRAP_REACH = 200;
+  logic   [ BLK_IDX_W-1:0]   wrap_blk            [MAX_JOBS];
+  int                        wrap_state          [MAX_JOBS];
+  int                        n_wrap_records;
+  int                        n_wrap_inside;
+
   // ===========================================================================
   // Checks and counters
   // ===========================================================================
@@ -386,6 +393,10 @@ module tb_engine;
     // A few jobs start with a code part left in the row and are never armed,
     // so their first visit must drop it.
     job_stale[jid]               = (meas_rng.rnd() % 6 == 0);
+    if (j.wrap_sample >= 0) begin
+      job_stale[jid] = 1'b0;
+      wrap_blk[jid]  = job_dyn[jid].blk_pos + BLK_IDX_W'(j.wrap_ahead);
+    end
     job_dyn[jid].meas_code_valid = job_stale[jid];
     job_dyn[jid].meas_chip       = CHIP_W'(meas_rng.rnd());
     job_dyn[jid].meas_frac       = meas_rng.rnd();
@@ -420,7 +431,32 @@ module tb_engine;
         endcase
       end
     endcase
-    return (n > room) ? room : n;
+    if (n > room) n = room;
+    if (wrap_guarded(jid)) begin
+      if (wrap_state[jid] == 0 && n > wrap_distance(jid) - 4) n = wrap_distance(jid) - 4;
+      if (wrap_state[jid] == 1 && n == wrap_distance(jid)) n = (n > 1) ? n - 1 : 2;
+    end
+    return n;
+  endfunction
+
+  // ===========================================================================
+  // Index on a just-wrapped carrier phase
+  // ===========================================================================
+  function automatic bit wrap_guarded(input int jid);
+    return jid >= 0 && jobs[jid].wrap_sample >= 0 && wrap_state[jid] < 2;
+  endfunction
+
+  function automatic int wrap_distance(input int jid);
+    return int'(wrap_blk[jid] - job_dyn[jid].blk_pos);
+  endfunction
+
+  // Until its ARM the job stops four blocks short of MEAS_BLK, so the ARM
+  // cannot come too late. After it no visit may start at MEAS_BLK, because
+  // the wrap is held only from a block before in the same visit.
+  function automatic bit wrap_waits(input int jid);
+    if (!wrap_guarded(jid)) return 1'b0;
+    if (wrap_state[jid] == 0) return wrap_distance(jid) <= 4;
+    return wrap_distance(jid) == 1 && job_lag(jid) < 2;
   endfunction
 
   // ===========================================================================
@@ -499,6 +535,11 @@ module tb_engine;
     end
 
     // measurement records of the visit
+    if (wrap_guarded(jid) && wrap_state[jid] == 1 && job_meas[jid].size() > 0) begin
+      wrap_state[jid] = 2;
+      n_wrap_records++;
+      if (int'(wrap_blk[jid] - v.pos) >= 1 && int'(wrap_blk[jid] - v.pos) < nblk) n_wrap_inside++;
+    end
     expect_eq($sformatf("job %s measurement record count", jobs[jid].name),
               longint'(job_meas[jid].size()), longint'(m_meas_count(jid)));
     while (job_meas[jid].size() > 0 && m_meas_count(
@@ -569,11 +610,36 @@ module tb_engine;
     int                   pick;
     logic [BLK_IDX_W-1:0] blk;
     logic [          2:0] sample;
+    bit                   hold;
+
+    // a guarded job is armed alone, and no other index is armed while it comes near
+    hold = 1'b0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      int jid;
+      jid = chan_job[ch];
+      if (wrap_guarded(jid) && wrap_state[jid] == 0) begin
+        if (wrap_distance(jid) <= WRAP_REACH) hold = 1'b1;
+        if (pending == '0 && !job_inflight[jid] && wrap_distance(jid) >= 4
+            && wrap_distance(jid) <= 80) begin
+          meas.blk     = wrap_blk[jid];
+          meas.sample  = 3'(jobs[jid].wrap_sample);
+          pending[ch]  = 1'b1;
+          meas.pending = pending;
+          m_meas_arm(jid, int'(wrap_blk[jid]), jobs[jid].wrap_sample);
+          n_meas_armed++;
+          wrap_state[jid] = 1;
+          return;
+        end
+      end
+    end
+    if (hold) return;
+
     if (pending != '0 || meas_rng.rnd() % 8 != 0) return;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       int jid;
       jid = chan_job[ch];
-      if (jid >= 0 && !job_inflight[jid] && !job_stale[jid] && job_done[jid] < jobs[jid].blocks) begin
+      if (jid >= 0 && !job_inflight[jid] && !job_stale[jid] && !wrap_guarded(jid)
+          && job_done[jid] < jobs[jid].blocks) begin
         cand.push_back(ch);
       end
     end
@@ -761,7 +827,7 @@ module tb_engine;
       job_inflight[jid] = 1'b1;
       presenting        = 1'b0;
       accept_pending    = 1'b0;
-      if (rnd() % 60 == 0) stop_hold[visit.start_ch] = int'(rnd_range(4, 12));
+      if (rnd() % 60 == 0 && !wrap_guarded(jid)) stop_hold[visit.start_ch] = int'(rnd_range(4, 12));
     end
 
     // release finished jobs and start new ones
@@ -786,7 +852,7 @@ module tb_engine;
         jid = chan_job[ch];
         if (jid >= 0 && !job_inflight[jid] && job_done[jid] < jobs[jid].blocks && job_lag(
                 jid
-            ) > 0 && rnd() % 8 != 0) begin
+            ) > 0 && !wrap_waits(jid) && rnd() % 8 != 0) begin
           visit.start_ch   = CH_W'(ch);
           visit.start_nblk = VISIT_CNT_W'(pick_nblk(jid));
           visit.start_cfg  = jobs[jid].cfg;
@@ -810,7 +876,9 @@ module tb_engine;
     if (rnd() % 150 == 0) begin
       int ch;
       ch = int'(rnd_range(0, NUM_CHANNELS - 1));
-      if (chan_job[ch] >= 0 && job_inflight[chan_job[ch]]) stop_hold[ch] = int'(rnd_range(1, 3));
+      if (chan_job[ch] >= 0 && job_inflight[chan_job[ch]] && !wrap_guarded(chan_job[ch])) begin
+        stop_hold[ch] = int'(rnd_range(1, 3));
+      end
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       visit.stop_mask[ch] = stop_hold[ch] > 0;
@@ -945,6 +1013,20 @@ module tb_engine;
     cover_check("dump between code part and record", cov_sum("", 49) > 0);
     cover_check("rate change between code part and record", n_meas_rate_changes > 0);
     cover_check("stale code part dropped", cov_sum("", 50) > 0);
+
+    // each guarded job measured once on its just-wrapped phase, after the first block of a visit
+    begin
+      int wrap_jobs;
+      wrap_jobs = 0;
+      foreach (jobs[jid]) if (jobs[jid].wrap_sample >= 0) wrap_jobs++;
+      $display("  just-wrapped carrier phase: %0d jobs, %0d records, %0d inside a visit", wrap_jobs,
+               n_wrap_records, n_wrap_inside);
+      expect_eq("records on a just-wrapped carrier phase", longint'(n_wrap_records),
+                longint'(wrap_jobs));
+      expect_eq("of them after the first block of a visit", longint'(n_wrap_inside),
+                longint'(wrap_jobs));
+      cover_check("jobs on a just-wrapped carrier phase", wrap_jobs > 0);
+    end
   endtask
 
   // ===========================================================================
@@ -968,6 +1050,9 @@ module tb_engine;
     n_meas_rounds = 0;
     n_meas_records = 0;
     n_meas_rate_changes = 0;
+    n_wrap_records = 0;
+    n_wrap_inside = 0;
+    foreach (wrap_state[jid]) wrap_state[jid] = 0;
     m_init(seed, CODE_SLOTS * SLOT_WORDS, NUM_ARMS);
     errors         = 0;
     checks         = 0;

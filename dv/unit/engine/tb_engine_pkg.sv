@@ -24,6 +24,8 @@ package tb_engine_pkg;
     int                   mode;
     int                   twin;
     int                   lag;
+    int                   wrap_sample;
+    int                   wrap_ahead;
   } job_t;
 
   typedef struct packed {
@@ -83,6 +85,8 @@ package tb_engine_pkg;
       j.mode   = MODE_RANDOM;
       j.twin   = -1;
       j.lag    = int'(rnd_range(0, 300));
+      j.wrap_sample = -1;
+      j.wrap_ahead = 0;
 
       j.cfg.code_src = (rnd() % 10 < 3) ? CODE_SRC_MEMORY : CODE_SRC_LFSR;
       case (rnd() % 10)
@@ -173,6 +177,27 @@ package tb_engine_pkg;
       j.dyn.epoch_next = 1'b0;
       j.dyn.buf_valid  = 1'b0;
       j.rate.code_rate = CODE_RATE_MAX;
+    endfunction
+
+    // Carrier word and phase that put a just-wrapped phase at the start of
+    // block start + ahead, where the job is measured at one sample. The code
+    // stays far from its epoch, so no dump ends a visit.
+    function void wrap_job(output job_t j, input string name, input logic [31:0] word,
+                           input int sample, input logic [31:0] phase, input int ahead);
+      random_job(j, name);
+      j.cfg.code_src    = CODE_SRC_LFSR;
+      j.cfg.code_len    = 14'd10230;
+      j.dyn.code_chip   = 14'd100;
+      j.dyn.epoch_next  = 1'b0;
+      j.rate.code_rate  = 32'h1000_0000;
+      j.rate.carr_freq  = word;
+      j.dyn.carr_phase  = phase - 32'(8 * ahead) * word;
+      j.dyn.carr_cycles = 32'd712437006;
+      j.blocks          = ahead + 200;
+      j.mode            = MODE_LONG;
+      j.lag             = 300;
+      j.wrap_sample     = sample;
+      j.wrap_ahead      = ahead;
     endfunction
 
     // prompt delay in samples (E/L spacing in the small build, VE/VL in the large)
@@ -278,6 +303,25 @@ package tb_engine_pkg;
       jobs.push_back(j);
       j.name = "freq_80000001";
       j.rate.carr_freq = 32'h8000_0001;
+      jobs.push_back(j);
+
+      // measurement index on a just-wrapped carrier phase, inside a visit
+      wrap_job(j, "wrap_m1", 32'hFFFF_FFFF, 4, 32'h0000_7FCA, 150);
+      jobs.push_back(j);
+      wrap_job(j, "wrap_m4369", -32'sd4369, 7, 32'd30583, 190);
+      jobs.push_back(j);
+      wrap_job(j, "wrap_m4000", -32'sd4000, 1, 32'd4000, 230);
+      jobs.push_back(j);
+      wrap_job(j, "wrap_third", 32'h5555_5555, 3, 32'h0000_1234, 270);
+      jobs.push_back(j);
+      wrap_job(j, "wrap_fifth", 32'd858993459, 5, 32'h0000_8000, 310);
+      jobs.push_back(j);
+      wrap_job(j, "wrap_sixth", -32'sd715827883, 6, 32'd2, 350);
+      jobs.push_back(j);
+      wrap_job(j, "wrap_half", 32'h7FFF_FFFF, 2, 32'h0000_8000, 390);
+      jobs.push_back(j);
+      // theta + 2 w is -1 here, one cycle down
+      wrap_job(j, "wrap_below", -32'sd3, 2, 32'd5, 430);
       jobs.push_back(j);
 
       // memory codes: a last word of one chip, across two slots
