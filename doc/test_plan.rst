@@ -1732,6 +1732,11 @@ known.
     interface specification. ``unit_meas`` never drives an engine record that
     close to the scan, and the assertion ``a_read_moved_once`` of the
     measurement checker checks the rule in every run that binds it.
+13. ``meas_carrier_wrap_small`` fails on the ingest checker's ``a_head_step``,
+    which fires at the first ``clk`` edge, before any stimulus, from the random
+    start state of the test's seed (21471). Every record and row of the run
+    matches the model. The assertion fires in the same way for about half of
+    all seeds in both builds, whatever the case.
 
 4. Measurement and acquisition tests
 ====================================
@@ -1766,6 +1771,12 @@ reference model.
    meas_race                  large disables at sample lines around the index: latched or missed by stop   pass
                                     position
    meas_64                    large 64 channels on both bands, two measurements, every record word         pass
+   meas_carrier_wrap          large cycle count on a carrier phase that has just wrapped, seven indices    pass
+                                    at samples 4, 1, 2, 3, 5, 6 and 7, each 32 blocks into a 64-block
+                                    visit, 12 channels with words -1 (phase 0x7FCA at the first index),
+                                    -7, -2,500 to -4,369, 0x7FFF_FFFF and words just below k 2^32 / i,
+                                    every record word
+   meas_carrier_wrap_small    small the same in the small build                                            fail
    acq_l1ca                   large L1 C/A at 44 dB-Hz: every result register against the model            pass
    acq_l1ca_small             small the same in the small build                                            pass
    acq_e1                     large E1 pilot and data codes from the code RAM with BOC(1,1) at 45 dB-Hz    pass
@@ -2232,18 +2243,7 @@ the exclusions, and fails on a row that matches no point.
                                             evaluated at elaboration only
    rtl/sched/wb_chan_regs.sv:79-129         constant functions of the words that the
                                             checks need, evaluated at elaboration only
-   rtl/engine/wb_carrier_nco.sv:151         arm of a wrap held in the phase halves
-                                            without a carry of the measurement sum,
-                                            which cannot occur (see below)
    ======================================== ==========================================
-
-The carrier NCO holds a wrap in its halves (``wrap_now``) only when the high
-half is all ones and the carry into it is set. The high sum of the
-measurement phase adds that high half, that carry, the high half of the
-rate multiple and the carry of the low sum, so with a held wrap it is at
-least 2^16 and at most 2^17 - 1, and its bit 16 is always set. The case arm
-for a held wrap with bit 16 clear can therefore never be selected. This was
-found by reading the source, and no proof was run.
 
 6.3 Results
 -----------
@@ -2268,7 +2268,7 @@ lines count under common. The toggle figures come from the unit tests only.
    ingest   104/104 (100.0 %)     44/44 (100.0 %)       104/104 (100.0 %)     44/44 (100.0 %)       1455/1464 (99.4 %)
    common   52/95 (54.7 %)        40/75 (53.3 %)        52/53 (98.1 %)        40/41 (97.6 %)        5290/5294 (99.9 %)
    sched    471/520 (90.6 %)      265/269 (98.5 %)      471/475 (99.2 %)      265/269 (98.5 %)      24805/26614 (93.2 %)
-   engine   909/910 (99.9 %)      317/318 (99.7 %)      909/909 (100.0 %)     317/317 (100.0 %)     18821/19156 (98.3 %)
+   engine   909/910 (99.9 %)      317/318 (99.7 %)      909/910 (99.9 %)      317/318 (99.7 %)      18821/19156 (98.3 %)
    host     160/166 (96.4 %)      83/85 (97.6 %)        160/166 (96.4 %)      83/85 (97.6 %)        1926/1934 (99.6 %)
    dump     83/83 (100.0 %)       55/55 (100.0 %)       83/83 (100.0 %)       55/55 (100.0 %)       4830/4838 (99.8 %)
    loop     485/486 (99.8 %)      282/284 (99.3 %)      485/486 (99.8 %)      282/284 (99.3 %)      11371/11618 (97.9 %)
@@ -2301,6 +2301,12 @@ exclusions, is listed below with its reason.
    rtl/loop/wb_loop_assist.sv:180,        FETCH is entered only in the cycle after a
    else arm                               pop, and ``pop_valid`` is that pop delayed
                                           by one cycle, so the arm cannot be reached
+   rtl/engine/wb_carrier_nco.sv:151       arm of a wrap held in the phase halves whose
+                                          measurement sum also carries out of its high
+                                          half, reached by ``meas_carrier_wrap``,
+                                          ``meas_carrier_wrap_small`` and the wrap jobs
+                                          of ``unit_engine``, which that run did not
+                                          include
    ====================================== ============================================
 
 The root of the selection tree with an odd number of levels is built only at
