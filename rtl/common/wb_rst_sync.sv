@@ -42,9 +42,12 @@ module wb_rst_sync (
   // ---------------------------------------------------------------------------
   // Read domain
   // ---------------------------------------------------------------------------
+  // Reset to acknowledge high and write side down, because the write-side
+  // flops are unknown until adc_rst_n has been low at an adc_clk edge. A
+  // stopped adc_clk then never lets the read side clear and go live.
   wb_sync_2ff #(
       .WIDTH      (2),
-      .RESET_VALUE(2'b00)
+      .RESET_VALUE(2'b11)
   ) u_sync_rd (
       .clk  (rd_clk),
       .rst_n(rd_rst_n),
