@@ -82,6 +82,20 @@ module wb_ingest_chk
   a_pop_only_live :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> rd_live && !(|fifo_empty));
 
+  // The read side goes live only after an adc_clk edge has cleared the write
+  // pointer since the last core reset, so a stopped adc_clk keeps it down.
+  /* verilator lint_off BLKSEQ */
+  bit write_cleared;
+
+  initial write_cleared = 1'b0;
+
+  always @(posedge adc_clk) if (!wr_ptr_rst_n) write_cleared = 1'b1;
+  always @(posedge clk) if (!rst_n) write_cleared = 1'b0;
+  /* verilator lint_on BLKSEQ */
+
+  a_live_after_write_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_live |-> write_cleared);
+
   // ---------------------------------------------------------------------------
   // Block counter, snapshot and ring
   // ---------------------------------------------------------------------------

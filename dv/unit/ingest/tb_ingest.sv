@@ -14,6 +14,8 @@ module tb_ingest;
   localparam int READ_WINDOW = 508;
   localparam int START_LATENCY_MAX = 24;
   localparam int SEARCH_LIMIT = 2000;
+  localparam int STOPPED_CORE_CYCLES = 400;
+  localparam int POWERUP_BLOCKS = 40;
 
   // drop to overflow status bits, in adc_clk cycles, from the interface
   // specification
@@ -55,9 +57,13 @@ module tb_ingest;
   // the overflow timing changes the half period between runs of the clock
   int adc_half_ps = ADC_HALF_PS;
 
+  // adc_clk is stopped low from power-on until the first power-up round
+  // starts it
+  bit adc_held = 1'b1;
+
   initial begin
     #(7001);
-    forever #(adc_half_ps) adc_clk = !adc_clk;
+    forever #(adc_half_ps) if (adc_clk || !adc_held) adc_clk = !adc_clk;
   end
 
   // ---------------------------------------------------------------------------
@@ -103,6 +109,9 @@ module tb_ingest;
   int                      err_report;
   int                      err_discard;
   int                      discards_owed;
+  int                      err_powerup;
+  int                      powerups;
+  bit                      powerup_states   [        4];
 
   bit                      check_paused;
   bit                      discard_window;
@@ -559,6 +568,88 @@ module tb_ingest;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Power-up with adc_clk stopped
+  // ---------------------------------------------------------------------------
+  // Both resets are asserted and adc_clk is stopped, so the write-side flops
+  // of the handshake keep whatever state they hold. The first round takes the
+  // state drawn at power-on, and the later rounds load each state of the
+  // acknowledge and down flops in turn. While adc_clk is stopped after the
+  // core reset, the read side must stay down. Once the clock runs with
+  // adc_rst_n low for four edges and RUN is set, block 0 must be the first
+  // block captured.
+  task automatic powerup_stopped(int state);
+    int errors_before;
+    int blocks_before;
+    int give_up;
+    logic ack_state;
+    logic down_state;
+    string note;
+
+    @(negedge clk);
+    csr.run <= 1'b0;
+    rst_n   <= 1'b0;
+    adc_held = 1'b1;
+    wait (!adc_clk);
+    adc_rst_n = 1'b0;
+    if (state >= 0) begin
+      force u_dut.u_rst_sync.clear_ack = state[1];
+      force u_dut.u_rst_sync.wr_down = state[0];
+      #1;
+      release u_dut.u_rst_sync.clear_ack;
+      release u_dut.u_rst_sync.wr_down;
+    end
+    ack_state  = u_dut.u_rst_sync.clear_ack;
+    down_state = u_dut.u_rst_sync.wr_down;
+    if (!$isunknown({ack_state, down_state})) powerup_states[{ack_state, down_state}] = 1'b1;
+    wait_core(16);
+
+    rst_n <= 1'b1;
+    read_now   = 1'b1;
+    expect_blk = 0;
+    captured   = 1'b0;
+    ring_expect.delete();
+    have_start = 1'b0;
+    repeat (STOPPED_CORE_CYCLES) begin
+      @(negedge clk);
+      if (!rst_n || edge_reset) continue;
+      if (u_dut.rd_live !== 1'b0 || csr.capture_ready !== 1'b0 || snap.valid !== 1'b0 ||
+          csr.head[0] != '0 || csr.head[NUM_BANDS-1] != '0) begin
+        err_powerup++;
+        $display(
+            "ERROR adc_clk stopped, clear_ack %b wr_down %b: rd_live %b CAPTURE_READY %b head %0d",
+            ack_state, down_state, u_dut.rd_live, csr.capture_ready, csr.head[0]);
+        break;
+      end
+    end
+
+    adc_held = 1'b0;
+    wait_adc(4);
+    adc_rst_n = 1'b1;
+    give_up   = core_cycle + 400 * (adc_half_ps / CORE_HALF_PS + 1);
+    while (!csr.capture_ready && core_cycle < give_up) @(negedge clk);
+    if (!csr.capture_ready || csr.head[0] != '0) begin
+      err_powerup++;
+      $display("ERROR after adc_clk starts: CAPTURE_READY %b, head %0d", csr.capture_ready,
+               csr.head[0]);
+    end
+
+    errors_before = err_index + err_data + err_latency + err_head;
+    blocks_before = blocks_checked;
+    start_run();
+    wait_blocks(POWERUP_BLOCKS);
+    stop_run();
+    if (err_index + err_data + err_latency + err_head != errors_before ||
+        blocks_checked - blocks_before < POWERUP_BLOCKS) begin
+      err_powerup++;
+      $display("ERROR the run after power-up did not start at block 0 with the sampled data");
+    end
+    powerups++;
+    if (state < 0) note = " as drawn";
+    $display("power-up with adc_clk stopped, clear_ack %b wr_down %b%s", ack_state, down_state,
+             note);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -576,6 +667,18 @@ module tb_ingest;
     ring.rd_band     = BAND_L1;
     ring.rd_addr     = '0;
     overflow_allowed = 0;
+
+    // power-up rounds, then both resets again for the sequence below
+    powerup_stopped(-1);
+    for (int state = 0; state < 4; state++) powerup_stopped(state);
+    @(negedge adc_clk);
+    rst_n     = 1'b0;
+    adc_rst_n = 1'b0;
+    wait_core(2);
+    expect_blk = 0;
+    captured   = 1'b0;
+    ring_expect.delete();
+    have_start = 1'b0;
     wait_adc(4);
     if ($urandom_range(0, 1) == 1) begin
       adc_rst_n = 1'b1;
@@ -687,6 +790,8 @@ module tb_ingest;
            err_report == 0 && drops_measured > 100 && drops_held > 8 && wait_max > 0.0);
     report("ingest_overflow_adc_reset", err_report == 0 && err_gap == 0 && resets_owing == 4);
     report("ingest_overflow_core_reset", err_discard == 0 && discards_owed == 2);
+    report("ingest_powerup_adc_stopped",
+           err_powerup == 0 && powerups == 5 && powerup_states.and() == 1'b1);
     $display("overflow report: longest wait %0.2f adc_clk cycles, bound %0d, %0d drops, %0d held",
              wait_max, OVERFLOW_REPORT_BOUND, drops_measured, drops_held);
     $display("blocks %0d, restarts %0d, ring reads %0d, gaps %0d, overflow events %0d",
