@@ -100,6 +100,7 @@ module tb_top;
       "commit_behind":  test = wb_test_commit_behind::new(env);
       "hold_check":     test = wb_test_hold_check::new(env);
       "forward":        test = wb_test_forward::new(env);
+      "powerup":        test = wb_test_powerup::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         conclude();

@@ -38,10 +38,14 @@ class wb_tb_adc;
   // a test that times a write against an ADC reset keeps the clock running
   bit                        ignore_hold;
 
+  // +adc_held_start keeps the clock stopped from power-on until start_clock
+  bit                        held_at_start;
+
   function new(virtual wb_tb_adc_if vif);
     this.vif = vif;
     void'($value$plusargs("adc_halfclk=%d", period_half));
     void'($value$plusargs("adc_lat=%d", start_latency));
+    held_at_start = $test$plusargs("adc_held_start");
     if (period_half < 2) period_half = 2;
   endfunction
 
@@ -126,6 +130,12 @@ class wb_tb_adc;
     while (lines_sampled < count && state != STOPPED) #(CLK_PS);
   endtask
 
+  // the reset stays asserted for the given rises once the clock runs
+  function automatic void start_clock(int rises);
+    reset_rises   = rises;
+    held_at_start = 1'b0;
+  endfunction
+
   // the clock task releases the reset at the falling edge after the last rise
   task automatic reset_pulse(int rises);
     @(negedge vif.adc_clk);
@@ -177,6 +187,7 @@ class wb_tb_adc;
     vif.adc_l5    = '0;
     reset_rises   = 8;
     #416;
+    while (held_at_start) #(CLK_PS);
     forever begin
       #(low);
       if (!ignore_hold && (hold || $time < hold_until)) continue;
