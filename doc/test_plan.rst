@@ -1354,6 +1354,16 @@ acquisition unit. The tests are listed in the table below.
                               every accepted ARM DONE with the channel's record latched
                               at its ``MEAS_BLK`` and ``MEAS_SAMPLE``, both outcomes
                               reached
+   powerup_1 to         large ``smoke_lfsr`` from power-on with ``adc_clk`` stopped past   pass
+   powerup_8                  the core reset, one seed of the power-on state each.
+                              ``HEAD_L1``, ``HEAD_L5`` and ``ADC_STATUS`` read for 600
+                              cycles after ``rst_n`` rises: heads zero,
+                              ``CAPTURE_READY`` clear. ``adc_clk`` then starts with
+                              ``adc_rst_n`` low for four rises, ``CAPTURE_READY`` is
+                              polled, and the case runs from its own ``RUN`` with every
+                              record and final row against the model
+   powerup_small_1,     small the same on ``smoke_small``, two seeds                       pass
+   powerup_small_2
    ==================== ===== ============================================================ ======
 
 The status of the first thirteen tests is that of one run of ``make test_top``
@@ -1369,6 +1379,9 @@ were in flight when a tracking dump of their channel arrived. The reset of
 of 64 dumps. In ``reset_loop_small`` it came 79 cycles after the read, and the
 one update of its channel takes up to 120 cycles, so that reset may have
 landed after the loop work.
+
+The status of the ``powerup`` rows is that of their own runs on the large and
+small testbench builds of commit 7cbaa80, with the checkers bound.
 
 A first form of ``reset_loop`` played ``loop_sync64`` at ``halfclk=5``,
 where 64 channels need more engine cycles than the ADC clock leaves. After
@@ -1394,6 +1407,28 @@ shifted sample changes the records. In the last run ``RUN`` cleared after
 6,405 samples stopped capture at block 801, and after 12,803 samples with
 the reset at the second rise at block 1,600. With the file resumed one sample
 late, the test failed on the final rows.
+
+The ``powerup`` tests hold ``adc_clk`` low from power-on
+(``+adc_held_start``), so the ADC side keeps the state that the simulator
+draws at power-on while the core leaves its reset. The seed of a run follows
+from its name, and the test notes the drawn state of the handshake's clear
+acknowledge and down flops. ``powerup_2``, ``powerup_7`` and
+``powerup_small_1`` draw the acknowledge set and the down flag clear, the
+state from which a read side that takes its own reset value for a dropped
+acknowledge clears and goes live without an ``adc_clk`` edge. Run against the
+handshake with its acknowledge synchronizer reset to that value, these three
+fail: the heads read 2 to 7 within 40 cycles of the core reset with
+``ADC_STATUS`` zero, ``a_live_after_write_clear`` and
+``a_rd_wr_sync_behind`` fire 39 ns after the start, and the records do not
+match the model. The other seven seeds pass against it.
+
+``ingest_powerup_adc_stopped`` of ``unit_ingest`` runs the same power-up on
+the ingest alone, first from the drawn state and then from each of the four
+states of the two flops in turn. For 400 cycles after the core reset
+``rd_live``, ``CAPTURE_READY``, the snapshot valid and both heads must stay
+low, and after ``adc_clk`` starts and ``RUN`` is set, 40 blocks must follow
+from block 0 with the sampled data. Against the old reset value it fails on
+both seeds at the state with the acknowledge set and the down flag clear.
 
 ``commit_behind`` stores the carrier commits of the model case of the same
 name, whose target is a tracking dump block of channel 0, with
@@ -1474,6 +1509,10 @@ that check it.
    ``adc_rst_n`` with ``RUN`` clear after a     3.3,    ``reset_adc_stopped``
    run, then a new ``RUN``                      3.4,
                                                 4.2
+   power-on with ``adc_clk`` stopped past the   3.4     ``powerup_1`` to ``powerup_8``,
+   core reset                                           ``powerup_small_1``,
+                                                        ``powerup_small_2``,
+                                                        ``unit_ingest``
    first-cycle access after ``adc_rst_n``       3.4     ``run_window`` (``RUN`` only),
                                                         ``reset_adc_mid``
    both resets overlapping                      3.4     ``run_window``
