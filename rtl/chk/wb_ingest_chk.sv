@@ -55,19 +55,6 @@ module wb_ingest_chk
 
   typedef logic [NUM_BANDS-1:0][BLOCK_W-1:0] word_t;
 
-  // The core reset reaches the unit through a register of the top, which
-  // holds no defined value before the first clk edge. The core-side checks
-  // therefore start only after a clk edge has seen rst_n low.
-  bit core_reset_seen;
-
-  initial core_reset_seen = 1'b0;
-
-  always @(posedge clk) if (!rst_n) core_reset_seen <= 1'b1;
-
-  logic core_off;
-
-  assign core_off = !rst_n || !core_reset_seen;
-
   // ---------------------------------------------------------------------------
   // FIFO reference model
   // ---------------------------------------------------------------------------
@@ -96,7 +83,7 @@ module wb_ingest_chk
   /* verilator lint_on BLKSEQ */
 
   a_pop_matches_model :
-  assert property (@(posedge clk) disable iff (core_off)
+  assert property (@(posedge clk) disable iff (!rst_n)
       pop |-> (model_count != 0) && (fifo_rd_data == model_front));
 
   // ---------------------------------------------------------------------------
@@ -106,7 +93,7 @@ module wb_ingest_chk
   assert property (@(posedge adc_clk) fifo_wr_en |-> wr_live && adc_rst_n);
 
   a_pop_only_live :
-  assert property (@(posedge clk) disable iff (core_off) pop |-> rd_live && !(|fifo_empty));
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> rd_live && !(|fifo_empty));
 
   // The read side goes live only after an adc_clk edge has cleared the write
   // pointer since the last core reset, so a stopped adc_clk keeps it down.
@@ -120,13 +107,13 @@ module wb_ingest_chk
   /* verilator lint_on BLKSEQ */
 
   a_live_after_write_clear :
-  assert property (@(posedge clk) disable iff (core_off) rd_live |-> write_cleared);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_live |-> write_cleared);
 
   // ---------------------------------------------------------------------------
   // Block counter, snapshot and ring
   // ---------------------------------------------------------------------------
   a_head_step :
-  assert property (@(posedge clk) disable iff (core_off) $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> head == $past(
       head
@@ -135,35 +122,31 @@ module wb_ingest_chk
   )));
 
   a_snap_follows_pop :
-  assert property (@(posedge clk) disable iff (core_off) $past(
-      rst_n
-  ) |-> snap_valid == $past(
-      pop_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> snap_valid == $past(pop_q));
 
   a_snap_index :
-  assert property (@(posedge clk) disable iff (core_off) snap_valid |-> snap_blk == head - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> snap_blk == head - 1);
 
   // The block at head is still being collected, and the same address one lap
   // back has been overwritten.
   a_ring_read_behind_head :
-  assert property (@(posedge clk) disable iff (core_off)
+  assert property (@(posedge clk) disable iff (!rst_n)
       ring_rd_en |-> ring_rd_addr != head[RING_ADDR_W-1:0]);
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
   a_gap_pulse :
-  assert property (@(posedge clk) disable iff (core_off) |ev_gap |=> !(|ev_gap));
+  assert property (@(posedge clk) disable iff (!rst_n) |ev_gap |=> !(|ev_gap));
 
   a_gap_all_bands :
-  assert property (@(posedge clk) disable iff (core_off) (ev_gap == '0) || (&ev_gap));
+  assert property (@(posedge clk) disable iff (!rst_n) (ev_gap == '0) || (&ev_gap));
 
   a_overflow_all_bands :
-  assert property (@(posedge clk) disable iff (core_off) (ev_overflow == '0) || (&ev_overflow));
+  assert property (@(posedge clk) disable iff (!rst_n) (ev_overflow == '0) || (&ev_overflow));
 
   a_overflow_pulse :
-  assert property (@(posedge clk) disable iff (core_off) |ev_overflow |=> !(|ev_overflow));
+  assert property (@(posedge clk) disable iff (!rst_n) |ev_overflow |=> !(|ev_overflow));
 
   // ---------------------------------------------------------------------------
   // Overflow report handshake
@@ -177,7 +160,7 @@ module wb_ingest_chk
       !overflow_req && overflow_ack_sync |=> !overflow_req);
 
   a_overflow_ack_follows_req :
-  assert property (@(posedge clk) disable iff (core_off) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
       overflow_ack
   ) |-> $past(
       overflow_req, 3
