@@ -23,8 +23,16 @@ module wb_meas_chk
     // row writes into the even and odd halves, and the records counted
     input logic [1:0]           row_write,
     input logic [1:0]           row_valid,
+    input logic [1:0]           scan_clear,
     input logic [1:0][CH_W-1:0] row,
     input logic [1:0]           rec_count,
+    input logic                 scan_write,
+
+    // engine record held while the scan is busy
+    input logic            rec_hold,
+    input logic            hold_valid,
+    input logic [CH_W-1:0] hold_row,
+    input logic            hold_write,
 
     // row reads and the host's turn at the read ports
     input logic [1:0]           row_read,
@@ -68,6 +76,11 @@ module wb_meas_chk
 
   assign pending_all = MAX_CHANNELS'(pending);
 
+  // rows that the scan rewrites, VALID kept only for a record of this ARM
+  logic [1:0] row_kept;
+
+  assign row_kept = {2{scan_write}} & scan_clear;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed_set <= '0;
@@ -79,21 +92,31 @@ module wb_meas_chk
       code_seen <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if (row_write[h] && row_valid[h]) recorded[row[h]] <= 1'b1;
+        if (row_write[h] && row_valid[h] && !row_kept[h]) recorded[row[h]] <= 1'b1;
       end
       if (code_valid) code_seen[code_ch] <= 1'b1;
     end
   end
 
-  // scan cycles since the last ARM
-  localparam int SCAN_MAX = NUM_CHANNELS / 2 + (NUM_CHANNELS / 2 + 6) / 7 + 1;
+  // Scan cycles since the last ARM. Each engine record that arrives while the
+  // scan runs can hold it back by two cycles.
+  localparam int PAIRS = NUM_CHANNELS / 2;
 
   int scan_cycles;
+  int scan_records;
+  int scan_max;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || arm_accept) scan_cycles <= 0;
-    else if (scan_busy) scan_cycles <= scan_cycles + 1;
+    if (!rst_n || arm_accept) begin
+      scan_cycles  <= 0;
+      scan_records <= 0;
+    end else if (scan_busy) begin
+      scan_cycles <= scan_cycles + 1;
+      if (rec_valid) scan_records <= scan_records + 1;
+    end
   end
+
+  assign scan_max = PAIRS + 2 * scan_records + (PAIRS + 2 * scan_records + 6) / 7 + 1;
 
   // ---------------------------------------------------------------------------
   // Records
@@ -104,9 +127,16 @@ module wb_meas_chk
     else $error("record written while no measurement is armed");
 
     a_record_once :
-    assert property (disable iff (!rst_n) row_write[h] && row_valid[h] |-> armed_set[row[h]]
-                     && !recorded[row[h]])
+    assert property (disable iff (!rst_n) row_write[h] && row_valid[h] && !row_kept[h] |->
+                     armed_set[row[h]] && !recorded[row[h]])
     else $error("record of a channel that is not armed or already has one");
+
+    // the scan rewrites a row with VALID set only when the row already has
+    // the record of the current ARM
+    a_kept_recorded :
+    assert property (disable iff (!rst_n) row_write[h] && row_valid[h] && row_kept[h] |->
+                     recorded[row[h]])
+    else $error("scan kept VALID in a row without a record of the current ARM");
   end
 
   // the macro leaves a read of the row written in the same cycle undefined
@@ -125,7 +155,9 @@ module wb_meas_chk
   else $error("port register differs from the state it copies");
 
   a_counted_record :
-  assert property (disable iff (!rst_n) 32'(rec_count) <= 32'($countones(row_write & row_valid)))
+  assert property (disable iff (!rst_n) 32'(rec_count) <= 32'($countones(
+      row_write & row_valid & ~row_kept
+  )))
   else $error("record counted without a row write");
 
   a_pending_set_at_arm :
@@ -161,12 +193,57 @@ module wb_meas_chk
   else $error("ARM accepted while the scan of the previous ARM runs");
 
   a_scan_bound :
-  assert property (disable iff (!rst_n) scan_busy |-> scan_cycles < SCAN_MAX)
+  assert property (disable iff (!rst_n) scan_busy |-> scan_cycles < scan_max)
   else $error("scan after the ARM longer than its bound");
 
-  a_no_record_in_scan :
-  assert property (disable iff (!rst_n) rec_valid |-> !scan_busy)
-  else $error("engine record during the scan after an ARM");
+  // ---------------------------------------------------------------------------
+  // Engine records and the hold
+  // ---------------------------------------------------------------------------
+  // A record of a pending channel leaves its row recorded two cycles later,
+  // written directly, from the hold, or as the START or missed record that
+  // the scan writes into the row in the cycle the record arrives.
+  logic            rec_due_q;
+  logic            rec_late_q;
+  logic            hold_due_q;
+  logic [CH_W-1:0] rec_due_ch_q;
+  logic [CH_W-1:0] rec_late_ch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_due_q  <= 1'b0;
+      rec_late_q <= 1'b0;
+      hold_due_q <= 1'b0;
+    end else begin
+      rec_due_q  <= rec_valid && pending_all[rec_ch] && !arm_accept;
+      rec_late_q <= rec_due_q && !arm_accept;
+      hold_due_q <= rec_hold;
+    end
+    rec_due_ch_q  <= rec_ch;
+    rec_late_ch_q <= rec_due_ch_q;
+  end
+
+  a_record_written :
+  assert property (disable iff (!rst_n) rec_late_q |-> recorded[rec_late_ch_q])
+  else $error("engine record of a pending channel not written");
+
+  // the held record writes in the cycle after it arrives, into a port that
+  // the scan leaves free
+  a_hold_loaded :
+  assert property (disable iff (!rst_n) hold_valid == hold_due_q)
+  else $error("hold register does not follow the records held");
+
+  a_hold_port_free :
+  assert property (disable iff (!rst_n) hold_valid |-> !scan_write)
+  else $error("held record meets a scan write");
+
+  a_hold_writes :
+  assert property (disable iff (!rst_n) hold_valid |-> hold_write && (hold_row == rec_due_ch_q)
+                   && (row[hold_row[0]] == hold_row))
+  else $error("held record not written into its row");
+
+  a_hold_no_arm :
+  assert property (disable iff (!rst_n) hold_valid |-> !arm_accept)
+  else $error("ARM accepted while a held record waits");
 
   // ---------------------------------------------------------------------------
   // Completion

@@ -118,6 +118,7 @@ module wb_meas
   logic       [   NUM_CHANNELS-1:0]                 pending_q;
   logic       [          PARTS-1:0][PART_CNT_W-1:0] start_part_q;
   logic                                             ev_meas_q;
+  logic                                             hold_valid_q;
 
   // port registers
   logic       [      BLK_IDX_W-1:0]                 port_blk_q;
@@ -175,7 +176,7 @@ module wb_meas
     assign arm_behind[b] = arm_diff[b][BLK_IDX_W-1];
   end
 
-  assign arm_ok = !locked && !scan_busy && (arm_near == '0) && (arm_behind == '0);
+  assign arm_ok = !locked && !scan_busy && !hold_valid_q && (arm_near == '0) && (arm_behind == '0);
   assign arm_far = !arm_high_zero[0] || (arm_diff[0][HALF_W-1:0] >= HALF_W'(FAR_BLOCKS));
 
   assign arm_accept = bus_start && req_arm && arm_ok;
@@ -238,12 +239,17 @@ module wb_meas
   // Background scan after the ARM
   // ===========================================================================
   // The record RAM is split into even and odd channels, and the scan visits
-  // one row of each half per cycle. It owns both write ports for PAIRS + 1
-  // cycles, reading every row and writing it back with VALID clear, or writing
-  // the START record or the missed record of a channel that stopped since the
-  // ARM. Nothing else writes a row while it runs, so the read and the write of
-  // a row need no bypass. A host record read takes the read ports and stalls
-  // the scan for a cycle, at most once in YIELD_GAP cycles.
+  // one row of each half per cycle. It reads every row and writes it back with
+  // VALID clear, or writes the START record or the missed record of a channel
+  // that stopped since the ARM. A host record read takes the read ports and
+  // stalls the scan for a cycle, at most once in YIELD_GAP cycles.
+  //
+  // An engine record that arrives while the scan runs is held for a cycle and
+  // written from the hold register. The scan does not step in the cycle the
+  // record arrives, so its write stage is empty when the held record writes,
+  // and it does not step where it would read the pair being written, because
+  // the macro leaves that read undefined. A row written ahead of the scan
+  // keeps VALID when the scan reaches it (see the keep test below).
   logic                                scan_run_q;
   logic                                scan_step;
   logic                                scan_yield;
@@ -255,6 +261,7 @@ module wb_meas
   meas_miss_e [ HALVES-1:0]            s1_reason_q;
   scan_kind_e [ HALVES-1:0]            scan_kind;
   logic       [ HALVES-1:0][ROW_W-1:0] scan_row;
+  logic                                scan_wait;
 
   assign scan_busy = scan_run_q || s1_valid_q;
 
@@ -323,7 +330,7 @@ module wb_meas
 
   // The port stays shut for one cycle after the last scan write. A record
   // read moved by that write then cannot meet a missed record of its row.
-  assign sel_free = sel_valid_q && !scan_busy && !scan_wrote_q && !meas.rec_valid;
+  assign sel_free = sel_valid_q && !scan_busy && !scan_wrote_q && !meas.rec_valid && !hold_valid_q;
 
   always_comb begin
     sel_taken = '0;
@@ -350,6 +357,45 @@ module wb_meas
   assign sel_write = sel_free && pending_q[sel_row_q] && !meas.active[sel_row_q];
 
   // ===========================================================================
+  // Engine record hold
+  // ===========================================================================
+  // A record is held while the scan is busy, and also when the hold is still
+  // full, so records in consecutive cycles would each write a cycle late. A
+  // START or missed record that the scan writes into the same row in the
+  // cycle of arrival takes the row, because its flag was read first.
+  logic             rec_take;
+  logic             rec_hold;
+  logic [ROW_W-1:0] hold_row_q;
+  logic             hold_meets_scan;
+  logic [ROW_W-1:0] rec_row;
+  logic             scan_takes_row;
+
+  assign rec_row = meas.rec_ch[ROW_W-1:0];
+  assign scan_takes_row = s1_valid_q && (s1_pair_q == rec_row[ROW_W-1:1])
+                          && (s1_kind_q[rec_row[0]] != SCAN_CLEAR);
+  assign rec_take = meas.rec_valid && (32'(meas.rec_ch) < NUM_CHANNELS) && pending_q[rec_row]
+                    && !scan_takes_row;
+  assign rec_hold = rec_take && (scan_busy || hold_valid_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else begin
+      hold_valid_q <= rec_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_hold) hold_row_q <= rec_row;
+  end
+
+  assign hold_meets_scan = hold_valid_q && (hold_row_q[ROW_W-1:1] == scan_pair_q);
+
+  // The flag checks are left out to keep the input multiplexers off the read
+  // enables, so a record that is dropped also stalls the scan for a cycle.
+  assign scan_wait = (meas.rec_valid && scan_run_q) || hold_meets_scan;
+
+  // ===========================================================================
   // Record RAM
   // ===========================================================================
   logic                              eng_write;
@@ -368,8 +414,7 @@ module wb_meas
   logic     [HALVES-1:0][PAIR_W-1:0] rd_addr;
   rec_row_t [HALVES-1:0]             rd_data;
 
-  assign eng_write = meas.rec_valid && (32'(meas.rec_ch) < NUM_CHANNELS)
-                     && pending_q[meas.rec_ch[ROW_W-1:0]] && !scan_busy;
+  assign eng_write = rec_take && !rec_hold;
   // A record read always passes through BUS_REC, so the read port select
   // comes from registers and not from the host address decode.
   assign host_turn = (bus_state_q == BUS_REC) && (!scan_run_q || (yield_q == '0));
@@ -381,14 +426,16 @@ module wb_meas
   // move a read, which returns the same record one cycle later.
   assign host_meets = (s1_valid_q && (s1_pair_q == req_pair))
                       || (meas.rec_valid && (meas.rec_ch[ROW_W-1:0] == req_row))
+                      || (hold_valid_q && (hold_row_q == req_row))
                       || (sel_free && (sel_row_q == req_row));
   assign host_read = host_turn && (host_moved_q || !host_meets);
-  assign scan_step = scan_run_q && !host_read;
+  assign scan_step = scan_run_q && !host_read && !scan_wait;
   assign scan_yield = scan_run_q && host_read;
 
   // A moved read is made in the next cycle whatever meets it. An engine
-  // record can still write its row there, right after the scan's last write,
-  // so the read then takes the record from the write port and leaves the RAM.
+  // record, direct or held, can still write its row there, so the read then
+  // takes the record from the write port and leaves the RAM. The scan cannot
+  // write that row there, because it reads no pair that a record meets.
   assign host_bypass = host_moved_q && single_write && (single_row == req_row);
 
   always_ff @(posedge clk) begin
@@ -406,11 +453,27 @@ module wb_meas
   end
 
   // ===========================================================================
+  // Records of the current ARM
+  // ===========================================================================
+  // The scan keeps a row that holds an engine record of its own ARM. Between
+  // ARMs every valid row carries the GEN of the last ARM, so the GEN compare
+  // alone is exact once a scan has completed. Before that, after a core
+  // reset, the record RAM holds what it held before, and MEAS_BLK and
+  // MEAS_SAMPLE are compared as well.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic current(input rec_row_t row);
+    return row.valid && !row.missed && (row.gen == gen_q) && (row.blk == arm_blk_q)
+           && (row.sample == arm_sample_q);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
   // Host view of rows the scan has not written
   // ===========================================================================
   // A row at or past the scan is returned as the scan will leave it. A missed
   // record of a channel that stopped after the ARM is not counted yet, so that
-  // row reads as cleared. The row the scan writes in this cycle is never read.
+  // row reads as cleared, and an engine record written ahead of the scan keeps
+  // VALID. The row the scan writes in this cycle is never read.
   logic     host_ahead;
   logic     host_start;
   logic     host_old_q;
@@ -442,12 +505,12 @@ module wb_meas
       host_rec.blk    = arm_blk_q;
       host_rec.sample = arm_sample_q;
     end else if (host_old_q) begin
-      host_rec.valid = 1'b0;
+      host_rec.valid = current(host_rec);
     end
   end
 
   // ===========================================================================
-  // Write ports: scan, then engine record, then missed record
+  // Write ports: scan, then held record, engine record and missed record
   // ===========================================================================
   rec_row_t missed_rec;
   rec_row_t engine_rec;
@@ -475,12 +538,22 @@ module wb_meas
     engine_rec.sample   = arm_sample_q;
   end
 
-  // one engine or missed record, into the half of its channel
+  rec_row_t hold_rec_q;
+
+  always_ff @(posedge clk) begin
+    if (rec_hold) hold_rec_q <= engine_rec;
+  end
+
+  // one held, engine or missed record, into the half of its channel
   always_comb begin
     single_write = 1'b0;
     single_row   = sel_row_q;
     single_rec   = missed_rec;
-    if (eng_write) begin
+    if (hold_valid_q) begin
+      single_write = 1'b1;
+      single_row   = hold_row_q;
+      single_rec   = hold_rec_q;
+    end else if (eng_write) begin
       single_write = 1'b1;
       single_row   = meas.rec_ch[ROW_W-1:0];
       single_rec   = engine_rec;
@@ -499,7 +572,7 @@ module wb_meas
         wr_en[h] = 1'b1;
         if (s1_kind_q[h] == SCAN_CLEAR) begin
           wr_data[h]       = rd_data[h];
-          wr_data[h].valid = 1'b0;
+          wr_data[h].valid = current(rd_data[h]);
         end else begin
           wr_data[h].reason = s1_reason_q[h];
         end
@@ -573,7 +646,8 @@ module wb_meas
   // The single write is counted last, as the choice between two sums formed
   // ahead of it, because its flag checks arrive late from the inputs. It is
   // never made while the scan writes, and the START records count from the
-  // ARM, the scan only stores them.
+  // ARM, the scan only stores them. A row that the scan keeps is not counted
+  // again.
   logic [CNT_W-1:0] count_base;
   logic [CNT_W-1:0] count_plus;
 
