@@ -967,6 +967,304 @@ module tb_meas;
   endtask
 
   // ===========================================================================
+  // Engine records during the scan
+  // ===========================================================================
+  // Records arrive at the engine's highest rate, one in two cycles, from the
+  // first cycle their code part allows until after the scan's last write,
+  // aimed behind, at and ahead of the scan. A record that arrives while the
+  // scan is busy is written in the next cycle. Record reads of the row of the
+  // next record run throughout. A read made in cycle r returns the record when
+  // it arrived before r, or in r and was written there, and otherwise the row
+  // as the scan leaves it.
+  localparam int IN_SCAN_ROUNDS = 16;
+  localparam int PHASES = 3;
+  localparam int PLACES = 4;
+
+  // where a record arrives: the scan waiting with its write stage empty,
+  // stepping, or writing its last pair
+  localparam int PHASE_WAIT = 0;
+  localparam int PHASE_STEP = 1;
+  localparam int PHASE_LAST = 2;
+
+  // the record's pair against the scan
+  localparam int PLACE_BEHIND = 0;
+  localparam int PLACE_WRITE = 1;
+  localparam int PLACE_READ = 2;
+  localparam int PLACE_AHEAD = 3;
+
+  int   arrive_cycle    [NUM_CHANNELS];
+  bit   arrive_held     [NUM_CHANNELS];
+  int   place_count     [      PHASES] [PLACES];
+  int   host_read_cycle;
+  int   scan_records;
+  bit   in_scan_late    [NUM_CHANNELS];
+  bit   in_scan_used    [NUM_CHANNELS];
+  rec_t in_scan_new     [NUM_CHANNELS];
+  rec_t in_scan_old     [NUM_CHANNELS];
+  int   next_record_ch;
+  int   read_target_ch;
+  int   in_scan_gen;
+
+  always @(negedge clk) begin
+    #0.8;
+    if (rst_n && dut.host_read) host_read_cycle = cycle;
+    if (rst_n && meas.rec_valid && (int'(meas.rec_ch) < NUM_CHANNELS)) begin
+      int ch;
+      int pair;
+      int phase;
+      int place;
+      ch               = int'(meas.rec_ch);
+      pair             = ch / 2;
+      arrive_cycle[ch] = cycle;
+      arrive_held[ch]  = dut.scan_busy;
+      if (dut.scan_busy) begin
+        scan_records++;
+        phase = dut.scan_run_q ? (dut.s1_valid_q ? PHASE_STEP : PHASE_WAIT) : PHASE_LAST;
+        if (dut.s1_valid_q && (pair == int'(dut.s1_pair_q))) place = PLACE_WRITE;
+        else if (dut.scan_run_q && (pair == int'(dut.scan_pair_q))) place = PLACE_READ;
+        else if (dut.scan_run_q && (pair > int'(dut.scan_pair_q))) place = PLACE_AHEAD;
+        else place = PLACE_BEHIND;
+        place_count[phase][place]++;
+      end
+    end
+  end
+
+  // an unrecorded channel that has no START record, in the pair nearest the
+  // target
+  function automatic int pick_channel(input int target);
+    int first_half;
+    first_half = $urandom_range(1);
+    for (int distance = 0; distance < PAIRS; distance++) begin
+      for (int side = 0; side < 2; side++) begin
+        int pair;
+        pair = side ? target - distance : target + distance;
+        if (pair < 0 || pair >= PAIRS) continue;
+        for (int k = 0; k < 2; k++) begin
+          int ch;
+          ch = 2 * pair + (k ^ first_half);
+          if (!in_scan_used[ch] && !in_scan_late[ch]) return ch;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // code part in one cycle and the record in the next, then a new channel
+  // chosen against the scan as it stands
+  task automatic send_records_in_scan();
+    int tail;
+    do begin
+      @(negedge clk);
+      #0.5;
+    end while (!dut.arm_accept);
+    wait_cycles($urandom_range(1));
+    tail = 2 + $urandom_range(2);
+    while (tail > 0) begin
+      int   target;
+      int   ch;
+      rec_t r;
+      @(negedge clk);
+      meas.rec_valid = 1'b0;
+      if (!dut.scan_busy) tail--;
+      target = dut.scan_run_q ? int'(dut.scan_pair_q) + $urandom_range(6) - 3 :
+          $urandom_range(PAIRS - 1);
+      if (dut.scan_run_q && (int'(dut.scan_pair_q) >= PAIRS - 2)) target = PAIRS - 1;
+      ch = pick_channel(target);
+      if (ch < 0) break;
+      // now and then the channel that a record read is waiting for
+      if (read_target_ch >= 0 && !in_scan_used[read_target_ch] && ($urandom_range(1) == 0)) begin
+        ch = read_target_ch;
+      end
+      in_scan_used[ch] = 1'b1;
+      next_record_ch = ch;
+      meas.code_valid = 1'b1;
+      meas.code_ch = CH_W'(ch);
+      @(negedge clk);
+      meas.code_valid     = 1'b0;
+      meas.rec_valid      = 1'b1;
+      meas.rec_ch         = CH_W'(ch);
+      meas.rec_code_valid = 1'b1;
+      meas.rec_chip       = CHIP_W'($urandom);
+      meas.rec_frac       = $urandom;
+      meas.rec_sec_idx    = SEC_IDX_W'($urandom);
+      meas.rec_prim_cnt   = PRIM_CNT_W'($urandom);
+      meas.rec_cycles     = $urandom;
+      meas.rec_phase      = $urandom;
+      r.valid             = 1'b1;
+      r.missed            = 1'b0;
+      r.reason            = 2'd0;
+      r.gen               = 8'(in_scan_gen);
+      r.words[1]          = 32'(meas.rec_chip);
+      r.words[2]          = meas.rec_frac;
+      r.words[3]          = {9'd0, meas.rec_sec_idx, meas.rec_prim_cnt};
+      r.words[4]          = meas.rec_cycles;
+      r.words[5]          = meas.rec_phase;
+      r.words[6]          = meas_blk;
+      r.words[7]          = 32'(meas_sample);
+      in_scan_new[ch]     = r;
+      // now and then a cycle more before the next code part
+      if ($urandom_range(3) == 0) begin
+        @(negedge clk);
+        meas.rec_valid = 1'b0;
+      end
+    end
+    @(negedge clk);
+    meas.rec_valid  = 1'b0;
+    meas.code_valid = 1'b0;
+  endtask
+
+  task automatic case_record_in_scan();
+    int                   reads;
+    int                   read_meetings;
+    int                   held_at_read;
+    int                   longest;
+    logic [BLK_IDX_W-1:0] head_before;
+    begin_case();
+    head_before = head;
+    foreach (place_count[phase, place]) place_count[phase][place] = 0;
+    reads         = 0;
+    read_meetings = 0;
+    held_at_read  = 0;
+    longest       = 0;
+    for (int round = 0; round < IN_SCAN_ROUNDS; round++) begin
+      int starts;
+      int records;
+      int events;
+      int scan_bound;
+      bit records_done;
+      starts = 0;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        in_scan_late[ch] = ($urandom_range(4) == 0);
+        in_scan_used[ch] = 1'b0;
+        arrive_cycle[ch] = -1;
+        starts += int'(in_scan_late[ch]);
+        set_channel(ch, 1'b1, 1'b0, POS_W'(head + (in_scan_late[ch] ? 500 : 0)));
+      end
+      set_head(head + 70);
+      events         = ev_count;
+      scan_max       = 0;
+      scan_records   = 0;
+      next_record_ch = -1;
+      read_target_ch = -1;
+      records_done   = 1'b0;
+      meas_blk       = head + 20;
+      in_scan_gen    = gen + 1;
+
+      fork
+        begin
+          send_records_in_scan();
+          records_done = 1'b1;
+        end
+        begin
+          arm(meas_blk, 3'($urandom_range(7)), NUM_CHANNELS, starts);
+          foreach (in_scan_late[ch]) if (in_scan_late[ch]) expected[ch] = missed_record(MISS_START);
+          in_scan_old = expected;
+          while (!records_done) begin
+            int          ch;
+            int          word;
+            int          cycles;
+            int          arrived;
+            logic        err;
+            logic [31:0] value;
+            rec_t        want;
+            ch = (next_record_ch >= 0) ? next_record_ch : $urandom_range(NUM_CHANNELS - 1);
+            if ($urandom_range(1) == 0) begin
+              ch = pick_channel($urandom_range(PAIRS - 1));
+              if (ch < 0) ch = $urandom_range(NUM_CHANNELS - 1);
+              read_target_ch = ch;
+            end
+            word = $urandom_range(7);
+            wait_cycles($urandom_range(1));
+            access (1'b0, rec_ofs(ch, word), '0, value, err, cycles);
+            arrived = arrive_cycle[ch];
+            want    = in_scan_old[ch];
+            if (arrived >= 0 && (arrived < host_read_cycle
+                                 || (arrived == host_read_cycle && !arrive_held[ch]))) begin
+              want = in_scan_new[ch];
+            end
+            if (arrived >= 0 && arrived >= host_read_cycle - 1 && arrived <= host_read_cycle) begin
+              read_meetings++;
+              if (arrived == host_read_cycle && arrive_held[ch]) held_at_read++;
+            end
+            expect_eq($sformatf("round %0d error of read of ch %0d", round, ch), err, 0);
+            expect_eq($sformatf(
+                      "round %0d ch %0d word %0d, record at %0d, read at %0d",
+                      round,
+                      ch,
+                      word,
+                      arrived,
+                      host_read_cycle
+                      ), value, rec_word(want, word));
+            if (cycles > REC_WAIT_MAX) begin
+              fail($sformatf("round %0d read of ch %0d took %0d wait states", round, ch, cycles));
+            end
+            if (cycles > longest) longest = cycles;
+            reads++;
+          end
+        end
+      join
+
+      records = 0;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (in_scan_used[ch]) begin
+          expected[ch] = in_scan_new[ch];
+          records++;
+        end
+      end
+      written_cnt = starts + records;
+      wait_cycles(SCAN_MAX + 4);
+      check_status(written_cnt == NUM_CHANNELS, STATUS_WAIT_MAX);
+      scan_bound = PAIRS + 2 * scan_records + (PAIRS + 2 * scan_records + 6) / 7 + 1;
+      if (scan_max > scan_bound) begin
+        fail($sformatf(
+             "round %0d scan of %0d cycles with %0d records, bound %0d",
+             round,
+             scan_max,
+             scan_records,
+             scan_bound
+             ));
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+
+      // the rest stop, and their missed records complete the measurement
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (in_scan_used[ch] || in_scan_late[ch]) continue;
+        set_channel(ch, 1'b0, 1'b0, '0);
+        expected[ch] = missed_record(MISS_DISABLE);
+      end
+      written_cnt = NUM_CHANNELS;
+      wait_cycles(NUM_CHANNELS + 4);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      expect_eq($sformatf("round %0d one event", round), ev_count - events, 1);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end
+
+    $display("   records in the scan (phase wait, step, last x behind, write, read, ahead):");
+    for (int phase = 0; phase < PHASES; phase++) begin
+      $display("     %0d %0d %0d %0d", place_count[phase][PLACE_BEHIND],
+               place_count[phase][PLACE_WRITE], place_count[phase][PLACE_READ],
+               place_count[phase][PLACE_AHEAD]);
+    end
+    $display(
+        "   record reads: %0d, meeting a record: %0d (%0d held in the read cycle), longest %0d",
+        reads, read_meetings, held_at_read, longest);
+    for (int place = 0; place < PLACES; place++) begin
+      expect_eq($sformatf("records at place %0d while the scan steps", place),
+                place_count[PHASE_STEP][place] > 0, 1);
+    end
+    expect_eq("records behind the scan's last write", place_count[PHASE_LAST][PLACE_BEHIND] > 0, 1);
+    expect_eq("records at the scan's last write", place_count[PHASE_LAST][PLACE_WRITE] > 0, 1);
+    expect_eq("records while the scan waits",
+              place_count[PHASE_WAIT][PLACE_READ] + place_count[PHASE_WAIT][PLACE_AHEAD] > 0, 1);
+    expect_eq("record reads meeting a record", read_meetings > 0, 1);
+
+    // The later cases stop channels with their positions at zero, and their
+    // START choices hold only for the head that they were written for.
+    set_head(head_before);
+    end_case("meas_record_in_scan");
+  endtask
+
+  // ===========================================================================
   // Record count across missed records
   // ===========================================================================
   // Status reads run back to back while records are written. A read counts
@@ -1269,6 +1567,7 @@ module tb_meas;
       case_read_meets_scan();
       case_stop_at_scan_end();
       case_record_after_scan();
+      case_record_in_scan();
       case_count_across_missed();
       case_head_advancing();
       case_reset();
