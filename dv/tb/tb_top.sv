@@ -99,6 +99,7 @@ module tb_top;
       "commit_wait":    test = wb_test_commit_wait::new(env);
       "commit_behind":  test = wb_test_commit_behind::new(env);
       "hold_check":     test = wb_test_hold_check::new(env);
+      "meas_scan":      test = wb_test_meas_scan::new(env);
       "forward":        test = wb_test_forward::new(env);
       default: begin
         tb_error($sformatf("unknown test %s", name));

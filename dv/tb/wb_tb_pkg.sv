@@ -220,5 +220,6 @@ package wb_tb_pkg;
   `include "wb_test_commit_wait.svh"
   `include "wb_test_commit_behind.svh"
   `include "wb_test_hold_check.svh"
+  `include "wb_test_meas_scan.svh"
   `include "wb_test_forward.svh"
 endpackage

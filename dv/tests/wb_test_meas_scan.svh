@@ -1,0 +1,187 @@
+// =============================================================================
+// wb_test_meas_scan.svh : engine records during the scan after a held ARM
+// =============================================================================
+class wb_test_meas_scan extends wb_test_hold_check;
+  localparam int REC_WORDS = 8;
+  localparam int DONE_WAIT = 20_000;
+  localparam bit [13:0] MEAS_SCRIPT_REGS[4] = '{MEAS_BLK, MEAS_SAMPLE, MEAS_CMD, MEAS_STATUS};
+
+  // measurement of the case and its records from the model
+  bit [31:0] meas_block;
+  bit [ 2:0] meas_sample;
+  bit [ 7:0] meas_gen;
+  bit [31:0] record_words[int][$];
+
+  // MEAS_BLK ahead of the head at the ARM, the hold in adc_clk cycles, and
+  // the cycle of the ARM's data phase that starts it
+  int        lead                  = 8;
+  int        hold_adc              = 88;
+  int        hold_from             = 1;
+
+  // engine records seen while the scan after the ARM is busy
+  int        scan_records;
+  int        all_records;
+  bit        watching;
+
+  function new(wb_tb_env env);
+    super.new(env);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model records: A block sample gen, V channel words. The D lines of the
+  // case's own test are not used.
+  // ---------------------------------------------------------------------------
+  function automatic bit load_records(string path);
+    int fd;
+    string line;
+    string tokens[$];
+    bit header;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") continue;
+      if (tokens[0] == "A" && tokens.size() == 4) begin
+        meas_block  = tokens[1].atohex();
+        meas_sample = 3'(tokens[2].atohex());
+        meas_gen    = 8'(tokens[3].atohex());
+        header      = 1'b1;
+      end else if (tokens[0] == "V" && tokens.size() == 2 + REC_WORDS) begin
+        for (int w = 0; w < REC_WORDS; w++)
+        record_words[tokens[1].atoi()].push_back(tokens[2+w].atohex());
+      end else if (tokens[0] == "X") begin
+        tb_error($sformatf("%s: the case must latch every channel, '%s'", path, line));
+        $fclose(fd);
+        return 0;
+      end
+    end
+    $fclose(fd);
+    if (!header || record_words.size() == 0) tb_error($sformatf("%s has no A or V line", path));
+    return header && record_words.size() > 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run
+  // ---------------------------------------------------------------------------
+  // The script enables the channels and starts playback, and its own ARM is
+  // left out. The ARM is written with MEAS_BLK the lead ahead of the head,
+  // and clk is held in its data phase for long enough that the FIFO
+  // overflows. The backlog then brings the head past MEAS_BLK while the scan
+  // after the ARM runs, so engine records arrive during the scan.
+  virtual task run();
+    held_t         result;
+    bit     [31:0] value;
+    longint        limit;
+    void'($value$plusargs("meas_lead=%d", lead));
+    void'($value$plusargs("meas_hold_adc=%d", hold_adc));
+    void'($value$plusargs("meas_hold_from=%d", hold_from));
+`ifdef WB_GATE_LEVEL
+    tb_error("the test watches the measurement unit, absent in a netlist");
+    return;
+`endif
+    if (!env.load_case()) return;
+    if (!load_records({env.case_dir, "/meas_expect.txt"})) return;
+    hold_cycles = (hold_adc * env.adc.period_half + 1) / 2;
+
+    foreach (MEAS_SCRIPT_REGS[i]) begin
+      env.script.drop_address[18'(MEAS_BASE)+18'(MEAS_SCRIPT_REGS[i])] = 1'b1;
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int w = 0; w < REC_WORDS; w++) begin
+        env.script.drop_address[18'(record_addr(channel, w))] = 1'b1;
+      end
+    end
+    env.script.stop_at_poll = 1'b1;
+    fork
+      env.script.run();
+      watch_records();
+    join_none
+    #(CLK_PS);
+    while (env.script.running) #(CLK_PS);
+    if (!env.script.played) begin
+      tb_error("the script did not start playback");
+      return;
+    end
+
+    // dumps from the hold on may follow a dropped word
+    foreach (record_words[channel]) begin
+      env.scoreboard.cut[channel]      = meas_block - 32'(lead);
+      env.scoreboard.soft_cut[channel] = 1'b1;
+    end
+    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block);
+    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_SAMPLE), 32'(meas_sample));
+    wait_lines((int'(meas_block) - lead - LEAD_STEPS - 4) * BLOCK_SAMPLES);
+
+    held_access(32'(MEAS_BASE) + 32'(MEAS_CMD), MEAS_ARM, int'(meas_block) - lead, 0, hold_from,
+                result);
+    tb_note($sformatf(
+            "ARM of MEAS_BLK %0d held %0d adc_clk cycles from %0d, %0d wait states: head %0d to %0d, %s",
+            meas_block,
+            hold_adc,
+            hold_from,
+            result.waits,
+            result.head_before,
+            result.head_after,
+            response(
+                result.error
+            )
+            ));
+    if (result.error) begin
+      tb_error("held ARM refused");
+      return;
+    end
+
+    // completion, the interrupt and the records of the model
+    limit = env.master.cycle + DONE_WAIT;
+    do begin
+      env.master.rd(32'(MEAS_BASE) + 32'(MEAS_STATUS), value);
+      if (env.master.cycle > limit) begin
+        tb_error($sformatf("measurement not DONE, MEAS_STATUS %08h", value));
+        break;
+      end
+    end while (!value[1]);
+    watching = 1'b0;
+    value = 32'h3 | 32'(record_words.size()) << 8 | 32'(record_words.size()) << 16
+            | 32'(meas_gen) << 24;
+    expect_read(32'(MEAS_BASE) + 32'(MEAS_STATUS), value, '1, "measurement status:");
+    expect_read(32'(REG_IRQ_STATUS), IRQ_MEAS | IRQ_ERROR, IRQ_MEAS | IRQ_ERROR,
+                "measurement and overflow interrupts:");
+    if (env.vif.irq_meas !== 1'b1) tb_error("irq_meas is not raised");
+    foreach (record_words[channel]) begin
+      for (int w = 0; w < REC_WORDS; w++)
+      expect_read(record_addr(channel, w), record_words[channel][w], '1, $sformatf(
+                  "channel %0d record word %0d:", channel, w));
+    end
+    expect_read(32'(REG_BAND_STATUS), 32'h1, 32'h1, "overflow of the hold:");
+    expect_write(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block + 32'd1000, 1'b0);
+
+    tb_note($sformatf(
+            "engine records: %0d, %0d of them while the scan ran", all_records, scan_records));
+    if (scan_records == 0) tb_error("no engine record arrived while the scan ran");
+    env.master.wr(32'(REG_BAND_STATUS), 32'hF);
+    env.master.wr(32'(REG_IRQ_STATUS), IRQ_MEAS | IRQ_ERROR);
+  endtask
+
+  function automatic bit [31:0] record_addr(int channel, int word);
+    return 32'(MEAS_BASE) + 32'(MEAS_REC) + 32'(channel * MEAS_REC_STRIDE) + 32'(4 * word);
+  endfunction
+
+  task automatic watch_records();
+`ifndef WB_GATE_LEVEL
+    watching = 1'b1;
+    while (watching) begin
+      @(posedge $root.tb_top.clk);
+      #2;
+      if ($root.tb_top.dut.meas.rec_valid === 1'b1) begin
+        all_records++;
+        if ($root.tb_top.dut.u_meas.scan_busy === 1'b1) scan_records++;
+      end
+    end
+`endif
+  endtask
+endclass
