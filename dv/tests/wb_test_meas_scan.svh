@@ -4,6 +4,8 @@
 class wb_test_meas_scan extends wb_test_hold_check;
   localparam int REC_WORDS = 8;
   localparam int DONE_WAIT = 20_000;
+  localparam int SCAN_READS = 8;
+  localparam int SPARE_CHANNEL = 8;
   localparam bit [13:0] MEAS_SCRIPT_REGS[4] = '{MEAS_BLK, MEAS_SAMPLE, MEAS_CMD, MEAS_STATUS};
 
   // measurement of the case and its records from the model
@@ -117,16 +119,13 @@ class wb_test_meas_scan extends wb_test_hold_check;
     env.master.wr(32'(MEAS_BASE) + 32'(MEAS_SAMPLE), 32'(meas_sample));
     wait_lines((int'(meas_block) - lead - LEAD_STEPS - 4) * BLOCK_SAMPLES);
 
-    held_access(32'(MEAS_BASE) + 32'(MEAS_CMD), MEAS_ARM, int'(meas_block) - lead, 0, hold_from,
-                result);
+    held_arm(int'(meas_block) - lead, result);
     tb_note($sformatf(
-            "ARM of MEAS_BLK %0d held %0d adc_clk cycles from %0d, %0d wait states: head %0d to %0d, %s",
+            "ARM of MEAS_BLK %0d at head %0d, clk held %0d adc_clk cycles from %0d: %s",
             meas_block,
+            result.head_before,
             hold_adc,
             hold_from,
-            result.waits,
-            result.head_before,
-            result.head_after,
             response(
                 result.error
             )
@@ -170,6 +169,40 @@ class wb_test_meas_scan extends wb_test_hold_check;
   function automatic bit [31:0] record_addr(int channel, int word);
     return 32'(MEAS_BASE) + 32'(MEAS_REC) + 32'(channel * MEAS_REC_STRIDE) + 32'(4 * word);
   endfunction
+
+  // The ARM follows a head step back to back, as in held_access, and record
+  // reads of a channel that is not armed follow it back to back. Each one
+  // takes the read ports from the scan once, so the scan runs longer and
+  // meets the first records after the backlog.
+  task automatic held_arm(int block, output held_t result);
+    wb_tb_txn access;
+    wb_tb_txn reads  [$];
+    quiet_collector();
+    head_step(block);
+    result.head_before = block;
+    access = new(wb_tb_txn::ACCESS, 32'(MEAS_BASE) + 32'(MEAS_CMD), 1'b1, MEAS_ARM);
+    access.back_to_back = 1'b1;
+    for (int i = 0; i < SCAN_READS; i++) begin
+      wb_tb_txn read = new(wb_tb_txn::ACCESS, record_addr(SPARE_CHANNEL, i % REC_WORDS), 1'b0);
+      read.back_to_back = 1'b1;
+      reads.push_back(read);
+    end
+    fork
+      begin
+        while (!access.done && access.addr_cycle == 0) #(CLK_PS);
+        while (!access.done && env.master.cycle < access.addr_cycle + hold_from) #(CLK_PS);
+        if (!access.done) env.master.hold_cycles = hold_cycles;
+      end
+    join_none
+    env.master.idle_left = 0;
+    env.master.queue.push_back(access);
+    foreach (reads[i]) env.master.queue.push_back(reads[i]);
+    while (!reads[SCAN_READS-1].done) #(CLK_PS);
+    env.collector.enabled = 1'b1;
+    result.error          = access.error;
+    result.waits          = access.waits;
+    foreach (reads[i]) if (reads[i].error) tb_error("record read after the ARM got ERROR");
+  endtask
 
   task automatic watch_records();
 `ifndef WB_GATE_LEVEL
