@@ -988,14 +988,20 @@ other fields of the row behave as in the large build.
    after an ARM                   waits one cycle, at most once in eight cycles.
                                   A record the scan has not written is returned
                                   as the scan will write it (section 13.1)
+   engine record and the scan     the record is written in the cycle after it
+   after an ARM                   arrives, and the scan waits in the cycle of
+                                  arrival and, when it would read the record's
+                                  row pair, in the next cycle. A record written
+                                  ahead of the scan keeps VALID (section 13.1)
    host record read and a         when the scan, an engine record or a missed
    measurement record write       record writes the row of a read in the cycle in
-                                  which the read would take the record RAM, the
-                                  read is made one cycle later and returns the
-                                  record after the write. A read is moved once at
-                                  most. A moved read whose row is written again
-                                  in the next cycle is made there and returns
-                                  the record of that write
+                                  which the read would take the record RAM, or
+                                  an engine record of its row arrives in that
+                                  cycle, the read is made one cycle later and
+                                  returns the record after the write. A read is
+                                  moved once at most. A moved read whose row is
+                                  written again in the next cycle is made there
+                                  and returns the record of that write
    ============================== =================================================
 
 11. Timing
@@ -1327,14 +1333,17 @@ written. A visit latches only when the flag of its channel is set as the visit
 starts, and a code part found in the dynamic row of a channel without the flag
 is dropped, so ``meas_code_valid`` is written back as zero. The record is sent
 to the measurement unit two cycles after the engine issues the block that
-holds m, and it is written into the record RAM in the cycle it arrives.
+holds m. It is written into the record RAM in the cycle it arrives, or in the
+next cycle when it arrives while the scan after an ARM is busy (see below).
 
 After an accepted ARM a background scan rewrites each record with VALID
 clear and its other bits unchanged, stores the START records, and writes the
-missed record of an armed channel that became INACTIVE since the ARM. The
-record RAM is split into even and odd channels, and the scan visits one
-record of each per cycle, so it takes NUM_CHANNELS / 2 + 1 cycles. An ARM
-while the scan runs is refused, so the scan of every accepted ARM completes.
+missed record of an armed channel that became INACTIVE since the ARM. A
+record that an engine record of the current ARM has already written is left
+valid. The record RAM is split into even and odd channels, and the scan
+visits one record of each per cycle, so it takes NUM_CHANNELS / 2 + 1 cycles
+when nothing delays it. An ARM while the scan runs is refused, so the scan of
+every accepted ARM completes.
 Missed records of channels that become INACTIVE later are written one per
 cycle, lowest channel first. Such a record is written in the cycle after its
 channel becomes INACTIVE, unless the scan, an engine record or the missed
@@ -1350,17 +1359,27 @@ its request. It has priority over the scan, and the scan then waits one
 cycle. After yielding, the scan keeps the ports for the next seven cycles, so
 a record read waits at most five cycles because the previous read is answered
 two cycles after its own RAM read. The scan therefore loses at most one cycle
-in eight and ends within NUM_CHANNELS / 2 + ceil(NUM_CHANNELS / 14) + 1
-cycles of the ARM, 38 cycles at 64 channels, and an ARM written after that is
-not refused for the scan. A channel with a START record can be visited only
-once the head has passed its start block, at least six blocks after the ARM
-check, and no record can arrive before the head has passed ``MEAS_BLK``. Six
-blocks take more than 80 core cycles because ``adc_clk`` runs at no more than
-half the ``clk`` frequency, more than twice the length of the scan.
+in eight to record reads.
+
+Engine records can arrive while the scan runs, because the head advances a
+block per cycle while the sample FIFO drains a backlog after ``clk`` was held.
+A record that arrives while the scan is busy is held for one cycle and
+written in the next. The scan does not advance in the cycle in which the
+record arrives, so the write port is free for it, nor in the next cycle when
+it would read the pair of rows that holds the record's row. A record written
+into a row that the scan has not reached is kept there: the scan leaves VALID
+set in a row that holds a latched record whose GEN, ``MEAS_BLK`` and
+``MEAS_SAMPLE`` equal those of the current ARM, and such a row is not counted
+again. Each engine record that
+arrives during the scan therefore delays its end by at most two cycles. With
+R such records the scan ends within S + ceil(S / 7) + 1 cycles of the ARM,
+where S = NUM_CHANNELS / 2 + 2 R. That is 38 cycles at 64 channels when no
+record arrives, and an ARM written after the end is not refused for the scan.
 
 A record read of a row that the scan has not yet written returns what the
-scan leaves there: the START record of a channel that has one, and otherwise
-the stored record with VALID clear. A missed record of a channel that stopped
+scan leaves there: the START record of a channel that has one, the record of
+the current ARM when an engine record has written it, and otherwise the
+stored record with VALID clear. A missed record of a channel that stopped
 after the ARM is not counted until it is written, so it is not returned
 early. A read of the row that the scan writes in the same cycle is made one
 cycle later (section 10), and the scan does not wait for it. A

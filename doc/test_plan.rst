@@ -1515,6 +1515,8 @@ that check it.
                                                         (``meas_record_after_scan``)
    a stop at the end of the scan                13.1    ``unit_meas``
                                                         (``meas_stop_at_scan_end``)
+   engine record and the scan after an ARM      10,     ``meas_scan_backlog``, ``unit_meas``
+                                                13.1    (``meas_record_in_scan``)
    START or a configuration write while busy    14.4    ``acq_gap``
    ============================================ ======= ======================================
 
@@ -1615,6 +1617,25 @@ of the interface specification. The cases are listed in the table below.
                                                   missed record must be written in the cycle
                                                   of section 13.1 of the interface
                                                   specification, seen on the RAM write port
+   ``meas_record_in_scan``             unit_meas  16 ARMs, a quarter of the channels starting
+                                                  late. Engine records arrive one in two
+                                                  cycles, now and then one in three, from the
+                                                  second cycle after the ARM to the cycles
+                                                  after the scan's last write, each aimed at a
+                                                  pair near the scan. Record reads of the row
+                                                  of the next record run throughout. A read
+                                                  made in cycle r must return the record when
+                                                  it arrived before r, or in r with the scan
+                                                  idle, and otherwise the row as the scan
+                                                  leaves it. The records, ``MEAS_STATUS`` and
+                                                  the event are checked after each ARM and
+                                                  after the remaining channels stop, and the
+                                                  scan must end within its bound for the
+                                                  records it met. Records must arrive behind,
+                                                  at the write, at the read and ahead of a
+                                                  stepping scan, behind and at the last write,
+                                                  and while the scan waits, and reads must
+                                                  meet records
    =================================== ========== ==============================================
 
 In the last runs of ``make unit_host``, ``make unit_dump``,
@@ -1633,7 +1654,10 @@ states, and 30 to 31 scan writes and 5 stops in the small build, where it
 took 6. ``meas_stop_at_scan_end`` found every one of its eight missed
 records in its cycle. ``meas_record_after_scan`` passes: a read moved once is
 made in the next cycle, and when that cycle writes its row again the read
-takes the record from the write port. In the
+takes the record from the write port. ``meas_record_in_scan`` met 524 to 538
+records during the scan in the large build and 132 to 136 in the small build,
+among them 1 to 2 at the scan's last write, and 18 to 22 and 10 to 15 reads
+that met a record. In the
 last run of ``make unit_sched``
 ``sched_worst_lag_clear_meets_lag`` passed in all twelve runs and met 29 to
 374 new lags per run, fewer with more channels.
@@ -1726,12 +1750,14 @@ known.
     itself, and its closing edge is checked against its bound, not edge by
     edge. The sweep runs at ``halfclk=4`` and ``halfclk=9`` and does not add
     the extra synchronizer edge of silicon.
-12. A measurement record read moved by a row write is moved once at most
-    only because no engine record arrives in the cycle after the last scan
-    write, which follows from the timing argument of section 13.1 of the
-    interface specification. ``unit_meas`` never drives an engine record that
-    close to the scan, and the assertion ``a_read_moved_once`` of the
-    measurement checker checks the rule in every run that binds it.
+12. At the top level engine records reach the scan after an ARM only in
+    ``meas_scan_backlog``, where the first record arrives in the last two
+    cycles of a scan stretched by record reads, and only behind the scan,
+    because the case's channels are 0 to 7. Records at, ahead of and into the
+    row of a host read are made in ``unit_meas`` only, and there no read
+    moved once was made in the cycle in which a held record of its row
+    arrived, so that read returning the old record is covered by the
+    checker's ``a_no_row_collision`` alone.
 
 4. Measurement and acquisition tests
 ====================================
@@ -1785,6 +1811,11 @@ reference model.
                                     during the scan, every record and status bit
    meas_scan_early            large the same with six running channels, so that the records follow the     pass
                                     head past ``MEAS_BLK`` within a few blocks, 60 START records
+   meas_scan_backlog          large ``meas_race`` at ``halfclk=4``, ARM at ``MEAS_BLK`` - 8 with ``clk``     pass
+                                    held 88 ``adc_clk`` cycles from the first cycle of its data phase,
+                                    eight record reads after it: DONE, ``MEAS_STATUS``, the interrupt,
+                                    every record word, the overflow report, a ``MEAS_BLK`` write after
+                                    DONE, and an engine record while the scan runs
    acq_busy_fill              large code fill of a 10,240-chip memory code while the host and the engine   pass
                                     use the code RAM, ``ACQ_CYCLES`` within 10,240 + P (K N + 16)
    ========================== ===== ====================================================================== ======
@@ -1815,6 +1846,13 @@ checks with cycle marks.
   ``HEAD_L1`` that must not be past ``MEAS_BLK``. In the last run of
   ``meas_scan_early`` DONE was read 181 cycles after the ARM, and the first
   record cannot arrive before the ninth block, 144 cycles after it.
+* In ``meas_scan_backlog`` the hold overflows the sample FIFO, which then
+  holds eight blocks, and the head reaches ``MEAS_BLK`` + 1 one block after
+  the backlog. The first record arrives 32 to 39 cycles after the ARM,
+  depending on the phase of ``adc_clk``, and the scan, stretched by the
+  record reads, ends 38 or 39 cycles after it. In the last run one of the
+  eight records arrived in the scan's last cycle. Dumps from the hold on may
+  follow a dropped word and are not compared.
 
 In the last run the code fill of ``acq_busy_fill`` with one pass of 48
 cycles gave ``ACQ_CYCLES`` = 747, against the bound of 10,288.
