@@ -3,7 +3,7 @@
 // =============================================================================
 bind wb_acq wb_acq_chk u_acq_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .unit_rst_n      (rst_n),
     .state           (state),
     .start           (start),
     .abort           (abort),

@@ -6,7 +6,7 @@ module wb_acq_chk
   import wb_acq_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
     input acq_state_e state,
     input logic start,
     input logic abort,
@@ -58,6 +58,21 @@ module wb_acq_chk
     input logic [HYP_W-1:0] second_hyp,
     input logic [SUM_W-1:0] power_sum
 );
+
+  // ===========================================================================
+  // Checked reset
+  // ===========================================================================
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int LAST = ACQ_CORRELATORS - 1;
 

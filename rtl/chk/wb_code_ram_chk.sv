@@ -38,29 +38,44 @@ module wb_code_ram_chk (
   localparam int GAP_W = 5;
 
   // ===========================================================================
+  // Checked reset
+  // ===========================================================================
+  // The code RAM takes rst_n from a register of the top, which holds no
+  // defined value before the first clk edge, so nothing but the grants in
+  // reset is checked until rst_n has been low at an edge.
+  logic reset_seen;
+  logic live;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  assign live = rst_n && reset_seen;
+
+  // ===========================================================================
   // Grants
   // ===========================================================================
   a_no_grant_in_reset :
   assert property (@(posedge clk) !rst_n |-> !engine_gnt && !acq_gnt && !host_gnt);
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({engine_gnt, acq_gnt, host_gnt}));
+  assert property (@(posedge clk) disable iff (!live) $onehot0({engine_gnt, acq_gnt, host_gnt}));
 
   a_engine_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_gnt |-> engine_req);
+  assert property (@(posedge clk) disable iff (!live) engine_gnt |-> engine_req);
 
   a_acq_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_req);
+  assert property (@(posedge clk) disable iff (!live) acq_gnt |-> acq_req);
 
   a_engine_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
     engine_req && !engine_gnt |-> host_forced || acq_forced);
 
   a_host_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) host_gnt |-> host_pending && host_forced);
+  assert property (@(posedge clk) disable iff (!live) host_gnt |-> host_pending && host_forced);
 
   a_acq_last :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_gnt |-> acq_forced && !host_forced);
+  assert property (@(posedge clk) disable iff (!live) acq_gnt |-> acq_forced && !host_forced);
 
   // ===========================================================================
   // Port grants
@@ -68,11 +83,11 @@ module wb_code_ram_chk (
   // The engine takes the cycle when its grant meets its request, and the fill
   // sees its grant one cycle after the cycle it took.
   a_engine_port_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
     engine_gnt == (engine_req && engine_port_gnt));
 
   a_acq_port_gnt :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_port_gnt == $past(acq_gnt));
+  assert property (@(posedge clk) disable iff (!live) acq_port_gnt == $past(acq_gnt));
 
   // ===========================================================================
   // Forced slots: bounded fill wait, spacing of engine refusals
@@ -87,7 +102,7 @@ module wb_code_ram_chk (
   assign host_took = engine_req && host_gnt;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!live) begin
       acq_refused <= '0;
       fill_gap    <= '1;
       host_gap    <= '1;
@@ -107,14 +122,14 @@ module wb_code_ram_chk (
   end
 
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_refused <= GAP_W'(FILL_REFUSALS_MAX));
+  assert property (@(posedge clk) disable iff (!live) acq_refused <= GAP_W'(FILL_REFUSALS_MAX));
 
   a_fill_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
     fill_took |-> fill_gap >= GAP_W'(FILL_SPACING_MIN - 1));
 
   a_host_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
     host_took |-> host_gap >= GAP_W'(HOST_SPACING_MIN - 1));
 
   // ===========================================================================
@@ -124,7 +139,7 @@ module wb_code_ram_chk (
   logic acq_read_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!live) begin
       engine_read_q <= 1'b0;
       acq_read_q    <= 1'b0;
     end else begin
@@ -134,10 +149,10 @@ module wb_code_ram_chk (
   end
 
   a_engine_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_rvalid == engine_read_q);
+  assert property (@(posedge clk) disable iff (!live) engine_rvalid == engine_read_q);
 
   a_acq_rvalid :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_rvalid == acq_read_q);
+  assert property (@(posedge clk) disable iff (!live) acq_rvalid == acq_read_q);
 
   // ===========================================================================
   // Host completion
@@ -148,7 +163,7 @@ module wb_code_ram_chk (
   // host_open marks a request that has not completed; the done cycle itself
   // still shows the request that it completes
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!live) begin
       host_open <= 1'b0;
       host_wait <= '0;
     end else if (host_done) begin
@@ -161,15 +176,15 @@ module wb_code_ram_chk (
   end
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) host_done |=> !host_done);
+  assert property (@(posedge clk) disable iff (!live) host_done |=> !host_done);
 
   a_err_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) host_err |-> host_done);
+  assert property (@(posedge clk) disable iff (!live) host_err |-> host_done);
 
   a_done_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) host_done |-> host_open);
+  assert property (@(posedge clk) disable iff (!live) host_done |-> host_open);
 
   a_host_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) host_wait <= WAIT_W'(HOST_BOUND));
+  assert property (@(posedge clk) disable iff (!live) host_wait <= WAIT_W'(HOST_BOUND));
 
 endmodule

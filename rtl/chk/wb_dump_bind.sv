@@ -6,7 +6,7 @@ bind wb_dump_results wb_dump_chk #(
     .NUM_ARMS    (NUM_ARMS)
 ) u_dump_chk (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .unit_rst_n (rst_n),
     .ch_valid   (dump.ch_valid),
     .ch         (dump.ch),
     .track_valid(dump.track_valid),
@@ -27,7 +27,7 @@ bind wb_dump_stream wb_dump_stream_chk #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_stream_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .wr_valid     (wr_valid),
     .wr_ch        (wr_ch),
     .wr_half      (wr_half),

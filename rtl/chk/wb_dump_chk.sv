@@ -8,7 +8,7 @@ module wb_dump_chk
     parameter int NUM_ARMS     = 6
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // dump stream
     input logic            ch_valid,
@@ -32,6 +32,21 @@ module wb_dump_chk
     // result event
     input logic ev_result
 );
+
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
   // cycles from a request to its done, a moved record read included

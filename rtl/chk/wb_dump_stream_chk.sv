@@ -7,7 +7,7 @@ module wb_dump_stream_chk
     parameter int NUM_CHANNELS = 64
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // record write
     input logic            wr_valid,
@@ -36,6 +36,21 @@ module wb_dump_stream_chk
     input logic [NUM_CHANNELS-1:0]           visible_q,
     input logic [NUM_CHANNELS-1:0]           ready_q
 );
+
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int HALVES = 2;
 

@@ -6,7 +6,7 @@ bind wb_engine wb_engine_chk #(
     .NUM_ARMS    (NUM_ARMS)
 ) u_engine_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .start_valid    (visit.start_valid),
     .start_ready    (visit.start_ready),
     .start_ch       (visit.start_ch),

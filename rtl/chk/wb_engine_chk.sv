@@ -8,7 +8,7 @@ module wb_engine_chk
     parameter int NUM_ARMS     = 6
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // visit port
     input logic                   start_valid,
@@ -68,6 +68,21 @@ module wb_engine_chk
     input logic code_gnt,
     input logic code_rvalid
 );
+
+  // ===========================================================================
+  // Checked reset
+  // ===========================================================================
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int MAX_OPEN = 8;
   localparam int SLOT_SEL_W = 3;

@@ -25,7 +25,7 @@ bind wb_ingest wb_ingest_chk #(
     .NUM_BANDS(NUM_BANDS)
 ) u_chk (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .unit_rst_n       (rst_n),
     .adc_clk          (adc_clk),
     .adc_rst_n        (adc_rst_n),
     .wr_live          (wr_live),

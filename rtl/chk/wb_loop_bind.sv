@@ -5,7 +5,7 @@ bind wb_loop_assist wb_loop_chk #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_loop_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(rst_n),
     .req_valid(req.req_valid),
     .req_ch(req.req_ch),
     .done_valid(req.done_valid),

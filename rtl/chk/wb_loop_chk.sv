@@ -8,7 +8,7 @@ module wb_loop_chk
     localparam int COUNT_W      = $clog2(NUM_CHANNELS + 1)
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // requests
     input logic            req_valid,
@@ -81,6 +81,21 @@ module wb_loop_chk
     input logic                           core_busy,
     input logic                           sat_load
 );
+
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic signed [LOOP_INT_W-1:0] INT_MAX = {1'b0, {(LOOP_INT_W - 1) {1'b1}}};
   localparam logic signed [LOOP_INT_W-1:0] INT_MIN = {1'b1, {(LOOP_INT_W - 1) {1'b0}}};

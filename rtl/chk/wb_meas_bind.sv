@@ -5,7 +5,7 @@ bind wb_meas wb_meas_chk #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_meas_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .arm_accept    (arm_accept),
     .armed         (armed_q),
     .done          (done_q),

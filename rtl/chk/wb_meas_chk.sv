@@ -7,7 +7,7 @@ module wb_meas_chk
     parameter int NUM_CHANNELS = 64
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // measurement state
     input logic                    arm_accept,
@@ -53,6 +53,21 @@ module wb_meas_chk
     input logic [       31:0] wdata,
     input logic               done_bus
 );
+
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   default clocking cb @(posedge clk);
   endclocking

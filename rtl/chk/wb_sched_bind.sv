@@ -11,7 +11,7 @@ bind wb_sched_core wb_sched_chk #(
     .WB_DEPTH    (WB_DEPTH)
 ) u_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(rst_n),
     .start_valid(visit.start_valid),
     .start_ready(visit.start_ready),
     .start_ch(visit.start_ch),

@@ -18,7 +18,7 @@ module wb_sched_chk
     // channels uses only their low bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // visit interface
     input logic                        start_valid,
@@ -104,6 +104,21 @@ module wb_sched_chk
     input logic                           overrun_ref
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int TREE_LEVELS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;

@@ -6,7 +6,7 @@ bind wb_sched_core wb_sched_env_chk #(
     .NUM_BANDS   (NUM_BANDS)
 ) u_env_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(rst_n),
     .head(csr.head),
     .threshold(csr.threshold),
     .own(own),

@@ -14,7 +14,7 @@ module wb_sched_env_chk
     // channels uses only their low bits.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // time base and threshold
     input logic [NUM_BANDS-1:0][BLK_IDX_W-1:0] head,
@@ -57,6 +57,21 @@ module wb_sched_env_chk
     input logic [NUM_BANKS-1:0] bank_rvalid
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int OPEN_W = $clog2(NUM_CHANNELS + 1);
   localparam int ORDER_W = OPEN_W + 1;
