@@ -72,15 +72,16 @@ module wb_dump_chk
     else $error("data record in a build without the data arm");
   end
 
-  // the record is taken into a register, then written
+  // the record is taken into a register, then written, and a reset at either
+  // edge drops it
   a_event :
-  assert property (disable iff (!rst_n) $past(
+  assert property (disable iff (!rst_n) ev_result == ($past(
       rst_n
   ) && $past(
       rst_n, 2
-  ) |-> ev_result == $past(
+  ) && $past(
       ch_valid && (track_valid || data_valid), 2
-  ))
+  )))
   else $error("result event does not follow the record");
 
   // ---------------------------------------------------------------------------
@@ -95,7 +96,7 @@ module wb_dump_chk
   else $error("loop grant without a request");
 
   a_loop_rvalid :
-  assert property (disable iff (!rst_n) loop_rvalid == $past(loop_gnt))
+  assert property (disable iff (!rst_n) loop_rvalid == ($past(rst_n) && $past(loop_gnt)))
   else $error("loop record data not one cycle after the grant");
 
   a_loop_gnt_bound :
@@ -127,8 +128,9 @@ module wb_dump_chk
   assert property (disable iff (!rst_n) pending |-> done || (32'(access_age_q) < ACCESS_CYCLES - 1))
   else $error("register access not done within %0d cycles", ACCESS_CYCLES);
 
+  // a request open across a reset is new to the unit after it
   a_answer_registered :
-  assert property (disable iff (!rst_n) pending && !$past(pending) |-> !done)
+  assert property (disable iff (!rst_n) pending && !($past(rst_n) && $past(pending)) |-> !done)
   else $error("register access answered in the cycle of its request");
 
   a_request_hold :

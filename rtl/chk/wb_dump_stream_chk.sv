@@ -129,12 +129,13 @@ module wb_dump_stream_chk
   // Write, then flip, then ready
   // ---------------------------------------------------------------------------
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
+    // A reset clears the visible half, which is no flip.
     a_flip_after_write :
-    assert property (disable iff (!rst_n) $changed(
-        visible_q[ch]
-    ) |-> $past(
+    assert property (disable iff (!rst_n) $past(
         rst_n
-    ) && we_prev[visible_q[ch]] && (wr_ch_prev[visible_q[ch]] == CH_W'(ch)))
+    ) && $changed(
+        visible_q[ch]
+    ) |-> we_prev[visible_q[ch]] && (wr_ch_prev[visible_q[ch]] == CH_W'(ch)))
     else $error("half made visible without a record written into it");
 
     a_ready_after_flip :

@@ -99,8 +99,14 @@ module wb_host_chk
     ))
     else $error("register request %0d changed before its answer", unit);
 
+    // The targets leave reset one edge after this slave, so a target may
+    // answer the request that a one-cycle reset removed.
     a_done_with_req :
-    assert property (disable iff (!rst_n) unit_done[unit] |-> unit_req[unit])
+    assert property (disable iff (!rst_n) unit_done[unit] |-> unit_req[unit] || (!$past(
+        rst_n
+    ) && $past(
+        unit_req[unit]
+    )))
     else $error("target %0d answered without a request", unit);
 
     // The target answers from its own registers, so never in the first cycle.

@@ -110,7 +110,11 @@ module wb_ingest_chk
   )));
 
   a_snap_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> snap_valid == $past(pop_q));
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid == ($past(
+      rst_n
+  ) && $past(
+      pop_q
+  )));
 
   a_snap_index :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> snap_blk == head - 1);

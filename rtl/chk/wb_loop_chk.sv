@@ -240,7 +240,7 @@ module wb_loop_chk
   else $error("loop row data without a read grant");
 
   a_rec_rvalid :
-  assert property (disable iff (!rst_n) rec_rvalid == $past(rec_gnt))
+  assert property (disable iff (!rst_n) rec_rvalid == ($past(rst_n) && $past(rec_gnt)))
   else $error("record data not exactly one cycle after its grant");
 
   a_one_read :

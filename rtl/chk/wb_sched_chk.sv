@@ -193,9 +193,11 @@ module wb_sched_chk
   end
 
   a_post_after_land :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_post_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) loop_post_valid == ($past(
+      rst_n
+  ) && $past(
       loop_land
-  ) && (!loop_post_valid || (loop_post_ch == $past(
+  )) && (!loop_post_valid || (loop_post_ch == $past(
       land_ch
   ))));
 
@@ -206,9 +208,12 @@ module wb_sched_chk
   // ---------------------------------------------------------------------------
   // Ownership
   // ---------------------------------------------------------------------------
+  // A reset makes every channel INACTIVE, which is no step.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_own
     a_own_step :
-    assert property (@(posedge clk) disable iff (!rst_n) own[c] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && own[c] != $past(
         own[c]
     ) |-> (($past(
         own[c]
