@@ -90,6 +90,7 @@ module tb_top;
       "run_window":     test = wb_test_run_window::new(env);
       "write_read":     test = wb_test_write_read::new(env);
       "reset_mid":      test = wb_test_reset_mid::new(env);
+      "reset_short":    test = wb_test_reset_short::new(env);
       "reset_adc_mid":  test = wb_test_reset_adc_mid::new(env);
       "busy_channel":   test = wb_test_busy_channel::new(env);
       "reset_acq":      test = wb_test_reset_acq::new(env);

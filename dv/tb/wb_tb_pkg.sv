@@ -211,6 +211,7 @@ package wb_tb_pkg;
   `include "wb_test_run_window.svh"
   `include "wb_test_write_read.svh"
   `include "wb_test_reset_mid.svh"
+  `include "wb_test_reset_short.svh"
   `include "wb_test_reset_adc_mid.svh"
   `include "wb_test_busy_channel.svh"
   `include "wb_test_reset_acq.svh"
