@@ -25,12 +25,14 @@ a record after the channel stopped.
 
 The design starts from random register and RAM contents
 (``+verilator+rand+reset+2`` with a seed derived from the test name) and runs
-with assertions on. The testbench checks the port rules of sections 2 and 3
-of the interface specification as concurrent assertions and measures the
-wait states of every access, which the wait-state test compares with the
-bounds of section 11. A cycle watchdog ends a hung run as a failure. Every
-run writes the records it read (``records.txt``) and every bus transfer with
-its response and wait states (``bus.txt``) into its folder under
+with assertions on. A unit's bound checker checks nothing until the unit's
+``rst_n``, which leaves a register of the top, has been low at a ``clk``
+edge. The testbench checks the port rules of sections 2 and 3 of the
+interface specification as concurrent assertions and measures the wait states
+of every access, which the wait-state test compares with the bounds of
+section 11. A cycle watchdog ends a hung run as a failure. Every run writes
+the records it read (``records.txt``) and every bus transfer with its
+response and wait states (``bus.txt``) into its folder under
 ``build/tb_run``.
 
 A case can be run on copies of its channels (``+replicate=N``): every
@@ -1274,6 +1276,22 @@ acquisition unit. The tests are listed in the table below.
                               ``MEAS_STATUS`` reads zero in the first cycle. Reset values
                               after each, then the whole case against the model
    reset_mid_small      small the same on ``smoke_small``                                  pass
+   reset_short          large ``smoke_lfsr`` reset nine times from block 120 on with       pass
+                              ``irq_result`` pending and the visible tracking half of a
+                              channel at 1: five resets with ``rst_n`` low at one edge,
+                              two of them in the wait states of a record read, and one
+                              each of two to five edges. In the first cycle after
+                              ``rst_n`` rises: ``STATUS`` INACTIVE, a record read answered
+                              OKAY, ``TRACK_READY_LO`` zero. Reset values and every
+                              channel INACTIVE after each, the interrupts low once
+                              unmasked, then the whole case against the model
+   reset_short_small    small the same on ``smoke_small``                                  pass
+   reset_short_globals  large four resets of ``smoke_lfsr`` with ``rst_n`` low at one edge fail
+                              and a zero-wait read in the first cycle after it:
+                              ``ACTIVE_LO``, ``HEAD_L1`` and ``ADC_STATUS`` zero, and
+                              ``IRQ_STATUS`` zero with the reset timed so that the result
+                              event of a tracking record falls on the first edge after it
+                              (section 3, item 13)
    reset_adc_mid        large five ADC resets in ``l1_l5_mirror``. In each reset:          pass
                               ``CAPTURE_READY`` clear, ``RUN`` with other formats
                               refused and ``CTRL`` unchanged, channels active, a row
@@ -1356,10 +1374,12 @@ acquisition unit. The tests are listed in the table below.
                               reached
    ==================== ===== ============================================================ ======
 
-The status of the first thirteen tests is that of one run of ``make test_top``
-with ``TB_ONLY`` set to them, on commit 2f3c841, and that of the last four is
-that of their own runs on the large testbench build. In the first run the row
-write cut after one wait state left the word unchanged in both builds.
+The three ``reset_short`` cases were run on their own on the large and small
+testbench builds. Apart from them, the status of the first thirteen tests is
+that of one run of ``make test_top`` with ``TB_ONLY`` set to them, on commit
+2f3c841, and that of the last four is that of their own runs on the large
+testbench build. In the first run the row write cut after one wait state left
+the word unchanged in both builds.
 ``busy_channel``, ``busy_channel_small`` and ``busy_channel_e1`` issued 77, 79
 and 770 requests. On commit b3604ec, with the count of dumps that the test now
 makes, ``record_contend`` and ``record_contend_small`` made 40,293 and 107,244
@@ -1466,9 +1486,12 @@ that check it.
    ============================================ ======= ======================================
    ``rst_n`` alone, slave and register values   3.2     ``reset_core``, ``reset_mid``
    access in the first cycle after ``rst_n``    3.2     ``reset_core``, ``reset_mid``,
-                                                        ``run_window``, ``reset_acq``,
-                                                        ``reset_loop``
-   core reset in the wait states of a transfer  3.2     ``reset_mid``
+                                                        ``reset_short``, ``run_window``,
+                                                        ``reset_acq``, ``reset_loop``
+   core reset in the wait states of a transfer  3.2     ``reset_mid``, ``reset_short``
+   ``rst_n`` low at one edge, and two to five   3.4     ``reset_short``,
+                                                        ``reset_short_globals`` (fails,
+                                                        section 3)
    interrupt outputs low in a core reset        3.3     ``reset_mid``
    ``adc_rst_n`` alone, gap, heads aligned      3.3     ``reset_adc``, ``reset_adc_mid``
    ``adc_rst_n`` with ``RUN`` clear after a     3.3,    ``reset_adc_stopped``
@@ -1659,7 +1682,7 @@ The following meetings are not tested at the exact cycle.
 3. Known issues
 ===============
 
-``dv/known_issues.txt`` lists no test. ``commit_behind`` and the four cases
+``reset_short_globals`` fails (item 13). ``commit_behind`` and the four cases
 of ``unit_meas_after_scan`` pass since the COMMIT and ENABLE checks count the
 head's steps and the measurement unit makes a moved read in the next cycle.
 The last ``.ci/run``, on commit 8a2c7cf, passed all 841 results of
@@ -1732,6 +1755,17 @@ known.
     interface specification. ``unit_meas`` never drives an engine record that
     close to the scan, and the assertion ``a_read_moved_once`` of the
     measurement checker checks the rule in every run that binds it.
+13. ``reset_short_globals`` fails. The units behind the AHB slave take
+    ``rst_n`` from a register of the top and leave reset one edge after the
+    slave, so after a reset of one cycle the slave's first cycle still sees
+    their state from before the reset. A zero-wait read in that cycle returns
+    the value from before the reset (``ACTIVE_LO`` 1, ``HEAD_L1`` 0xD6 and
+    ``ADC_STATUS`` 1 in the last run), and a result event raised at the last
+    edge before the units' reset sets ``IRQ_STATUS.RESULT``, which raises
+    ``irq_result`` once it is unmasked. ``ACTIVE_HI``, ``HEAD_L5``,
+    ``WORST_LAG`` and the events of ``BAND_STATUS`` and ``IRQ_STATUS`` take
+    the same path but are not read by the case. A reset of two cycles or
+    more is not affected.
 
 4. Measurement and acquisition tests
 ====================================
