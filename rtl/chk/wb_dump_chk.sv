@@ -33,18 +33,20 @@ module wb_dump_chk
     input logic ev_result
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
+  initial reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen_q;
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam bit HAS_DATA = (NUM_ARMS == MAX_ARMS);
   // cycles from a request to its done, a moved record read included
@@ -70,15 +72,16 @@ module wb_dump_chk
     else $error("data record in a build without the data arm");
   end
 
-  // the record is taken into a register, then written
+  // the record is taken into a register, then written, and a reset at either
+  // edge drops it
   a_event :
-  assert property (disable iff (!rst_n) $past(
+  assert property (disable iff (!rst_n) ev_result == ($past(
       rst_n
   ) && $past(
       rst_n, 2
-  ) |-> ev_result == $past(
+  ) && $past(
       ch_valid && (track_valid || data_valid), 2
-  ))
+  )))
   else $error("result event does not follow the record");
 
   // ---------------------------------------------------------------------------
@@ -93,7 +96,7 @@ module wb_dump_chk
   else $error("loop grant without a request");
 
   a_loop_rvalid :
-  assert property (disable iff (!rst_n) loop_rvalid == $past(loop_gnt))
+  assert property (disable iff (!rst_n) loop_rvalid == ($past(rst_n) && $past(loop_gnt)))
   else $error("loop record data not one cycle after the grant");
 
   a_loop_gnt_bound :
@@ -125,8 +128,9 @@ module wb_dump_chk
   assert property (disable iff (!rst_n) pending |-> done || (32'(access_age_q) < ACCESS_CYCLES - 1))
   else $error("register access not done within %0d cycles", ACCESS_CYCLES);
 
+  // a request open across a reset is new to the unit after it
   a_answer_registered :
-  assert property (disable iff (!rst_n) pending && !$past(pending) |-> !done)
+  assert property (disable iff (!rst_n) pending && !($past(rst_n) && $past(pending)) |-> !done)
   else $error("register access answered in the cycle of its request");
 
   a_request_hold :

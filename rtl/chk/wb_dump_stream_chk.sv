@@ -37,18 +37,20 @@ module wb_dump_stream_chk
     input logic [NUM_CHANNELS-1:0]           ready_q
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
+  initial reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen_q;
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int HALVES = 2;
 
@@ -127,12 +129,13 @@ module wb_dump_stream_chk
   // Write, then flip, then ready
   // ---------------------------------------------------------------------------
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
+    // A reset clears the visible half, which is no flip.
     a_flip_after_write :
-    assert property (disable iff (!rst_n) $changed(
-        visible_q[ch]
-    ) |-> $past(
+    assert property (disable iff (!rst_n) $past(
         rst_n
-    ) && we_prev[visible_q[ch]] && (wr_ch_prev[visible_q[ch]] == CH_W'(ch)))
+    ) && $changed(
+        visible_q[ch]
+    ) |-> we_prev[visible_q[ch]] && (wr_ch_prev[visible_q[ch]] == CH_W'(ch)))
     else $error("half made visible without a record written into it");
 
     a_ready_after_flip :

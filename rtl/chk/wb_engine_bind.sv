@@ -55,7 +55,7 @@ bind wb_engine wb_engine_chk #(
 
 bind wb_code_ram wb_code_ram_chk u_code_ram_chk (
     .clk            (clk),
-    .unit_rst_n     (rst_n),
+    .rst_n          (rst_n),
     .engine_req     (engine.req),
     .engine_port_gnt(engine.gnt),
     .engine_gnt     (engine_gnt),

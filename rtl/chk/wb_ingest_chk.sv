@@ -35,18 +35,20 @@ module wb_ingest_chk
     input logic                                overflow_ack
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
+  initial reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen_q;
+  assign rst_n = unit_rst_n && reset_seen;
 
   // Longest wait from a dropped word to its event, in ADC cycles while the
   // core clock runs. The bound is that of the overflow bits, which are set one
@@ -122,7 +124,11 @@ module wb_ingest_chk
   )));
 
   a_snap_follows_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> snap_valid == $past(pop_q));
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid == ($past(
+      rst_n
+  ) && $past(
+      pop_q
+  )));
 
   a_snap_index :
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> snap_blk == head - 1);

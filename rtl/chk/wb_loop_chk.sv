@@ -82,18 +82,20 @@ module wb_loop_chk
     input logic                           sat_load
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
+  initial reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen_q;
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam logic signed [LOOP_INT_W-1:0] INT_MAX = {1'b0, {(LOOP_INT_W - 1) {1'b1}}};
   localparam logic signed [LOOP_INT_W-1:0] INT_MIN = {1'b1, {(LOOP_INT_W - 1) {1'b0}}};
@@ -238,7 +240,7 @@ module wb_loop_chk
   else $error("loop row data without a read grant");
 
   a_rec_rvalid :
-  assert property (disable iff (!rst_n) rec_rvalid == $past(rec_gnt))
+  assert property (disable iff (!rst_n) rec_rvalid == ($past(rst_n) && $past(rec_gnt)))
   else $error("record data not exactly one cycle after its grant");
 
   a_one_read :

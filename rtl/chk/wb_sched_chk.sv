@@ -105,18 +105,20 @@ module wb_sched_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
+  initial reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen_q;
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int TREE_LEVELS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
@@ -191,9 +193,11 @@ module wb_sched_chk
   end
 
   a_post_after_land :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_post_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) loop_post_valid == ($past(
+      rst_n
+  ) && $past(
       loop_land
-  ) && (!loop_post_valid || (loop_post_ch == $past(
+  )) && (!loop_post_valid || (loop_post_ch == $past(
       land_ch
   ))));
 
@@ -204,9 +208,12 @@ module wb_sched_chk
   // ---------------------------------------------------------------------------
   // Ownership
   // ---------------------------------------------------------------------------
+  // A reset makes every channel INACTIVE, which is no step.
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_own
     a_own_step :
-    assert property (@(posedge clk) disable iff (!rst_n) own[c] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && own[c] != $past(
         own[c]
     ) |-> (($past(
         own[c]

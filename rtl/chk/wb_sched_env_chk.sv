@@ -58,18 +58,20 @@ module wb_sched_env_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // ---------------------------------------------------------------------------
+  // Checked reset
+  // ---------------------------------------------------------------------------
+  // The unit takes rst_n from a register of the top, which holds no defined
+  // value before the first clk edge, so nothing is checked until that rst_n
+  // has been low at an edge.
+  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
+  initial reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
+  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
 
-  assign rst_n = unit_rst_n && reset_seen_q;
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int OPEN_W = $clog2(NUM_CHANNELS + 1);
   localparam int ORDER_W = OPEN_W + 1;
