@@ -41,7 +41,19 @@ module wb_async_fifo_chk #(
   end
 
   always @(posedge wr_clk) if (!wr_rst_n) wr_cleared <= 1'b1;
-  always @(posedge rd_clk) if (!rd_rst_n) rd_cleared <= 1'b1;
+
+  // The core reset reaches the read side through a register of the top, so at
+  // the first rd_clk edge the handshake still runs from its power-on state and
+  // can clear the read pointer and go live at once. A clear counts from the
+  // second edge on, by which the core reset holds the handshake.
+  logic rd_edge_seen;
+
+  initial rd_edge_seen = 1'b0;
+
+  always @(posedge rd_clk) begin
+    rd_edge_seen <= 1'b1;
+    if (!rd_rst_n && rd_edge_seen) rd_cleared <= 1'b1;
+  end
 
   // The synchronized read pointer is defined two write clocks after the read
   // side's first clear, and random before that.
