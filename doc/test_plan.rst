@@ -1286,12 +1286,11 @@ acquisition unit. The tests are listed in the table below.
                               channel INACTIVE after each, the interrupts low once
                               unmasked, then the whole case against the model
    reset_short_small    small the same on ``smoke_small``                                  pass
-   reset_short_globals  large four resets of ``smoke_lfsr`` with ``rst_n`` low at one edge fail
+   reset_short_globals  large four resets of ``smoke_lfsr`` with ``rst_n`` low at one edge pass
                               and a zero-wait read in the first cycle after it:
                               ``ACTIVE_LO``, ``HEAD_L1`` and ``ADC_STATUS`` zero, and
                               ``IRQ_STATUS`` zero with the reset timed so that the result
                               event of a tracking record falls on the first edge after it
-                              (section 3, item 13)
    reset_adc_mid        large five ADC resets in ``l1_l5_mirror``. In each reset:          pass
                               ``CAPTURE_READY`` clear, ``RUN`` with other formats
                               refused and ``CTRL`` unchanged, channels active, a row
@@ -1525,8 +1524,7 @@ that check it.
                                                         ``reset_acq``, ``reset_loop``
    core reset in the wait states of a transfer  3.2     ``reset_mid``, ``reset_short``
    ``rst_n`` low at one edge, and two to five   3.4     ``reset_short``,
-                                                        ``reset_short_globals`` (fails,
-                                                        section 3)
+                                                        ``reset_short_globals``
    interrupt outputs low in a core reset        3.3     ``reset_mid``
    ``adc_rst_n`` alone, gap, heads aligned      3.3     ``reset_adc``, ``reset_adc_mid``
    ``adc_rst_n`` with ``RUN`` clear after a     3.3,    ``reset_adc_stopped``
@@ -1745,7 +1743,7 @@ The following meetings are not tested at the exact cycle.
 3. Known issues
 ===============
 
-``reset_short_globals`` fails (item 13). ``commit_behind`` and the four cases
+``dv/known_issues.txt`` lists no test. ``commit_behind`` and the four cases
 of ``unit_meas_after_scan`` pass since the COMMIT and ENABLE checks count the
 head's steps and the measurement unit makes a moved read in the next cycle.
 The last ``.ci/run``, on commit 8a2c7cf, passed all 841 results of
