@@ -351,6 +351,15 @@ its own SDC (``syn/blocks/host/host.sdc``) gives them the top's delays of
 500 ps maximum and 50 ps minimum from the clock port, and the clock tree step
 and the sign-off timing set them again after the block's budget.
 
+The core reset is the one input that every block takes. The top registers
+``rst_n`` once for every unit except the host (``g_unit_rst`` in
+``wb_gnss_top``), each register driving one unit's ``rst_n`` and nothing
+else, so every block but the host times ``rst_n`` on the default row. The
+host block takes ``rst_n`` from the chip pin, which also feeds those
+registers, so its ``rst_n`` arrives at the pin's 500 ps plus 200 ps of
+top-level wire, 700 ps from the clock port, with 50 ps minimum
+(``wb_chip_ports``). ``make elab`` checks the registers of the top.
+
 The ingest block has the ADC clock as well as the core clock. Its SDC
 (``syn/blocks/ingest/ingest.sdc``) sources ``block.sdc`` and adds the ADC
 clock, the ADC input delays and the crossing constraints of the top exactly
