@@ -1390,8 +1390,8 @@ it would read the pair of rows that holds the record's row. A record written
 into a row that the scan has not reached is kept there: the scan leaves VALID
 set in a row that holds a latched record whose GEN, ``MEAS_BLK`` and
 ``MEAS_SAMPLE`` equal those of the current ARM, and such a row is not counted
-again. Each engine record that
-arrives during the scan therefore delays its end by at most two cycles. With
+again. Each engine record that arrives during the scan therefore delays its
+end by at most two cycles. With
 R such records the scan ends within S + ceil(S / 7) + 1 cycles of the ARM,
 where S = NUM_CHANNELS / 2 + 2 R. That is 38 cycles at 64 channels when no
 record arrives, and an ARM written after the end is not refused for the scan.

@@ -340,14 +340,18 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     unknown until two `adc_clk` edges after `adc_rst_n` rises. The core
     ignores them until `CAPTURE_READY` is set, so no report is taken from
     them.
-23. The measurement unit takes an engine record only while its scan is
-    idle, and the specification rules a record during the scan out, because
-    the head must pass `MEAS_BLK` first. While the sample FIFO drains a
-    backlog at one block a cycle, after `clk` was held while `adc_clk` ran,
-    the head can pass `MEAS_BLK` during the 38-cycle scan. A record in that
-    window would be dropped while its pending flag clears, so `MEAS_STATUS`
-    would never show DONE and `irq_meas` would not rise. No test reaches this
-    case, and no assertion rules it out.
+23. While the sample FIFO drains a backlog at one block a cycle, after `clk`
+    was held while `adc_clk` ran, a channel can pass `MEAS_BLK` - 4 after the
+    START count of an ARM was taken and before the scan reaches its row. The
+    scan then stores a START record that the count left out, so `MEAS_STATUS`
+    never shows DONE and `irq_meas` does not rise until the next core reset.
+    A channel whose start block lies in (`MEAS_BLK` - 4, `MEAS_BLK`] can
+    likewise be visited before the scan clears its flag, and its engine record
+    is then counted on top of its START count, so DONE can set early. Both
+    need the START choice of the count kept for every channel, and the
+    flip-flop budget per channel has no room for it. No test reaches either
+    case. Engine records that arrive during the scan itself are written and
+    counted (`meas_scan_backlog`, `unit_meas`).
 24. The `commit_behind`, `enable_behind` and `arm_behind` cases hold
     `clk` inside a `COMMIT`, an ENABLE and an ARM while the FIFO drains. The
     COMMIT and ENABLE checks count the head's steps over their two cycles,
@@ -377,3 +381,51 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     `make loop_jitter`, `make unit_acq_full`, `make pull_in` and `make probe`
     were not taken again on the changed RTL, and their rows name the commit
     they were measured on.
+30. In the first measurement after a core reset, the scan keeps VALID in the
+    row of a channel that was not armed if the row still holds a record from
+    before the reset with the same GEN, `MEAS_BLK` and `MEAS_SAMPLE`, because
+    the record RAM is not cleared and GEN restarts. Section 13.3 of the
+    interface specification gives such a row as cleared.
+31. `meas_scan_backlog` reaches an engine record during the scan only in the
+    last two cycles of a scan that record reads stretch, and only for rows
+    behind the scan. Records at and ahead of the scan and into the row of a
+    host read are made in `unit_meas` only, and a moved read in the cycle in
+    which a held record of its row arrives is covered by the checker's
+    `a_no_row_collision` alone. The scan also waits a cycle for an engine
+    record that is then dropped, because the flag check is kept off the read
+    enables.
+32. A bound checker checks nothing until its unit's `rst_n` has been low at
+    a `clk` edge, because the unit takes its reset from a register of the top
+    that holds no value before the first edge, and the FIFO checker counts a
+    read pointer clear only from the second edge. The checkers rely on
+    Verilator evaluating `disable iff` on sampled values. `a_oldest_first`
+    skips a later edge than the one whose history spans a reset, and
+    `a_head_step` and `a_env_head_step` do not check the edge after a reset.
+    The covergroups sample unit events with the pin's `rst_n`, so one event
+    from before a one-cycle reset can be counted.
+33. Of the ten `powerup` cases, three draw the power-on state that made the
+    read side go live with `adc_clk` stopped, and which ones do follows from
+    the case names. `unit_ingest` forces all four states on every seed. After
+    a core reset `CAPTURE_READY` rises two `clk` edges later than before, 10
+    `adc_clk` cycles at the largest clock ratio against the bound of 12, and
+    the 15 cycles of silicon were not derived again.
+34. `make elab` checks the core reset registers of the top by the instance
+    name `u_host` and the module `wb_port_reg`, and not the register's input
+    or clock.
+35. `reset_short` reads three signals inside the design
+    (`u_dump.u_track.visible_q`, `csr.ev_result`, `dump.ch_valid`) to place
+    its resets, so renaming them breaks its build. `reset_mid` can start a
+    round's wait on the previous round's sample count before the script
+    reaches PLAY.
+36. The port checks of `make pnr` and their input-to-output delays are taken
+    at WC only.
+37. With `data_en` set and a memory code, the small build's engine still
+    fetches the data slot's code words, although it has no data arm. No
+    result changes, but the fetches take code RAM cycles.
+38. `make synth` was not run on this candidate. The core reset registers,
+    the host's first-cycle mask and the measurement unit's record hold add
+    about 200 fixed flip-flops and one bit of the held row number per
+    doubling of the channel count, and the figure of flip-flops per added
+    channel (31.38 on commit bfc3f77) was not measured again. The line and branch
+    coverage of `make coverage` and its figures in the test plan, section 6.3,
+    were not taken again either.
