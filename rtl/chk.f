@@ -1,6 +1,7 @@
 // =============================================================================
 // chk.f : bound checkers, simulation only
 // =============================================================================
+rtl/chk/wb_chk_reset.sv
 rtl/chk/wb_async_fifo_chk.sv
 rtl/chk/wb_code_ram_chk.sv
 rtl/chk/wb_dump_chk.sv

@@ -37,20 +37,14 @@ module wb_code_ram_chk (
   localparam int HOST_SPACING_MIN = 5;
   localparam int GAP_W = 5;
 
-  // ===========================================================================
   // Checked reset
-  // ===========================================================================
-  // The code RAM takes rst_n from a register of the top, which holds no
-  // defined value before the first clk edge, so nothing but the grants in
-  // reset is checked until rst_n has been low at an edge.
-  logic reset_seen;
   logic live;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
-  assign live = rst_n && reset_seen;
+  wb_chk_reset u_reset (
+      .clk       (clk),
+      .unit_rst_n(rst_n),
+      .rst_n     (live)
+  );
 
   // ===========================================================================
   // Grants

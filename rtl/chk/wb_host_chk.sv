@@ -51,18 +51,14 @@ module wb_host_chk
     input logic                             worst_lag_clr
 );
 
-  // Checks start at the unit's first reset. The unit takes its reset from a
-  // register of the top, which holds no value before the first clk edge.
-  logic reset_seen_q;
+  // Checked reset
   logic rst_n;
 
-  initial reset_seen_q = 1'b0;
-
-  always @(posedge clk) begin
-    if (!unit_rst_n) reset_seen_q <= 1'b1;
-  end
-
-  assign rst_n = unit_rst_n && reset_seen_q;
+  wb_chk_reset u_reset (
+      .clk       (clk),
+      .unit_rst_n(unit_rst_n),
+      .rst_n     (rst_n)
+  );
 
   default clocking cb @(posedge clk);
   endclocking

@@ -82,20 +82,14 @@ module wb_loop_chk
     input logic                           sat_load
 );
 
-  // ---------------------------------------------------------------------------
   // Checked reset
-  // ---------------------------------------------------------------------------
-  // The unit takes rst_n from a register of the top, which holds no defined
-  // value before the first clk edge, so nothing is checked until that rst_n
-  // has been low at an edge.
-  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
-
-  assign rst_n = unit_rst_n && reset_seen;
+  wb_chk_reset u_reset (
+      .clk       (clk),
+      .unit_rst_n(unit_rst_n),
+      .rst_n     (rst_n)
+  );
 
   localparam logic signed [LOOP_INT_W-1:0] INT_MAX = {1'b0, {(LOOP_INT_W - 1) {1'b1}}};
   localparam logic signed [LOOP_INT_W-1:0] INT_MIN = {1'b1, {(LOOP_INT_W - 1) {1'b0}}};

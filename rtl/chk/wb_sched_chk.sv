@@ -105,20 +105,14 @@ module wb_sched_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // ---------------------------------------------------------------------------
   // Checked reset
-  // ---------------------------------------------------------------------------
-  // The unit takes rst_n from a register of the top, which holds no defined
-  // value before the first clk edge, so nothing is checked until that rst_n
-  // has been low at an edge.
-  logic reset_seen;
   logic rst_n;
 
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk) if (!unit_rst_n) reset_seen <= 1'b1;
-
-  assign rst_n = unit_rst_n && reset_seen;
+  wb_chk_reset u_reset (
+      .clk       (clk),
+      .unit_rst_n(unit_rst_n),
+      .rst_n     (rst_n)
+  );
 
   localparam int IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int TREE_LEVELS = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;

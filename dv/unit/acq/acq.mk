@@ -24,7 +24,7 @@ ACQ_SRCS   := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv rtl/acq/wb_acq_pkg.sv \
               rtl/acq/wb_acq_phase.sv rtl/acq/wb_acq_seq.sv rtl/acq/wb_acq_lead.sv rtl/acq/wb_acq_replica.sv \
               rtl/acq/wb_acq_mix.sv rtl/acq/wb_acq_corr.sv rtl/acq/wb_acq_power.sv \
               rtl/acq/wb_acq_peak.sv rtl/acq/wb_acq.sv rtl/engine/wb_code_ram.sv \
-              rtl/chk/wb_acq_chk.sv rtl/chk/wb_acq_bind.sv rtl/chk/wb_code_ram_chk.sv \
+              rtl/chk/wb_chk_reset.sv rtl/chk/wb_acq_chk.sv rtl/chk/wb_acq_bind.sv rtl/chk/wb_code_ram_chk.sv \
               dv/unit/ingest/wb_macro_models.sv dv/unit/acq/tb_acq.sv
 ACQ_FLAGS  := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
               --x-assign unique --x-initial unique --timescale 1ns/1ps +define+WB_RAM_MACROS \

@@ -50,6 +50,7 @@ ENGINE_RTL := \
 	$(ENGINE_SRC)/rtl/engine/wb_visit_end.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_meas_latch.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_engine.sv \
+	$(ENGINE_SRC)/rtl/chk/wb_chk_reset.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_engine_chk.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_engine_bind.sv
 
@@ -67,6 +68,7 @@ CODE_RAM_RTL := \
 	$(ENGINE_SRC)/rtl/common/wb_ram_sp.sv \
 	$(ENGINE_SRC)/rtl/common/wb_port_reg.sv \
 	$(ENGINE_SRC)/rtl/engine/wb_code_ram.sv \
+	$(ENGINE_SRC)/rtl/chk/wb_chk_reset.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_code_ram_chk.sv \
 	$(ENGINE_SRC)/rtl/chk/wb_engine_bind.sv
 
@@ -128,7 +130,7 @@ $(UNIT_ENGINE)/%/Vtb_code_ram: $(CODE_RAM_RTL) $(ENGINE_TB_DIR)/tb_code_ram.sv $
 ENGINE_LINT_SRC  := $(filter-out %_chk.sv %_bind.sv,$(ENGINE_RTL)) \
 	$(ROOT)/rtl/if/wb_reg_if.sv $(ROOT)/rtl/common/wb_ram_sp.sv $(ROOT)/rtl/engine/wb_code_ram.sv \
 	$(ROOT)/rtl/blocks/wb_engine_block.sv $(ENGINE_TB_DIR)/wb_code_ram_lint.sv
-ENGINE_CHK_SRC   := $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_chk.sv \
+ENGINE_CHK_SRC   := $(ROOT)/rtl/chk/wb_chk_reset.sv $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_chk.sv \
 	$(ROOT)/rtl/chk/wb_engine_bind.sv
 ENGINE_LINT_TOPS := wb_engine_block wb_code_ram_lint
 

@@ -14,7 +14,7 @@ HOST_SRCS   := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_reg_if.sv rtl/if/wb_csr_if.sv \
                rtl/common/wb_port_reg.sv \
                rtl/host/wb_ahb_slave.sv rtl/host/wb_host_regs.sv rtl/host/wb_host.sv \
-               rtl/chk/wb_host_chk.sv rtl/chk/wb_host_bind.sv \
+               rtl/chk/wb_chk_reset.sv rtl/chk/wb_host_chk.sv rtl/chk/wb_host_bind.sv \
                dv/unit/host/tb_reg_slave.sv dv/unit/host/tb_host.sv
 HOST_FLAGS  := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --timescale 1ns/1ps --top-module tb_host

@@ -16,7 +16,7 @@ INGEST_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv \
                 rtl/ingest/wb_async_fifo.sv rtl/ingest/wb_adc_capture.sv \
                 rtl/ingest/wb_sample_fmt.sv rtl/ingest/wb_sample_ring.sv \
                 rtl/ingest/wb_ingest.sv \
-                rtl/chk/wb_async_fifo_chk.sv rtl/chk/wb_ingest_chk.sv rtl/chk/wb_ingest_bind.sv \
+                rtl/chk/wb_chk_reset.sv rtl/chk/wb_async_fifo_chk.sv rtl/chk/wb_ingest_chk.sv rtl/chk/wb_ingest_bind.sv \
                 dv/unit/ingest/wb_macro_models.sv dv/unit/ingest/tb_ingest.sv
 
 .PHONY: unit_ingest

@@ -19,7 +19,7 @@ LOOP_SRCS   := rtl/pkg/wb_pkg.sv \
                rtl/common/wb_ram_1r1w.sv rtl/common/wb_add_split.sv \
                rtl/loop/wb_loop_pkg.sv rtl/loop/wb_loop_queue.sv rtl/loop/wb_loop_cordic.sv rtl/loop/wb_loop_mul.sv \
                rtl/loop/wb_loop_sum.sv rtl/loop/wb_loop_filter.sv rtl/loop/wb_loop_core.sv rtl/loop/wb_loop_assist.sv \
-               rtl/chk/wb_loop_chk.sv rtl/chk/wb_loop_bind.sv \
+               rtl/chk/wb_chk_reset.sv rtl/chk/wb_loop_chk.sv rtl/chk/wb_loop_bind.sv \
                dv/unit/ingest/wb_macro_models.sv dv/unit/loop/tb_loop.sv
 LOOP_FLAGS  := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --timescale 1ns/1ps +define+WB_RAM_MACROS \

@@ -14,7 +14,7 @@ MEAS_COMMON := rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv \
                rtl/if/wb_reg_if.sv rtl/if/wb_csr_if.sv rtl/if/wb_meas_if.sv \
                rtl/common/wb_ram_1r1w.sv rtl/common/wb_blk_diff.sv rtl/meas/wb_meas.sv \
                rtl/common/wb_port_reg.sv \
-               rtl/chk/wb_meas_chk.sv rtl/chk/wb_meas_bind.sv \
+               rtl/chk/wb_chk_reset.sv rtl/chk/wb_meas_chk.sv rtl/chk/wb_meas_bind.sv \
                dv/unit/meas/tb_meas.sv
 MEAS_FLAGS  := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
                --x-assign unique --x-initial unique --timescale 1ns/1ps \

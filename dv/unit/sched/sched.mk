@@ -27,7 +27,7 @@ SCHED_SRCS  := rtl/cfg/wb_cfg_large.sv rtl/pkg/wb_pkg.sv rtl/pkg/wb_regs_pkg.sv 
                rtl/sched/wb_state_access.sv rtl/sched/wb_state_bank.sv rtl/sched/wb_state_banks.sv \
                rtl/sched/wb_sched_visit.sv rtl/sched/wb_chan_regs.sv rtl/sched/wb_sched_core.sv \
                rtl/sched/wb_sched.sv \
-               rtl/chk/wb_sched_chk.sv rtl/chk/wb_sched_bind.sv \
+               rtl/chk/wb_chk_reset.sv rtl/chk/wb_sched_chk.sv rtl/chk/wb_sched_bind.sv \
                dv/unit/sched/tb_sched.sv
 
 # The banks are built from the macro models, whose read data is unknown in
