@@ -127,7 +127,7 @@ $(UNIT_ENGINE)/%/Vtb_code_ram: $(CODE_RAM_RTL) $(ENGINE_TB_DIR)/tb_code_ram.sv $
 # The engine is checked through its layout wrapper. The code RAM has no
 # wrapper of its own, so a flat-port shell stands in for one, and its run
 # waives the package parameters that only the engine reads.
-ENGINE_LINT_SRC  := $(filter-out %_chk.sv %_bind.sv,$(ENGINE_RTL)) \
+ENGINE_LINT_SRC  := $(filter-out %_chk.sv %_bind.sv %_chk_reset.sv,$(ENGINE_RTL)) \
 	$(ROOT)/rtl/if/wb_reg_if.sv $(ROOT)/rtl/common/wb_ram_sp.sv $(ROOT)/rtl/engine/wb_code_ram.sv \
 	$(ROOT)/rtl/blocks/wb_engine_block.sv $(ENGINE_TB_DIR)/wb_code_ram_lint.sv
 ENGINE_CHK_SRC   := $(ROOT)/rtl/chk/wb_chk_reset.sv $(ROOT)/rtl/chk/wb_engine_chk.sv $(ROOT)/rtl/chk/wb_code_ram_chk.sv \
