@@ -14,9 +14,3 @@ export ABC_CLOCK_PERIOD_IN_PS = 1667
 
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.60
-
-# The ring read data leaves the macros through one AND-OR level within its
-# 400 ps side. The block is small, so every violating endpoint is repaired,
-# with the last-gasp pass.
-export TNS_END_PERCENT     = 100
-export SKIP_LAST_GASP      = 0
