@@ -522,16 +522,12 @@ Whitebeam-GNSS Layout Results, section 3.
 Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
 block, adding the insertion that each block's abstract carries at its clock
-pin. The routed engine block has a mean insertion of 256.0 ps at WC
-(``make pnr BLOCK=engine``), against 367.5 ps estimated from placement after
-its clock tree step. The scheduler, laid out at the small build's size
-(``make pnr BLOCK=sched_small``), had a mean insertion of 488.7 ps in its
-second start, which stopped in the hold repair of its clock tree step. Of
-the acquisition unit, the routed correlators have a mean insertion of 172.2
-ps at WC (``make pnr BLOCK=acq_corr``) and a routed replica stream 170.0 ps
-(``make pnr BLOCK=acq_lead``), and the other sub-units laid out alone 123.0
-to 149.4 ps. The registers, the code fill and the capture have no tree yet
-(Whitebeam-GNSS Layout Results, section 4).
+pin. The blocks routed on the candidate's sources have these mean
+insertions at WC (``make pnr``): the engine 288.2 ps, the dump unit 199.0 ps,
+the acquisition correlators 175.4 ps, the measurement unit 174.6 ps,
+@@LOOPINS@@the host 149.0 ps, the ingest 148.1 ps, the code RAM 124.4 ps and the
+other acquisition sub-units laid out @@ACQINS@@. The scheduler has no routed
+tree yet (Whitebeam-GNSS Layout Results, section 4).
 
 The top must connect every crossing directly, with no register and no logic of
 its own, and keep its wire within 200 ps. The core reset registers are the one

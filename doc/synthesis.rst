@@ -18,10 +18,9 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run, on commit bfc3f77 (the RTL of commit 8a2c7cf), took 26 minutes on a
-machine that ran three layouts and a CI run beside it, in which the
-synthesis of the large build used 11.6 minutes of processor time and
-1.2 GB. It writes every
+run, on commit c9c0aad, took 29 minutes on a machine that ran seven layouts
+beside it, in which the synthesis of the large build used 8.9 minutes of
+processor time and 1.2 GB. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
@@ -76,8 +75,8 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on commit bfc3f77, whose
-RTL is that of commit 8a2c7cf, with every unit in place. The copy registers
+The figures below were measured by ``make synth`` on commit c9c0aad, whose
+RTL is that of the release candidate, with every unit in place. The copy registers
 of the block ports are kept as modules of their own (``wb_port_reg``), so the
 counts are taken from the totals of the design hierarchy.
 
@@ -86,20 +85,20 @@ counts are taken from the totals of the design hierarchy.
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            212,010   197,547   162,556
-   Flip-flops                       31,453    30,449    25,418
+   Cells                            216,541   198,282   164,132
+   Flip-flops                       31,643    30,638    25,606
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       73,921    72,020    50,674
-   Worst setup slack on ``clk``     +358 ps   +481 ps   +406 ps   250 ps or more
+   Chip area from Yosys (um2)       73,872    71,525    50,419
+   Worst setup slack on ``clk``     +449 ps   +372 ps   +388 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
-   ``adc_clk`` to ``clk`` crossing  +1,356 ps +1,381 ps +1,381 ps 0 ps or more
-   ``clk`` to ``adc_clk`` crossing  +1,513 ps +1,511 ps +1,511 ps 0 ps or more
-   ``adc_clk`` domain               +1,843 ps +1,842 ps +1,872 ps 0 ps or more
-   Worst hold slack, no clock tree  +39 ps    +39 ps    +39 ps
+   ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
+   ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
+   ``adc_clk`` domain               +1,842 ps +1,860 ps +1,861 ps 0 ps or more
+   Worst hold slack, no clock tree  +33 ps    +33 ps    +33 ps
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (31,453 - 30,449) / 32 = 31.38,
+The flip-flops per added channel are (31,643 - 30,638) / 32 = 31.41,
 against a limit of 32. The per-channel flags and positions that cross to
 other blocks leave the status registers themselves, because a copy of each
 for its port would add about 18 to this figure (layout results, section 3). The status flip-flops of the scheduler, the selection tree, the
@@ -112,32 +111,25 @@ over 1.8 ns left in every build.
 
 The table below gives the cells and flip-flops of each unit of the large
 build. A cell is counted in the unit of the register or macro it feeds, so
-the cell figures are estimates. The run on commit 960677c, before the
-registered paths of the acquisition, loop assist, code RAM, sample ring and
-dump stream, is given for comparison.
+the cell figures are estimates. The top holds the core reset registers and
+the flip-flops that the hierarchy does not place in a unit.
 
 .. table:: Cells and flip-flops per unit, large build
 
-   ============== ======== =========== =============== ===================
-   Unit           Cells    Flip-flops  Cells, 960677c  Flip-flops, 960677c
-   ============== ======== =========== =============== ===================
-   ``u_sched``    68,548   9,214       68,475          9,214
-   ``u_acq``      57,529   8,090       57,387          8,011
-   ``u_engine``   50,216   8,077       49,833          8,077
-   ``u_loop``     14,449   1,547       14,318          1,543
-   ``u_meas``     7,322    292         7,591           292
-   ``u_host``     3,376    185         3,264           185
-   ``u_ingest``   2,667    627         2,942           646
-   ``u_dump``     1,980    283         1,935           284
-   ``u_code_ram`` 380      16          493             17
-   ============== ======== =========== =============== ===================
-
-The acquisition unit gained 79 flip-flops for the registered last group of
-the sequencer and the registered snapshot stream input of the capture, and
-the loop assist four for its own request registers. The ingest unit, whose
-sample ring now compares the read row a cycle after the read, has 19 fewer.
-The units whose own RTL did not change moved by up to 400 cells, which is how
-far the mapper's area recovery varies from run to run.
+   ============== ======== ===========
+   Unit           Cells    Flip-flops
+   ============== ======== ===========
+   ``u_sched``    67,077   9,199
+   ``u_acq``      57,029   8,116
+   ``u_engine``   53,571   8,588
+   ``u_loop``     15,977   2,047
+   ``u_meas``     10,620   675
+   ``u_dump``     3,236    754
+   ``u_ingest``   2,908    651
+   ``u_host``     2,619    434
+   ``u_code_ram`` 180      18
+   top            2,059    1,161
+   ============== ======== ===========
 
 The scheduler's write-back buffer (4 rows of 851 bits) and the engine's
 accumulator start values (3 rows of 288 bits) are flip-flop arrays, because
@@ -186,10 +178,12 @@ scheduler's selection root (now followed by a candidate and an issue
 register, section 5.3 of the interface specification), the worst-lag compare
 and the channel register checks, the code and carrier NCO measurement adds of
 the engine, and the acquisition unit's NCOs, multiplies, power sums and head
-compares. On commit bfc3f77 the worst path on ``clk`` of every build runs
-from the measurement unit's ``MEAS_BLK`` register through the ARM's head
-compare into the enable of its port copy (``u_meas.u_port_blk``), with
-+358 ps and 29 levels in the large build and +406 ps in the small build. The
+compares. On commit c9c0aad the worst path on ``clk`` of the large builds
+runs from the measurement unit's ``MEAS_BLK`` register through the ARM's
+head compare into the enable of its port copy (``u_meas.u_port_blk``), with
++449 ps and 25 levels in the large build and +372 ps in the large-32 build,
+and that of the small build from ``HADDR`` into the AHB read data register
+(+388 ps). The
 five worst endpoint groups of the large build on commit 51f2c82, before the
 boundary registers, are listed below, with the worst of the small build
 after them, and were not listed again.

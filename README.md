@@ -3,14 +3,12 @@
 Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
 baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
-is not met. Every signal between two layout blocks now leaves a register
-and the register bus is registered on both sides, so the blocks are being
-laid out again. The host, the loop assist and the measurement unit meet
-their timing, the code RAM misses by 0.5 ps, the ingest by 14.5 ps (7.3 ps
-at its best start) and the dump unit by 204.8 ps, and the engine, the
-scheduler's two halves and the acquisition blocks have not been laid out on
-the changed sources. The top is not assembled from the blocks (known issue
-1). One time-multiplexed correlator engine at 600 MHz serves
+is not met. On this candidate's sources the engine, the host, the
+measurement unit, @@LOOPINTRO@@the acquisition sub-units laid out so far
+meet their timing, while the ingest misses by 16.6 ps, the code RAM by
+2.1 ps and the dump unit by 204.8 ps, and the scheduler's two halves have
+not been routed. The top is not assembled from the blocks (known issue 1).
+One time-multiplexed correlator engine at 600 MHz serves
 every channel, eight samples of one channel per cycle, and every channel's
 state lives in SRAM banks between visits. The large build has 64 channels,
 six arms (VE, E, P, L, VL and a data prompt) and the L1/E1 and L5/E5a bands.
@@ -148,18 +146,18 @@ the acquisition unit as its sub-units, as
 
 ## Measured results
 
-The RTL of this candidate is that of commit 8a2c7cf, on which every
-signal between two layout blocks leaves a register and the register bus is
-registered on both sides. Commit 51f2c82 was the RTL before that change.
-Each row names the commit it was measured on, and a row measured on 51f2c82
-or earlier was not taken again on the changed RTL. The rows measured by
-`make test` and `.ci/run` come from the last `.ci/run`, on commit 9336113,
-whose RTL is that of 8a2c7cf. A figure taken from the model rather than the
-RTL says so.
+The RTL of this candidate is that of commit bd019b4, and only documents and
+layout settings changed after it. Each row names the commit it was measured
+on, and a row measured on an earlier commit was not taken again. The rows
+measured by `make test` come from the last `.ci/run`, on commit 5cbc3ad,
+where every test passed; the worst-lag and engine-load figures were read
+from its logs, and a figure that a row gives with an older commit was
+printed by an earlier run. A figure taken from the model rather than the RTL
+says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 841 passed, 0 failed, no known failure | all pass | `make test`, commit 9336113 |
+| Top-level and unit tests, proofs | 865 passed, 0 failed, no known failure | all pass | `make test` in `.ci/run`, commit 5cbc3ad |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -176,41 +174,37 @@ RTL says so.
 | Measurement record word read wait states, a read moved by a write of its row included | 8 by design, 8 seen | 8 | `make test` (`unit_meas`, `meas_read_meets_scan`) |
 | Prompt SNR, model against the floating-point correlator | 0.14 to 0.22 dB apart on commit 960677c; within the bound in the later runs, which do not print the figure | within 1.0 dB | `make test` (`unit_model`) |
 | Bubble cycles between back-to-back visits | 1, also with the host and the code fill forcing their code RAM slots | at most 4 | `make test` (`unit_engine`) |
-| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +358 ps large, +481 ps large-32, +406 ps small, no endpoint under 250 ps | 250 ps or more | `make synth`, commit bfc3f77 (26 minutes beside other runs) |
-| Clock crossings and the ADC domain at half the core clock, before placement | +1,356 to +1,381 ps into the core and +1,511 to +1,513 ps out of it; +1,842 to +1,872 ps inside the ADC domain | 0 ps or more | `make synth`, commit bfc3f77 |
-| Flip-flops per added channel | 31.38 (31,453 at 64 channels, 30,449 at 32) | at most 32 | `make synth`, commit bfc3f77 |
-| Cells and macros | 212,010 cells and 49 macros large, 197,547 and 49 large-32, 162,556 and 37 small | | `make synth`, commit bfc3f77 |
-| Layout of the engine block, routed, ports timed from its own clock tree with the earlier budgets | setup WNS +60.8 ps at WC (+141.2 ps register to register), hold WNS +48.6 ps at BC, 0 DRC and 0 antenna violations, skew 44 ps, 62,308 cells, no macros, 17.3 GB peak, 3.0 hours | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=engine` (outside CI), before commit 51f2c82; the engine's outputs and code RAM port have changed since, and it has not been laid out again |
-| Layout of the acquisition sub-units with flat ports, each alone, routed, against the earlier budgets | correlators +46.0 ps setup at WC and +57.9 ps hold at BC (19,690 cells), one replica stream +30.1 and +35.7 ps (10,567 cells, 2 macros), power sums +106.5 and +55.7 ps, code phase +53.3 and +56.6 ps, peak search +68.8 and +57.8 ps, mixer +62.1 and +58.2 ps, sequencer +21.1 and +58.0 ps (4,577 cells), registers, code fill and capture +119.2 and +45.5 ps (12,510 cells, 4 macros); 0 DRC and 0 antenna violations in every one | setup and hold at or above 0, no DRC or antenna violation | `make pnr BLOCK=acq_corr` and the others (outside CI), commits 07e3ed4 to d8d248c; the port registers of commit 8a2c7cf came after, and the blocks have not been laid out again |
-| Layout under the boundary rule, each block alone, routed, with the port checks and source hashes of `make pnr` | host +58.8 ps setup at WC and +57.9 ps hold at BC, port checks met (3,837 cells, commit fabad53); measurement unit +47.3 and +50.9 ps (13,076 cells, 8 macros, commit f2c80ee, two port copies changed since); code RAM -0.5 ps and +37.0 ps with the port checks met (commit fabad53, third start); ingest -7.3 and +45.6 ps (commit 06383d2, second start) and -14.5 and +54.8 ps on the final sources with its port checks met (commit ac8b980, third start); dump unit -204.8 and +39.7 ps on its record word read data (9,684 cells, 14 macros, commit 4193bfd, port checks met); loop assist +28.9 and +56.7 ps with its port checks met (18,777 cells, commit 4193bfd); 0 DRC and 0 antenna violations in every one (layout results, section 4) | setup and hold at or above 0, no DRC or antenna violation, port checks | `make pnr BLOCK=host` and the others (outside CI) |
-| Layout of the scheduler | not routed: split into its state banks (`sched_banks`, 1,845 cells, 13 macros) and the rest at the small build's size (`sched_core_small`, 40,747 cells), neither laid out yet; the port checks of both pass after synthesis | setup and hold at or above 0 | `bash syn/run_pnr.sh --check sched_banks sched_core_small` (outside CI) |
+| Worst setup slack at the slow corner, 1.667 ns clock, before placement | +448.5 ps large, +371.5 ps large-32, +388.4 ps small | 250 ps or more | `make synth`, commit c9c0aad (outside CI, beside seven layouts) |
+| Clock crossings and the ADC domain at half the core clock, before placement | +1,380.8 to +1,380.9 ps into the core and +1,510.7 to +1,510.8 ps out of it; +1,841.7 to +1,860.6 ps inside the ADC domain | 0 ps or more | `make synth`, commit c9c0aad |
+| Flip-flops per added channel | 31.41 (31,643 at 64 channels, 30,638 at 32) | at most 32 | `make synth`, commit c9c0aad |
+| Cells and macros | 216,541 cells and 49 macros large, 198,282 and 49 large-32, 164,132 and 37 small; every per-channel bank a macro in both large builds | | `make synth`, commit c9c0aad |
+| Layout of the hardened blocks on this candidate's sources, each alone, routed, with the port checks and source hashes of `make pnr`, setup and hold at WC and BC | engine +34.2, +123.4, +76.5 and +54.2 ps (setup at WC and BC, hold at WC and BC; 67,144 cells, 71 minutes on five cores, 18.7 GB); host +56.6, +131.8, +70.7 and +60.1 ps; measurement unit +33.7, +133.8, +77.1 and +60.1 ps; @@LOOPROW@@acquisition correlators +52.3, +124.1, +83.4 and +57.0 ps; sequencer, code phase, peak search and mixer at +58.1 ps or more for setup and +57.0 ps or more for hold; @@ACQROW@@ingest -16.6 ps setup at WC on its ring read data (-21.5 ps at a second start with full repair); code RAM -2.1 ps at WC on its read data; dump unit -204.8 ps at WC and -6.7 ps at BC on its record word read data; 0 DRC and 0 antenna violations and the port checks met in every one (layout results, section 4) | setup and hold at or above 0 at both corners, no DRC or antenna violation, port checks | `make pnr BLOCK=engine` and the others (outside CI), commits f26b1b7 to 3929484, every hash matching commit @@HASHCOMMIT@@ |
+| Layout of the scheduler | not routed: the state banks (`sched_banks`) stopped in the clock tree step, whose hold repair the flow caps at 100 % added buffers where the configuration asks for 300 %, and the rest at the small build's size (`sched_core_small`) stopped at pin placement with 6,006 pins for 5,220 positions; its core was enlarged and not run again | setup and hold at or above 0 | `make pnr BLOCK=sched_banks`, `make pnr BLOCK=sched_core_small` (outside CI), commit c1fdd7a |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
-| Mutants, 73 rows of deliberate test bugs | 71 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 9336113 |
-| CI | passed in 16.6 minutes on a clean clone of 9336113 with an empty HOME, on the eight cores of a machine that ran three layouts and a synthesis beside it (lint 0.5, elab 0.2, test 11.7 and mutants 4.2 minutes); `make test` used 57 minutes of processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
+| Mutants, 73 rows of deliberate test bugs | 71 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 5cbc3ad |
+| CI | passed in about 12 minutes on a clean clone of 5cbc3ad with an empty HOME, on the eight cores of a machine that ran seven layouts and a synthesis beside it (lint 0.3, elab 0.3, test 7.9 and mutants 3.5 minutes); `make test` used 39.7 minutes of user processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
 
 ## Known issues
 
 These are the open items of the release 1.0 candidate, a line and a reason each.
 
-1. Layout: `make pnr` is not met on one commit. Every signal between two
-   layout blocks now leaves a register, the register bus is registered on
-   both sides, and the blocks whose sources changed were laid out again, each
-   alone (layout results, section 4). The host meets every target with its
-   port checks. The measurement unit meets its timing, where it missed by
-   177.9 ps before, but its run predates two port copies. The code RAM misses
-   setup by 0.5 ps on one read data bit after three starts, with its port
-   checks met, and the ingest by 7.3 ps on its ring read data at its second
-   start and by 14.5 ps at its third, on the final sources with its port
-   checks met. The measurement unit was not laid out again on the final
-   sources within this round. The dump unit misses by 204.8 ps on its record word read data, which leaves the record macros through about four select levels where one is allowed, after one start. The loop assist meets every target with its port checks. The engine, the two
-   halves of the split scheduler and the acquisition blocks have not been
-   laid out on the changed sources, so no routed figure of them matches the
-   release commit, and `make pnr`'s source hashes fail for every block that
-   was not laid out again. The top is not assembled from the blocks, and no
-   routed netlist has been run in `make gls`.
+1. Layout: `make pnr` is not met on one commit. On this candidate's sources
+   every block whose sources or budget changed was laid out again, and
+   @@KI1BLOCKS@@ The ingest misses setup at WC by 16.6 ps at its best start
+   of two, on the ring read data that leaves its macros through one AND-OR
+   level within the 400 ps side, and the code RAM misses by 2.1 ps on its
+   read data in the same way. The dump unit misses by 204.8 ps at WC and
+   6.7 ps at BC on its record word read data, which leaves the record macros
+   through about four select levels where one is allowed. These three need a
+   change of their RTL at the read data. The scheduler's state banks stop
+   in the clock tree step, because the flow caps the hold repair at 100 %
+   added buffers and their 2,586 write data inputs need about 300 %, and the
+   scheduler core at the small build's size stopped at pin placement; its
+   larger core has not been run. @@KI1ACQ@@The top is not assembled from the
+   blocks, and no routed netlist has been run in `make gls`.
 2. The budgets of the layout results (section 3) hold only while the top
    keeps the far sides of its crossings as they are, and the top has not been
    assembled to show them. The per-channel flags and positions of the
@@ -219,8 +213,8 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
    `meas_pending`) leave their status registers, which also feed their own
    block, through at most one decode gate, with a 300 ps sender's side. A
    register of its own for each port would add about 18 flip-flops to every
-   channel against the budget of 32 (`make synth`: 31.38 as it is, commit
-   bfc3f77), so the rule that a port register drives nothing else is not met
+   channel against the budget of 32 (`make synth`: 31.41 as it is, commit
+   c9c0aad), so the rule that a port register drives nothing else is not met
    for them. The
    port check of `make pnr` does not check that macro read data passes at
    most one select level, and the loop assist gives several of its ports one
@@ -422,10 +416,5 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 37. With `data_en` set and a memory code, the small build's engine still
     fetches the data slot's code words, although it has no data arm. No
     result changes, but the fetches take code RAM cycles.
-38. `make synth` was not run on this candidate. The core reset registers,
-    the host's first-cycle mask and the measurement unit's record hold add
-    about 200 fixed flip-flops and one bit of the held row number per
-    doubling of the channel count, and the figure of flip-flops per added
-    channel (31.38 on commit bfc3f77) was not measured again. The line and branch
-    coverage of `make coverage` and its figures in the test plan, section 6.3,
-    were not taken again either.
+38. The line and branch coverage of `make coverage` and its figures in the
+    test plan, section 6.3, were not taken again on this candidate.
