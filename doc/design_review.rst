@@ -291,4 +291,17 @@ run that is named there as not made is not yet a cover.
          dump write in its cycle, so two block              before they meet the grant, which        of ``make pnr``, which allows only
          boundaries are crossed in one cycle.               depends only on the loop's request and   ``rec_req`` and ``rec_ch`` to reach
                                                             registers of the dump unit.              ``rec_gnt``.
+   DR-B8 Every block timed ``rst_n`` at the       serious   The top registers ``rst_n`` once for     ``make elab`` (the reset check of each
+         neighbour budget of 400 ps, while the              every unit but the host, each register   build), ``make pnr`` of the host
+         pin arrives at 500 ps and the top wires            driving only its unit's ``rst_n``, so    (``rst_n`` at 700 ps) and of every
+         it to every unit with no register, so              the 400 ps hold by construction. The     other block on the candidate's
+         the distribution from the pin to the               host takes the pin, timed at 700 ps      sources (layout results, section 4).
+         core's flip-flops was budgeted nowhere.            (pin and top-level wire).
+   DR-B9 With the units one edge behind the       serious   For the first cycle after its reset the  ``reset_short_globals`` and
+         host, a reset of one cycle leaves their            host reads the units' status as reset    ``reset_short``.
+         state from before it visible in the                values and takes no event from them.
+         host's first cycle after it: a zero-wait
+         read of ``ADC_STATUS`` returns 1 and a
+         result event of the units' last edge
+         sets ``IRQ_STATUS``.
    ===== ======================================== ========= ======================================== ========================================
