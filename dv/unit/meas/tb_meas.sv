@@ -182,12 +182,9 @@ module tb_meas;
     meas.pos[ch]     = pos;
   endtask
 
-  // engine record for one channel, driven for a single cycle
-  task automatic engine_record(input int ch, output rec_t r);
-    @(negedge clk);
-    meas.code_valid = 1'b1;
-    meas.code_ch    = CH_W'(ch);
-    @(negedge clk);
+  // record fields of one channel, driven from this cycle on, and the row
+  // expected for them
+  task automatic record_fields(input int ch, input int record_gen, output rec_t r);
     meas.code_valid     = 1'b0;
     meas.rec_valid      = 1'b1;
     meas.rec_ch         = CH_W'(ch);
@@ -201,7 +198,7 @@ module tb_meas;
     r.valid             = 1'b1;
     r.missed            = 1'b0;
     r.reason            = 2'd0;
-    r.gen               = 8'(gen);
+    r.gen               = 8'(record_gen);
     r.words[1]          = 32'(meas.rec_chip);
     r.words[2]          = meas.rec_frac;
     r.words[3]          = {9'd0, meas.rec_sec_idx, meas.rec_prim_cnt};
@@ -209,6 +206,15 @@ module tb_meas;
     r.words[5]          = meas.rec_phase;
     r.words[6]          = meas_blk;
     r.words[7]          = 32'(meas_sample);
+  endtask
+
+  // engine record for one channel, driven for a single cycle
+  task automatic engine_record(input int ch, output rec_t r);
+    @(negedge clk);
+    meas.code_valid = 1'b1;
+    meas.code_ch    = CH_W'(ch);
+    @(negedge clk);
+    record_fields(ch, gen, r);
     @(negedge clk);
     meas.rec_valid = 1'b0;
   endtask
@@ -1080,28 +1086,8 @@ module tb_meas;
       meas.code_valid = 1'b1;
       meas.code_ch = CH_W'(ch);
       @(negedge clk);
-      meas.code_valid     = 1'b0;
-      meas.rec_valid      = 1'b1;
-      meas.rec_ch         = CH_W'(ch);
-      meas.rec_code_valid = 1'b1;
-      meas.rec_chip       = CHIP_W'($urandom);
-      meas.rec_frac       = $urandom;
-      meas.rec_sec_idx    = SEC_IDX_W'($urandom);
-      meas.rec_prim_cnt   = PRIM_CNT_W'($urandom);
-      meas.rec_cycles     = $urandom;
-      meas.rec_phase      = $urandom;
-      r.valid             = 1'b1;
-      r.missed            = 1'b0;
-      r.reason            = 2'd0;
-      r.gen               = 8'(in_scan_gen);
-      r.words[1]          = 32'(meas.rec_chip);
-      r.words[2]          = meas.rec_frac;
-      r.words[3]          = {9'd0, meas.rec_sec_idx, meas.rec_prim_cnt};
-      r.words[4]          = meas.rec_cycles;
-      r.words[5]          = meas.rec_phase;
-      r.words[6]          = meas_blk;
-      r.words[7]          = 32'(meas_sample);
-      in_scan_new[ch]     = r;
+      record_fields(ch, in_scan_gen, r);
+      in_scan_new[ch] = r;
       // now and then a cycle more before the next code part
       if ($urandom_range(3) == 0) begin
         @(negedge clk);
