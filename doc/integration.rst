@@ -523,11 +523,12 @@ Each block's port delays are given from the clock at its own flops, so the
 top must balance its clock tree to one insertion delay at the flops of every
 block, adding the insertion that each block's abstract carries at its clock
 pin. The blocks routed on the candidate's sources have these mean
-insertions at WC (``make pnr``): the engine 288.2 ps, the dump unit 199.0 ps,
-the acquisition correlators 175.4 ps, the measurement unit 174.6 ps,
-@@LOOPINS@@the host 149.0 ps, the ingest 148.1 ps, the code RAM 124.4 ps and the
-other acquisition sub-units laid out @@ACQINS@@. The scheduler has no routed
-tree yet (Whitebeam-GNSS Layout Results, section 4).
+insertions at WC (``make pnr``): the engine 288.2 ps, the loop assist
+199.5 ps, the dump unit 199.0 ps, the acquisition correlators 175.4 ps, the
+measurement unit 174.6 ps, the host 149.0 ps, the ingest 148.1 ps, the code
+RAM 124.4 ps, the acquisition's registers, code fill and capture 313.4 ps
+and the other acquisition sub-units 123.1 to 168.3 ps. The
+scheduler has no routed tree yet (Whitebeam-GNSS Layout Results, section 4).
 
 The top must connect every crossing directly, with no register and no logic of
 its own, and keep its wire within 200 ps. The core reset registers are the one

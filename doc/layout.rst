@@ -380,7 +380,8 @@ engine on five), with the report of ``make pnr``: its port checks, its source
 and budget hashes, and setup and hold at both corners. Each figure comes from
 the sign-off timing of the routed netlist, and the report was run again on
 the candidate's commit, against whose sources and budget file every hash
-matched.
+matched, except that of the ingest's second start, whose repair setting was
+not kept.
 
 .. table:: Blocks laid out on the candidate's sources
 
@@ -388,10 +389,75 @@ matched.
    Block        Setup WNS Setup WNS Hold WNS  Hold WNS  DRC and Cells   Run time  Remarks
                 at WC     at BC     at WC     at BC     antenna         and peak
    ============ ========= ========= ========= ========= ======= ======= ========= ==============================
-@@ROWS@@
+   engine       +34.2 ps  +123.4 ps +76.5 ps  +54.2 ps  0 and 0 67,144  71 min    meets every target; five cores
+                                                                        18.7 GB   (commit f26b1b7)
+   host         +56.6 ps  +131.8 ps +70.7 ps  +60.1 ps  0 and 0 3,847   18 min    meets every target; rst_n from
+                                                                        3.2 GB    the pin at 700 ps, every input
+                                                                                  path +509.9 ps or more (commit
+                                                                                  bd7d0cc)
+   ingest       -16.6 ps  +82.3 ps  +68.1 ps  +44.7 ps  0 and 0 4,700   20 min    ring read data through its
+                                                                        1.9 GB    AND-OR level; crossings
+                                                                                  +1,352.5 ps into the core,
+                                                                                  +1,046.9 ps out (commit
+                                                                                  7efb045)
+   ingest       -21.5 ps  +79.5 ps  +68.5 ps  +45.4 ps  0 and 0 4,700   22 min    second start, every endpoint
+                                                                        1.9 GB    repaired; setting not kept
+                                                                                  (commit 3929484)
+   meas         +33.7 ps  +133.8 ps +77.1 ps  +60.1 ps  0 and 0 13,949  49 min    meets every target; 8 macros;
+                                                                        4.7 GB    two cores (commit 0f30a0f)
+   code_ram     -2.1 ps   +89.4 ps  +60.0 ps  +33.1 ps  0 and 0 2,844   28 min    read data through the
+                                                                        3.1 GB    wrapper's AND-OR select
+                                                                                  (commit c1fdd7a)
+   dump         -204.8 ps -6.7 ps   +54.5 ps  +39.7 ps  0 and 0 9,684   60 min    record word read data through
+                                                                        4.2 GB    about four select levels; 14
+                                                                                  macros (commit c1fdd7a)
+   loop         +28.9 ps  +91.4 ps  +68.1 ps  +56.7 ps  0 and 0 18,777  89 min    meets every target; 1 macro
+                                                                        5.2 GB    (commit c1fdd7a)
+   acq_corr     +52.3 ps  +124.1 ps +83.4 ps  +57.0 ps  0 and 0 19,728  32 min    meets every target; two cores
+                                                                        5.4 GB    (commit c1fdd7a)
+   acq_power    +60.5 ps  +131.8 ps +89.3 ps  +55.2 ps  0 and 0 9,054   45 min    meets every target (commit
+                                                                        2.7 GB    c1fdd7a)
+   acq_lead     +61.9 ps  +133.0 ps +65.1 ps  +55.8 ps  0 and 0 10,946  53 min    meets every target; 2 macros
+                                                                        3.3 GB    (commit c1fdd7a)
+   acq_front    -35.0 ps  +85.7 ps  +48.3 ps  +17.4 ps  0 and 0 12,039  76 min    snapshot read data through its
+                                                                        10.0 GB   select to samples; 4 macros
+                                                                                  (commit c1fdd7a)
+   acq_seq      +58.1 ps  +133.8 ps +67.7 ps  +57.0 ps  0 and 0 4,514   26 min    meets every target (commit
+                                                                        3.0 GB    c1fdd7a)
+   acq_phase    +64.7 ps  +136.5 ps +76.9 ps  +59.0 ps  0 and 0 4,217   24 min    meets every target (commit
+                                                                        1.6 GB    c1fdd7a)
+   acq_peak     +61.9 ps  +135.1 ps +79.6 ps  +57.5 ps  0 and 0 3,637   23 min    meets every target (commit
+                                                                        1.5 GB    c1fdd7a)
+   acq_mix      +63.1 ps  +136.4 ps +68.6 ps  +58.7 ps  0 and 0 2,340   18 min    meets every target (commit
+                                                                        1.1 GB    c1fdd7a)
    ============ ========= ========= ========= ========= ======= ======= ========= ==============================
 
-@@NOTES@@
+The engine, the host, the measurement unit, the loop assist and seven of the
+eight acquisition sub-units meet every target at both corners, with the port
+checks met. The engine's detailed routing peaked at 18.7 GB on five
+cores, above the 17.3 GB of its earlier run. The host times ``rst_n`` from the
+chip pin (section 3). The ingest misses setup at WC by 16.6 ps on its ring read
+data, which leaves the ring macros through the AND-OR level of its read select
+within its 400 ps side. A second start that repaired every violating endpoint
+with the last-gasp pass missed by 21.5 ps, so the default repair limits of
+section 2 were kept, and the first start's figures stand. The code RAM misses
+by 2.1 ps on its read data, through the one-hot AND-OR select of the RAM
+wrapper. The dump unit misses by 204.8 ps at WC and by 6.7 ps at BC on
+``regs_rdata``, whose record word leaves the record macros through about four
+select levels where the read data side allows one. The ingest, code RAM and
+dump figures are misses of their RTL at the read data, not of the flow. The
+acquisition's registers, code fill and capture (``acq_front``) miss by 35.0 ps
+at WC on ``samples``, the snapshot read data, which leaves the four snapshot
+macros through the capture's band and row select within its 400 ps side, in
+the one start made.
+
+The scheduler has not been routed. Its state banks (``sched_banks``) stopped
+in the clock tree step, because the flow refuses a hold repair with more
+buffers than 100 % of the cells, and the block's 2,586 write data inputs
+need about 300 % (``WB_MAX_BUFFER_PERCENT`` in its configuration). The rest at
+the small build's size (``sched_core_small``) stopped at pin placement with
+6,006 pins for 5,220 positions, and its core was then enlarged (26 %
+utilization), a configuration that has not been run.
 
 The runs of the earlier round follow. They were made under the boundary rule
 on sources or budgets that have changed since, and none of them counts for
@@ -1090,21 +1156,17 @@ with the flip-flops.
 
 The following has not been run, and this document gives no figure for it:
 
-- the scheduler past global routing at the small build's size, and any step
-  at the large build's size (section 4)
+- the scheduler past its clock tree step (state banks) or its pin placement
+  (the rest at the small build's size), and any step at the large build's
+  size (section 4)
 - the whole acquisition unit through its wrapper, which is laid out as its
   sub-units instead
 - the assembly of the top from the block abstracts, so every agreed budget
   of section 3 is shown on each block alone and the crossing constraints on
   the ingest block alone
-- the engine against the budgets added after its layout, 200 ps from its
-  dump registers (``dump_*``) and from its measurement latch output
-  registers (``meas_rec_*``), because its routed database was not kept
-- the host laid out against the register bus budgets (it was laid out with
-  the general share and re-timed against them, section 4)
-- a second start of the measurement unit and a third of the code RAM, whose
-  misses are in their RTL or in a budget that a register cannot meet
-  (section 4)
+- a second start of the code RAM, the dump unit and the acquisition's
+  registers, code fill and capture on the candidate's sources, whose misses
+  are in their RTL at the macro read data (section 4)
 - the gate-level runs of a routed netlist (``make gls`` with
   ``GLS_NETLIST``). The synthesized netlist of the large build passes them,
   as section 6 of the synthesis results describes.

@@ -4,10 +4,10 @@ Whitebeam-GNSS is a dual-band GPS and Galileo acquisition and tracking
 baseband in SystemVerilog. This is the candidate for release 1.0, and its
 `ID` register reads 0x5742_0100. It is not released yet, because `make pnr`
 is not met. On this candidate's sources the engine, the host, the
-measurement unit, @@LOOPINTRO@@the acquisition sub-units laid out so far
-meet their timing, while the ingest misses by 16.6 ps, the code RAM by
-2.1 ps and the dump unit by 204.8 ps, and the scheduler's two halves have
-not been routed. The top is not assembled from the blocks (known issue 1).
+measurement unit, the loop assist and seven of the eight acquisition
+sub-units meet their timing, while the ingest misses by 16.6 ps, the
+acquisition's front end by 35.0 ps, the code RAM by 2.1 ps and the dump unit
+by 204.8 ps, and the scheduler's two halves have not been routed. The top is not assembled from the blocks (known issue 1).
 One time-multiplexed correlator engine at 600 MHz serves
 every channel, eight samples of one channel per cycle, and every channel's
 state lives in SRAM banks between visits. The large build has 64 channels,
@@ -146,18 +146,19 @@ the acquisition unit as its sub-units, as
 
 ## Measured results
 
-The RTL of this candidate is that of commit bd019b4, and only documents and
-layout settings changed after it. Each row names the commit it was measured
-on, and a row measured on an earlier commit was not taken again. The rows
-measured by `make test` come from the last `.ci/run`, on commit 5cbc3ad,
-where every test passed; the worst-lag and engine-load figures were read
-from its logs, and a figure that a row gives with an older commit was
-printed by an earlier run. A figure taken from the model rather than the RTL
-says so.
+The RTL of this candidate is that of commit bd019b4, and only documents,
+two unit testbench files and layout settings changed after it. Each row names
+the commit it was measured on, and a row measured on an earlier commit was
+not taken again. The rows measured by `make test` come from the last
+`.ci/run`, on commit 392095a, where every test passed. The worst-lag and
+engine-load figures were read from the logs of the run before it, on commit
+5cbc3ad, and a figure that a row gives
+with an older commit was printed by an earlier run. A figure taken from the
+model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 865 passed, 0 failed, no known failure | all pass | `make test` in `.ci/run`, commit 5cbc3ad |
+| Top-level and unit tests, proofs | 865 passed, 0 failed, no known failure | all pass | `make test` in `.ci/run`, commit 392095a |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -178,14 +179,14 @@ says so.
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,380.8 to +1,380.9 ps into the core and +1,510.7 to +1,510.8 ps out of it; +1,841.7 to +1,860.6 ps inside the ADC domain | 0 ps or more | `make synth`, commit c9c0aad |
 | Flip-flops per added channel | 31.41 (31,643 at 64 channels, 30,638 at 32) | at most 32 | `make synth`, commit c9c0aad |
 | Cells and macros | 216,541 cells and 49 macros large, 198,282 and 49 large-32, 164,132 and 37 small; every per-channel bank a macro in both large builds | | `make synth`, commit c9c0aad |
-| Layout of the hardened blocks on this candidate's sources, each alone, routed, with the port checks and source hashes of `make pnr`, setup and hold at WC and BC | engine +34.2, +123.4, +76.5 and +54.2 ps (setup at WC and BC, hold at WC and BC; 67,144 cells, 71 minutes on five cores, 18.7 GB); host +56.6, +131.8, +70.7 and +60.1 ps; measurement unit +33.7, +133.8, +77.1 and +60.1 ps; @@LOOPROW@@acquisition correlators +52.3, +124.1, +83.4 and +57.0 ps; sequencer, code phase, peak search and mixer at +58.1 ps or more for setup and +57.0 ps or more for hold; @@ACQROW@@ingest -16.6 ps setup at WC on its ring read data (-21.5 ps at a second start with full repair); code RAM -2.1 ps at WC on its read data; dump unit -204.8 ps at WC and -6.7 ps at BC on its record word read data; 0 DRC and 0 antenna violations and the port checks met in every one (layout results, section 4) | setup and hold at or above 0 at both corners, no DRC or antenna violation, port checks | `make pnr BLOCK=engine` and the others (outside CI), commits f26b1b7 to 3929484, every hash matching commit @@HASHCOMMIT@@ |
+| Layout of the hardened blocks on this candidate's sources, each alone, routed, with the port checks and source hashes of `make pnr`, setup and hold at WC and BC | engine +34.2, +123.4, +76.5 and +54.2 ps (setup at WC and BC, hold at WC and BC; 67,144 cells, 71 minutes on five cores, 18.7 GB); host +56.6, +131.8, +70.7 and +60.1 ps; measurement unit +33.7, +133.8, +77.1 and +60.1 ps; loop assist +28.9, +91.4, +68.1 and +56.7 ps; acquisition correlators +52.3, +124.1, +83.4 and +57.0 ps; sequencer, code phase, peak search and mixer at +58.1 ps or more for setup and +57.0 ps or more for hold; power sums +60.5, +131.8, +89.3 and +55.2 ps; replica stream +61.9, +133.0, +65.1 and +55.8 ps; acquisition registers, code fill and capture -35.0 ps setup at WC on the snapshot read data (12,039 cells, 4 macros, 10.0 GB); ingest -16.6 ps setup at WC on its ring read data (-21.5 ps at a second start with full repair); code RAM -2.1 ps at WC on its read data; dump unit -204.8 ps at WC and -6.7 ps at BC on its record word read data; 0 DRC and 0 antenna violations and the port checks met in every one (layout results, section 4) | setup and hold at or above 0 at both corners, no DRC or antenna violation, port checks | `make pnr BLOCK=engine` and the others (outside CI), commits f26b1b7 to 3929484, every hash matching the candidate's sources, except the ingest's second start, whose setting was not kept |
 | Layout of the scheduler | not routed: the state banks (`sched_banks`) stopped in the clock tree step, whose hold repair the flow caps at 100 % added buffers where the configuration asks for 300 %, and the rest at the small build's size (`sched_core_small`) stopped at pin placement with 6,006 pins for 5,220 positions; its core was enlarged and not run again | setup and hold at or above 0 | `make pnr BLOCK=sched_banks`, `make pnr BLOCK=sched_core_small` (outside CI), commit c1fdd7a |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
-| Mutants, 73 rows of deliberate test bugs | 71 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 5cbc3ad |
-| CI | passed in about 12 minutes on a clean clone of 5cbc3ad with an empty HOME, on the eight cores of a machine that ran seven layouts and a synthesis beside it (lint 0.3, elab 0.3, test 7.9 and mutants 3.5 minutes); `make test` used 39.7 minutes of user processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
+| Mutants, 73 rows of deliberate test bugs | 71 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 392095a |
+| CI | passed in 8.8 minutes on a clean clone of 392095a with an empty HOME, on the eight cores of a machine that ran a layout beside it (lint 0.1, elab 0.2, test 5.6 and mutants 2.9 minutes); `make test` used 36.9 minutes and the mutants 12.4 minutes of user processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
 
 ## Known issues
 
@@ -193,18 +194,23 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
 
 1. Layout: `make pnr` is not met on one commit. On this candidate's sources
    every block whose sources or budget changed was laid out again, and
-   @@KI1BLOCKS@@ The ingest misses setup at WC by 16.6 ps at its best start
-   of two, on the ring read data that leaves its macros through one AND-OR
+   the engine, the host, the measurement unit, the loop assist and seven
+   acquisition sub-units meet every target at both corners with their port
+   checks (layout results, section 4). The ingest misses setup at WC by
+   16.6 ps at its best start of two, on the ring read data that leaves its macros through one AND-OR
    level within the 400 ps side, and the code RAM misses by 2.1 ps on its
    read data in the same way. The dump unit misses by 204.8 ps at WC and
    6.7 ps at BC on its record word read data, which leaves the record macros
-   through about four select levels where one is allowed. These three need a
-   change of their RTL at the read data. The scheduler's state banks stop
+   through about four select levels where one is allowed. These three and
+   the acquisition front end below need a change of their RTL at the read
+   data. The scheduler's state banks stop
    in the clock tree step, because the flow caps the hold repair at 100 %
    added buffers and their 2,586 write data inputs need about 300 %, and the
    scheduler core at the small build's size stopped at pin placement; its
-   larger core has not been run. @@KI1ACQ@@The top is not assembled from the
-   blocks, and no routed netlist has been run in `make gls`.
+   larger core has not been run. The acquisition's registers, code fill and
+   capture (`acq_front`) miss by 35.0 ps at WC on the snapshot read data,
+   which leaves the snapshot macros through the capture's select, in the one
+   start made. The top is not assembled from the blocks, and no routed netlist has been run in `make gls`.
 2. The budgets of the layout results (section 3) hold only while the top
    keeps the far sides of its crossings as they are, and the top has not been
    assembled to show them. The per-channel flags and positions of the
