@@ -193,24 +193,24 @@ model rather than the RTL says so.
 These are the open items of the release 1.0 candidate, a line and a reason each.
 
 1. Layout: `make pnr` is not met on one commit. On this candidate's sources
-   every block whose sources or budget changed was laid out again, and
-   the engine, the host, the measurement unit, the loop assist and seven
+   every block whose sources or budget changed was laid out again, and the
+   engine, the host, the measurement unit, the loop assist and seven
    acquisition sub-units meet every target at both corners with their port
    checks (layout results, section 4). The ingest misses setup at WC by
-   16.6 ps at its best start of two, on the ring read data that leaves its macros through one AND-OR
-   level within the 400 ps side, and the code RAM misses by 2.1 ps on its
-   read data in the same way. The dump unit misses by 204.8 ps at WC and
-   6.7 ps at BC on its record word read data, which leaves the record macros
-   through about four select levels where one is allowed. These three and
-   the acquisition front end below need a change of their RTL at the read
-   data. The scheduler's state banks stop
-   in the clock tree step, because the flow caps the hold repair at 100 %
-   added buffers and their 2,586 write data inputs need about 300 %, and the
-   scheduler core at the small build's size stopped at pin placement; its
-   larger core has not been run. The acquisition's registers, code fill and
-   capture (`acq_front`) miss by 35.0 ps at WC on the snapshot read data,
-   which leaves the snapshot macros through the capture's select, in the one
-   start made. The top is not assembled from the blocks, and no routed netlist has been run in `make gls`.
+   16.6 ps at its best start of two, on the ring read data that leaves its
+   macros through one AND-OR level within the 400 ps side, and the code RAM
+   misses by 2.1 ps on its read data in the same way. The acquisition's
+   registers, code fill and capture (`acq_front`) miss by 35.0 ps at WC on
+   the snapshot read data, which leaves the snapshot macros through the
+   capture's select, in the one start made. The dump unit misses by 204.8 ps
+   at WC and 6.7 ps at BC on its record word read data, which leaves the
+   record macros through about four select levels where one is allowed.
+   These four need a change of their RTL at the read data. The scheduler's
+   state banks stop in the clock tree step, because the flow caps the hold
+   repair at 100 % added buffers and their 2,586 write data inputs need about
+   300 %, and the scheduler core at the small build's size stopped at pin
+   placement; its larger core has not been run. The top is not assembled
+   from the blocks, and no routed netlist has been run in `make gls`.
 2. The budgets of the layout results (section 3) hold only while the top
    keeps the far sides of its crossings as they are, and the top has not been
    assembled to show them. The per-channel flags and positions of the
