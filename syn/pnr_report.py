@@ -200,20 +200,19 @@ def block_figures(work):
     logs = work / "logs" / "asap7" / design / "base"
     results = work / "results" / "asap7" / design / "base"
 
-    # setup and hold are both checked at each corner
+    # setup and hold are both checked at each corner; the path groups and the
+    # insertion are shown from WC
     corners = {corner: read_summary(work / f"sta_{corner}" / "summary.txt", [
         "clock_count",
         "worst_setup_slack_all_clocks_ps",
         "total_negative_slack_ps",
         "worst_hold_slack_ps",
         "total_negative_hold_slack_ps",
-    ]) for corner in CORNERS}
-    setup = read_summary(work / "sta_WC" / "summary.txt", [
         "worst_slack_from_registers_ps",
         "worst_slack_from_inputs_ps",
         "worst_slack_to_outputs_ps",
         "clock_insertion_ps",
-    ])
+    ]) for corner in CORNERS}
     # a block with the ADC clock is signed off on its domain and both crossings
     wc, bc = corners["WC"], corners["BC"]
     clocks = wc["clock_count"]
@@ -250,9 +249,9 @@ def block_figures(work):
     figures = [
         ("Setup WNS at WC (ps)", wc["worst_setup_slack_all_clocks_ps"], ">= 0"),
         ("Setup TNS at WC (ps)", wc["total_negative_slack_ps"], None),
-        ("  from registers (ps)", setup["worst_slack_from_registers_ps"], None),
-        ("  from inputs (ps)", setup["worst_slack_from_inputs_ps"], None),
-        ("  to outputs (ps)", setup["worst_slack_to_outputs_ps"], None),
+        ("  from registers (ps)", wc["worst_slack_from_registers_ps"], None),
+        ("  from inputs (ps)", wc["worst_slack_from_inputs_ps"], None),
+        ("  to outputs (ps)", wc["worst_slack_to_outputs_ps"], None),
         ("Setup WNS at BC (ps)", bc["worst_setup_slack_all_clocks_ps"], ">= 0"),
         ("Setup TNS at BC (ps)", bc["total_negative_slack_ps"], None),
         ("Hold WNS at WC (ps)", wc["worst_hold_slack_ps"], ">= 0"),
@@ -270,7 +269,7 @@ def block_figures(work):
             ]
     figures += [
         ("Clock skew (ps)", final["finish__clock__skew__setup"], None),
-        ("Clock insertion at WC (ps)", setup["clock_insertion_ps"], None),
+        ("Clock insertion at WC (ps)", wc["clock_insertion_ps"], None),
         ("Cells", final["finish__design__instance__count"], None),
         ("Macros", final["finish__design__instance__count__macros"], None),
         ("Utilization (%)", 100 * final["finish__design__instance__utilization"], None),
