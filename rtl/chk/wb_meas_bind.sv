@@ -13,6 +13,8 @@ bind wb_meas wb_meas_chk #(
     .armed_cnt     (armed_cnt_q),
     .written       (written_q),
     .pending       (pending_q),
+    .choosing      (choosing),
+    .late          (late_q),
     .scan_busy     (scan_busy),
     .ev_meas       (csr.ev_meas),
     .row_write     (wr_en),

@@ -17,6 +17,8 @@ module wb_meas_chk
     input logic [             6:0] armed_cnt,
     input logic [             6:0] written,
     input logic [NUM_CHANNELS-1:0] pending,
+    input logic                    choosing,
+    input logic [NUM_CHANNELS-1:0] late,
     input logic                    scan_busy,
     input logic                    ev_meas,
 
@@ -172,6 +174,15 @@ module wb_meas_chk
   a_pending_set_at_arm :
   assert property (disable iff (!rst_n) !arm_accept |=> (pending_all & ~$past(pending_all)) == '0)
   else $error("pending flag set outside an ARM");
+
+  // the START choice is made once per ARM and takes the channel's flag
+  a_start_once :
+  assert property (disable iff (!rst_n) !choosing |=> $stable(late))
+  else $error("START choice changed outside the cycle after an ARM");
+
+  a_start_not_pending :
+  assert property (disable iff (!rst_n) !choosing |-> (pending & late) == '0)
+  else $error("START channel still has a pending flag");
 
   a_pending_armed :
   assert property (disable iff (!rst_n) !arm_accept |-> (pending_all & ~armed_set) == '0)

@@ -23,9 +23,6 @@ module wb_meas
   localparam int GEN_W = 8;
   localparam int WORD_SEL_W = 3;
   localparam int OFS_W = 14;
-  localparam int PART_W = 8;
-  localparam int PARTS = (NUM_CHANNELS + PART_W - 1) / PART_W;
-  localparam int PART_CNT_W = $clog2(PART_W + 1);
   localparam int SETTLE = 3;
   localparam int YIELD_GAP = 8;
   localparam int YIELD_W = $clog2(YIELD_GAP);
@@ -102,46 +99,49 @@ module wb_meas
   // ===========================================================================
   // Measurement state
   // ===========================================================================
-  logic                                             armed_q;
-  logic                                             done_q;
-  logic       [          GEN_W-1:0]                 gen_q;
-  logic       [          CNT_W-1:0]                 armed_cnt_q;
-  logic       [          CNT_W-1:0]                 written_q;
-  logic       [         SETTLE-1:0]                 settle_q;
-  logic       [      BLK_IDX_W-1:0]                 blk_q;
-  logic       [   SAMPLE_OFS_W-1:0]                 sample_q;
-  logic       [      BLK_IDX_W-1:0]                 arm_blk_q;
-  logic       [   SAMPLE_OFS_W-1:0]                 arm_sample_q;
-  logic       [          POS_W-1:0]                 arm_ref_q;
-  logic       [POS_W-LOW_POS_W-1:0]                 arm_ref_next_q;
-  logic                                             far_q;
-  logic       [   NUM_CHANNELS-1:0]                 pending_q;
-  logic       [          PARTS-1:0][PART_CNT_W-1:0] start_part_q;
-  logic                                             ev_meas_q;
-  logic                                             hold_valid_q;
+  logic                             armed_q;
+  logic                             done_q;
+  logic       [          GEN_W-1:0] gen_q;
+  logic       [          CNT_W-1:0] armed_cnt_q;
+  logic       [          CNT_W-1:0] written_q;
+  logic       [         SETTLE-1:0] settle_q;
+  logic       [      BLK_IDX_W-1:0] blk_q;
+  logic       [   SAMPLE_OFS_W-1:0] sample_q;
+  logic       [      BLK_IDX_W-1:0] arm_blk_q;
+  logic       [   SAMPLE_OFS_W-1:0] arm_sample_q;
+  logic       [          POS_W-1:0] arm_ref_q;
+  logic       [POS_W-LOW_POS_W-1:0] arm_ref_next_q;
+  logic                             far_q;
+  logic       [   NUM_CHANNELS-1:0] pending_q;
+  logic       [   NUM_CHANNELS-1:0] late_q;
+  logic                             wipe_q;
+  logic                             ev_meas_q;
+  logic                             hold_valid_q;
 
   // port registers
-  logic       [      BLK_IDX_W-1:0]                 port_blk_q;
-  logic       [   SAMPLE_OFS_W-1:0]                 port_sample_q;
-  logic                                             bus_done_q;
-  logic                                             bus_err_q;
-  logic       [               31:0]                 bus_rdata_q;
+  logic       [      BLK_IDX_W-1:0] port_blk_q;
+  logic       [   SAMPLE_OFS_W-1:0] port_sample_q;
+  logic                             bus_done_q;
+  logic                             bus_err_q;
+  logic       [               31:0] bus_rdata_q;
 
-  bus_state_e                                       bus_state_q;
-  logic                                             locked;
-  logic                                             settled;
-  logic                                             counting;
-  logic                                             scan_busy;
-  logic                                             arm_ok;
-  logic                                             arm_far;
-  logic                                             arm_accept;
-  logic                                             bus_start;
-  logic                                             answer_now;
-  logic       [                1:0]                 scan_count;
+  bus_state_e                       bus_state_q;
+  logic                             locked;
+  logic                             settled;
+  logic                             counting;
+  logic                             choosing;
+  logic                             scan_busy;
+  logic                             arm_ok;
+  logic                             arm_far;
+  logic                             arm_accept;
+  logic                             bus_start;
+  logic                             answer_now;
+  logic       [                1:0] scan_count;
 
   assign locked   = armed_q && !done_q;
   assign settled  = (settle_q == '0);
   assign counting = settle_q[SETTLE-1] || settle_q[SETTLE-2];
+  assign choosing = settle_q[SETTLE-1];
 
   // ===========================================================================
   // ARM check
@@ -194,6 +194,12 @@ module wb_meas
   // [1, FUTURE_LIMIT) is split at bit 11: the two upper bits of pos must equal
   // those of ref, or those plus one when the lower bits borrow, so only an
   // 11-bit comparison runs before the match.
+  //
+  // The choice is made once, in the cycle after the ARM, and kept in late_q.
+  // Only there does every position equal the channel's start block or lie at
+  // or before MEAS_BLK - 4, because no head has reached MEAS_BLK - 4 yet.
+  // While a backlog drains, positions move into the window within a few
+  // cycles, and a START channel can be visited before the scan reaches it.
   if ((1 << LOW_POS_W) != FUTURE_LIMIT) begin : g_bad_limit
     $error("wb_meas: the start rule needs FUTURE_LIMIT to be a power of two");
   end
@@ -211,29 +217,23 @@ module wb_meas
     assign late[c] = pending_q[c] && !far_q && upper_match && (pos != arm_ref_q);
   end
 
-  // ===========================================================================
-  // Armed and START counts
-  // ===========================================================================
-  // The flags hold the channels that were active at the ARM, so the counts are
-  // taken from them one cycle later. The START count, behind the position
-  // compare, is kept in parts of eight and summed in the cycle after.
-  logic [MAX_CHANNELS-1:0] late_all;
-  logic [       CNT_W-1:0] start_sum;
-
-  assign late_all = MAX_CHANNELS'(late);
-
+  // A START channel loses its pending flag with the choice, so the engine
+  // never latches it and no engine record of it is taken. The flags are
+  // cleared at a reset, because the scan after a reset reads them too.
   always_ff @(posedge clk) begin
-    if (settle_q[SETTLE-1]) begin
-      for (int p = 0; p < PARTS; p++) begin
-        start_part_q[p] <= PART_CNT_W'($countones(late_all[p*PART_W+:PART_W]));
-      end
+    if (!rst_n) begin
+      late_q <= '0;
+    end else if (choosing) begin
+      late_q <= late;
     end
   end
 
-  always_comb begin
-    start_sum = '0;
-    for (int p = 0; p < PARTS; p++) start_sum = start_sum + CNT_W'(start_part_q[p]);
-  end
+  // ===========================================================================
+  // START count
+  // ===========================================================================
+  logic [CNT_W-1:0] start_count;
+
+  assign start_count = CNT_W'($countones(late_q));
 
   // ===========================================================================
   // Background scan after the ARM
@@ -265,19 +265,21 @@ module wb_meas
 
   assign scan_busy = scan_run_q || s1_valid_q;
 
-  // the START count is taken from the positions, so the position decides first
+  // The scan is at its first pair in the cycle of the choice, so the rows
+  // of that pair take the choice before it is registered.
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin
       scan_row[h]  = {scan_pair_q, 1'(h)};
       scan_kind[h] = SCAN_CLEAR;
-      if (late[scan_row[h]]) scan_kind[h] = SCAN_START;
+      if (choosing ? late[h] : late_q[scan_row[h]]) scan_kind[h] = SCAN_START;
       else if (pending_q[scan_row[h]] && !meas.active[scan_row[h]]) scan_kind[h] = SCAN_MISSED;
     end
   end
 
+  // A reset starts a scan that clears VALID in every row (see current below).
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scan_run_q  <= 1'b0;
+      scan_run_q  <= 1'b1;
       scan_pair_q <= '0;
       s1_valid_q  <= 1'b0;
     end else begin
@@ -455,15 +457,21 @@ module wb_meas
   // ===========================================================================
   // Records of the current ARM
   // ===========================================================================
-  // The scan keeps a row that holds an engine record of its own ARM. Between
-  // ARMs every valid row carries the GEN of the last ARM, so the GEN compare
-  // alone is exact once a scan has completed. Before that, after a core
-  // reset, the record RAM holds what it held before, and MEAS_BLK and
-  // MEAS_SAMPLE are compared as well.
+  // The scan keeps a row that holds an engine record of its own ARM. GEN
+  // restarts at a reset while the record RAM keeps its rows, so the scan
+  // after a reset keeps nothing. From then on every valid row carries the GEN
+  // of the last ARM or of the current one, and the GEN compare is exact.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wipe_q <= 1'b1;
+    end else if (s1_valid_q && !scan_run_q) begin
+      wipe_q <= 1'b0;
+    end
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic current(input rec_row_t row);
-    return row.valid && !row.missed && (row.gen == gen_q) && (row.blk == arm_blk_q)
-           && (row.sample == arm_sample_q);
+    return row.valid && !row.missed && (row.gen == gen_q) && !wipe_q;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -483,7 +491,7 @@ module wb_meas
   rec_row_t host_rec;
 
   assign host_ahead = scan_run_q && (req_pair >= scan_pair_q);
-  assign host_start = host_ahead && late[req_row];
+  assign host_start = host_ahead && late_q[req_row];
 
   always_ff @(posedge clk) begin
     if (host_read) begin
@@ -624,6 +632,7 @@ module wb_meas
     end
     if (meas.rec_valid) pending_clr[meas.rec_ch[ROW_W-1:0]] = 1'b1;
     if (sel_write) pending_clr[sel_row_q] = 1'b1;
+    if (choosing) pending_clr = pending_clr | late;
   end
 
   // The flags leave the block from their own registers without a copy, because
@@ -651,7 +660,7 @@ module wb_meas
   logic [CNT_W-1:0] count_base;
   logic [CNT_W-1:0] count_plus;
 
-  assign count_base = (settle_q[SETTLE-2] ? start_sum : written_q) + CNT_W'(scan_count);
+  assign count_base = (settle_q[SETTLE-2] ? start_count : written_q) + CNT_W'(scan_count);
   assign count_plus = count_base + 1'b1;
 
   // ===========================================================================

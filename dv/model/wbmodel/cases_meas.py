@@ -959,6 +959,8 @@ def scan_arm_script(case, directory, model_channels, records, final, levels, ram
     script.read(regs.ID, regs.ID_VALUE)
     script.write(regs.CTRL, cases.ctrl_word(case, False))
     script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    script.comment("an ARM waits for the scan after the reset")
+    script.command("WAIT_CLK", SCAN_WAIT)
     script.comment("no channel armed")
     arm_pair(1, 8, 0, [])
     script.command("WAIT_CLK", SCAN_WAIT)

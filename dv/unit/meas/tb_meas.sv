@@ -1496,7 +1496,7 @@ module tb_meas;
     end_case("meas_head_advancing");
   endtask
 
-  // a core reset clears the status and keeps the records
+  // a core reset clears the status and the VALID bits, and keeps the rest
   task automatic case_reset();
     logic [31:0] word;
     begin_case();
@@ -1509,7 +1509,10 @@ module tb_meas;
     expect_eq("status after a core reset", word, 0);
     reg_read(MEAS_BLK, word, 1'b0, REG_READ_WAIT_MAX);
     expect_eq("MEAS_BLK after a core reset", word, 0);
-    for (int ch = 0; ch < 3; ch++) check_record(ch);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      expected[ch].valid = 1'b0;
+      check_record(ch);
+    end
     end_case("meas_reset");
   endtask
 
