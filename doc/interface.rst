@@ -998,7 +998,8 @@ other fields of the row behave as in the large build.
    ARM and a measurement record   cannot meet, because an ARM is accepted only
    write                          when every record of the previous ARM has been
                                   counted. An ARM during the scan of the previous
-                                  ARM is refused (section 13.1)
+                                  ARM or of a core reset is refused (section
+                                  13.1)
    disable and a measurement      the record is written when the block that holds
    latch                          m was issued before the stop, because it reaches
                                   the measurement unit before the write-back that
@@ -1296,9 +1297,10 @@ The host writes a measurement index, the block ``MEAS_BLK`` and the sample
 ``MEAS_SAMPLE`` within it, so that m = 8 ``MEAS_BLK`` + ``MEAS_SAMPLE``, and
 writes ARM to ``MEAS_CMD``. An ARM is refused with an ERROR response and
 changes nothing when a measurement is armed and not done, while the scan of
-the previous ARM still runs (see below), or when (``MEAS_BLK`` - head) mod
-2^32 is not in [8, 2^31) for the head of any band of the build. A margin of
-8 blocks covers the prompt offset of up to 32 samples and the pipeline.
+the previous ARM or of a core reset still runs (see below), or when
+(``MEAS_BLK`` - head) mod 2^32 is not in [8, 2^31) for the head of any band of
+the build. A margin of 8 blocks covers the prompt offset of up to 32 samples
+and the pipeline.
 
 The ARM is decided in the cycle in which its request reaches the measurement
 unit, against the head of each band as it was in the cycle before, and the
@@ -1317,7 +1319,10 @@ An accepted ARM clears the VALID bit of every record, increments
 moment. A channel enabled later is not armed and gets no record. An armed
 channel whose start block is after (m - 32) / 8, because it has not yet been
 reached, gets a missed record with reason START at once. It is counted in
-``MEAS_STATUS`` at the ARM and latches nothing.
+``MEAS_STATUS`` at the ARM and latches nothing. The choice is made once, in
+the cycle after the ARM, and the pending flag of such a channel clears in that
+cycle, so a visit of the channel before the scan stores its record latches
+nothing either.
 
 Each other armed channel latches at sample m of its band:
 
@@ -1342,8 +1347,8 @@ An armed channel that is disabled or halted by overrun before its record is
 written gets a missed record with reason DISABLE or OVERRUN, written when the
 channel becomes INACTIVE. When every armed channel has its record,
 ``MEAS_STATUS.DONE`` is set and ``IRQ_STATUS.MEAS`` is set. With no armed
-channel this happens at the ARM. A core reset clears ``MEAS_STATUS``; the
-record RAM is not cleared.
+channel this happens at the ARM. A core reset clears ``MEAS_STATUS`` and
+the VALID bit of every record (see below).
 
 The latch costs no engine cycle: the comparison and the latch run in the
 pipeline stages of the block.
@@ -1383,18 +1388,25 @@ in eight to record reads.
 
 Engine records can arrive while the scan runs, because the head advances a
 block per cycle while the sample FIFO drains a backlog after ``clk`` was held.
-A record that arrives while the scan is busy is held for one cycle and
-written in the next. The scan does not advance in the cycle in which the
-record arrives, so the write port is free for it, nor in the next cycle when
-it would read the pair of rows that holds the record's row. A record written
-into a row that the scan has not reached is kept there: the scan leaves VALID
-set in a row that holds a latched record whose GEN, ``MEAS_BLK`` and
-``MEAS_SAMPLE`` equal those of the current ARM, and such a row is not counted
-again. Each engine record that arrives during the scan therefore delays its
-end by at most two cycles. With
-R such records the scan ends within S + ceil(S / 7) + 1 cycles of the ARM,
-where S = NUM_CHANNELS / 2 + 2 R. That is 38 cycles at 64 channels when no
-record arrives, and an ARM written after the end is not refused for the scan.
+A record that arrives while the scan is busy is held for one cycle and written
+in the next. The scan does not advance in the cycle in which the record
+arrives, so the write port is free for it, nor in the next cycle when it would
+read the pair of rows that holds the record's row. A record written into a row
+that the scan has not reached is kept there: the scan leaves VALID set in a
+row that holds a latched record whose GEN equals that of the current ARM, and
+such a row is not counted again. Each engine record that arrives during the
+scan therefore delays its end by at most two cycles. With R such records the
+scan ends within S + ceil(S / 7) + 1 cycles of the ARM, where
+S = NUM_CHANNELS / 2 + 2 R. That is 38 cycles at 64 channels when no record
+arrives, and an ARM written after the end is not refused for the scan.
+
+A core reset starts the same scan with no record to keep, so every record is
+written back with VALID clear and its other bits unchanged. Its rows are read
+and written as after an ARM, so it ends within NUM_CHANNELS / 2 + 1 cycles of
+the reset when no record read delays it, 33 cycles at 64 channels. A record
+read before the scan has written its row returns VALID clear. From then on
+every record with VALID set carries the GEN of the last ARM or of the current
+one, and the scan of an ARM tells the records that it keeps by GEN alone.
 
 A record read of a row that the scan has not yet written returns what the
 scan leaves there: the START record of a channel that has one, the record of
@@ -1479,16 +1491,17 @@ equal to ``MEAS_STATUS.GEN`` of its ARM, and ``MEAS_BLK`` and
 MISSED set. A latched record has MISSED clear and reason 0. A record that the
 current ARM has not written has VALID clear and its other bits unchanged.
 
-The start rule of section 13.1 is evaluated on the dynamic row's
-``blk_pos`` written before the channel's ENABLE. Because (m - 32) / 8 lies in
-block ``MEAS_BLK`` - 4 for every sample, the record is missed with reason
-START exactly when that start block is ahead of ``MEAS_BLK`` - 4 in the
-comparison of section 4.2. A STOPPING channel is not INACTIVE, so an ARM arms
-it, and it gets a missed record with reason DISABLE when it becomes
-INACTIVE.
+The start rule of section 13.1 is evaluated in the cycle after the ARM on the
+dynamic row's ``blk_pos`` written before the channel's ENABLE. Because
+(m - 32) / 8 lies in block ``MEAS_BLK`` - 4 for every sample, the record is
+missed with reason START exactly when that start block is ahead of
+``MEAS_BLK`` - 4 in the comparison of section 4.2. A STOPPING channel is not
+INACTIVE, so an ARM arms it, and it gets a missed record with reason DISABLE
+when it becomes INACTIVE.
 
 The VALID clear, the START records and the new ``MEAS_STATUS`` are seen by
-every access after the ARM write completes (section 13.1). A channel whose
+every access after the ARM write completes (section 13.1). After a core reset
+and until the first ARM every record has VALID clear. A channel whose
 record has been written keeps it when it is later disabled or halted.
 
 The status fields behave as follows.

@@ -340,19 +340,7 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     unknown until two `adc_clk` edges after `adc_rst_n` rises. The core
     ignores them until `CAPTURE_READY` is set, so no report is taken from
     them.
-23. While the sample FIFO drains a backlog at one block a cycle, after `clk`
-    was held while `adc_clk` ran, a channel can pass `MEAS_BLK` - 4 after the
-    START count of an ARM was taken and before the scan reaches its row. The
-    scan then stores a START record that the count left out, so `MEAS_STATUS`
-    never shows DONE and `irq_meas` does not rise until the next core reset.
-    A channel whose start block lies in (`MEAS_BLK` - 4, `MEAS_BLK`] can
-    likewise be visited before the scan clears its flag, and its engine record
-    is then counted on top of its START count, so DONE can set early. Both
-    need the START choice of the count kept for every channel, and the
-    flip-flop budget per channel has no room for it. No test reaches either
-    case. Engine records that arrive during the scan itself are written and
-    counted (`meas_scan_backlog`, `unit_meas`).
-24. The `commit_behind`, `enable_behind` and `arm_behind` cases hold
+23. The `commit_behind`, `enable_behind` and `arm_behind` cases hold
     `clk` inside a `COMMIT`, an ENABLE and an ARM while the FIFO drains. The
     COMMIT and ENABLE checks count the head's steps over their two cycles,
     which relies on every step being one block. An ADC reset that moved the
@@ -360,33 +348,27 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     block off. `enable_behind` cannot see the cycle of its check at the ports
     and relies on the bound checkers for an ENABLE accepted against an older
     head.
-25. The code RAM now takes the host's and the fill's cycles from
+24. The code RAM now takes the host's and the fill's cycles from
     registers a cycle ahead, so a host access always waits two cycles and a
     fill read always waits 16, also when the engine is idle. A short memory
     code now fills in about 2,850 cycles, against 938 to 1,964 before,
     within the 10,240 of the specification.
-26. `make acq_detect` (a model-only figure) and the 300 ms pull-in's times
+25. `make acq_detect` (a model-only figure) and the 300 ms pull-in's times
     below 2 Hz were not taken again on the final RTL, and their rows name
     the commit they were measured on.
-
-27. The port registers that copy a register for a port are instances of
+26. The port registers that copy a register for a port are instances of
     `wb_port_reg`, which carries Yosys's `keep_hierarchy` attribute, because
     Yosys merges flip-flops with equal inputs. Another synthesis tool needs
     its own means to keep them apart.
-28. A read of `ACTIVE` just after a DISABLE can still show the channel,
+27. A read of `ACTIVE` just after a DISABLE can still show the channel,
     while a `STATUS` read after it shows INACTIVE, because the channel leaves
     STOPPING after the write (interface specification, section 5.4).
     `write_read` checks both orders.
-29. The figures of `make accept`, `make gls`, `make coverage`,
+28. The figures of `make accept`, `make gls`, `make coverage`,
     `make loop_jitter`, `make unit_acq_full`, `make pull_in` and `make probe`
     were not taken again on the changed RTL, and their rows name the commit
     they were measured on.
-30. In the first measurement after a core reset, the scan keeps VALID in the
-    row of a channel that was not armed if the row still holds a record from
-    before the reset with the same GEN, `MEAS_BLK` and `MEAS_SAMPLE`, because
-    the record RAM is not cleared and GEN restarts. Section 13.3 of the
-    interface specification gives such a row as cleared.
-31. `meas_scan_backlog` reaches an engine record during the scan only in the
+29. `meas_scan_backlog` reaches an engine record during the scan only in the
     last two cycles of a scan that record reads stretch, and only for rows
     behind the scan. Records at and ahead of the scan and into the row of a
     host read are made in `unit_meas` only, and a moved read in the cycle in
@@ -394,7 +376,7 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     `a_no_row_collision` alone. The scan also waits a cycle for an engine
     record that is then dropped, because the flag check is kept off the read
     enables.
-32. A bound checker checks nothing until its unit's `rst_n` has been low at
+30. A bound checker checks nothing until its unit's `rst_n` has been low at
     a `clk` edge, because the unit takes its reset from a register of the top
     that holds no value before the first edge, and the FIFO checker counts a
     read pointer clear only from the second edge. The checkers rely on
@@ -403,24 +385,24 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     `a_head_step` and `a_env_head_step` do not check the edge after a reset.
     The covergroups sample unit events with the pin's `rst_n`, so one event
     from before a one-cycle reset can be counted.
-33. Of the ten `powerup` cases, three draw the power-on state that made the
+31. Of the ten `powerup` cases, three draw the power-on state that made the
     read side go live with `adc_clk` stopped, and which ones do follows from
     the case names. `unit_ingest` forces all four states on every seed. After
     a core reset `CAPTURE_READY` rises two `clk` edges later than before, 10
     `adc_clk` cycles at the largest clock ratio against the bound of 12, and
     the 15 cycles of silicon were not derived again.
-34. `make elab` checks the core reset registers of the top by the instance
+32. `make elab` checks the core reset registers of the top by the instance
     name `u_host` and the module `wb_port_reg`, and not the register's input
     or clock.
-35. `reset_short` reads three signals inside the design
+33. `reset_short` reads three signals inside the design
     (`u_dump.u_track.visible_q`, `csr.ev_result`, `dump.ch_valid`) to place
     its resets, so renaming them breaks its build. `reset_mid` can start a
     round's wait on the previous round's sample count before the script
     reaches PLAY.
-36. The port checks of `make pnr` and their input-to-output delays are taken
+34. The port checks of `make pnr` and their input-to-output delays are taken
     at WC only.
-37. With `data_en` set and a memory code, the small build's engine still
+35. With `data_en` set and a memory code, the small build's engine still
     fetches the data slot's code words, although it has no data arm. No
     result changes, but the fetches take code RAM cycles.
-38. The line and branch coverage of `make coverage` and its figures in the
+36. The line and branch coverage of `make coverage` and its figures in the
     test plan, section 6.3, were not taken again on this candidate.
