@@ -1320,9 +1320,10 @@ moment. A channel enabled later is not armed and gets no record. An armed
 channel whose start block is after (m - 32) / 8, because it has not yet been
 reached, gets a missed record with reason START at once. It is counted in
 ``MEAS_STATUS`` at the ARM and latches nothing. The choice is made once, in
-the cycle after the ARM, and the pending flag of such a channel clears in that
-cycle, so a visit of the channel before the scan stores its record latches
-nothing either.
+the cycle after the ARM, and the pending flag of such a channel is cleared at
+the end of that cycle, so a visit of the channel before the scan stores its
+record latches nothing either. No visit of it can start earlier, because
+every head is then still at least 6 blocks behind ``MEAS_BLK``.
 
 Each other armed channel latches at sample m of its band:
 
