@@ -1,11 +1,12 @@
 // =============================================================================
-// wb_test_meas_scan.svh : engine records during the scan after a held ARM
+// wb_test_meas_scan.svh : engine records and moving positions during the scan after a held ARM
 // =============================================================================
 class wb_test_meas_scan extends wb_test_hold_check;
   localparam int REC_WORDS = 8;
   localparam int DONE_WAIT = 20_000;
   localparam int SCAN_READS = 8;
   localparam int SPARE_CHANNEL = 8;
+  localparam int REASON_START = 3;
   localparam bit [13:0] MEAS_SCRIPT_REGS[4] = '{MEAS_BLK, MEAS_SAMPLE, MEAS_CMD, MEAS_STATUS};
 
   // measurement of the case and its records from the model
@@ -13,6 +14,7 @@ class wb_test_meas_scan extends wb_test_hold_check;
   bit [ 2:0] meas_sample;
   bit [ 7:0] meas_gen;
   bit [31:0] record_words[int][$];
+  bit        start_channel[int];
 
   // MEAS_BLK ahead of the head at the ARM, the hold in adc_clk cycles, and
   // the cycle of the ARM's data phase that starts it
@@ -20,9 +22,15 @@ class wb_test_meas_scan extends wb_test_hold_check;
   int        hold_adc              = 88;
   int        hold_from             = 1;
 
-  // engine records seen while the scan after the ARM is busy
+  // Seen while the scan after the ARM is busy: engine records, blocks
+  // MEAS_BLK - 4 to MEAS_BLK - 1 issued to a latching channel, which move its
+  // position into (MEAS_BLK - 4, MEAS_BLK], and the block of m issued to a
+  // START channel. +meas_window and +meas_start_run ask for the last two in
+  // place of the first.
   int        scan_records;
   int        all_records;
+  int        window_blocks;
+  int        start_blocks;
   bit        watching;
 
   function new(wb_tb_env env);
@@ -30,8 +38,8 @@ class wb_test_meas_scan extends wb_test_hold_check;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Model records: A block sample gen, V channel words. The D lines of the
-  // case's own test are not used.
+  // Model records: A block sample gen, V channel words, X channel 3 for a
+  // missed START record. The D lines of the case's own test are not used.
   // ---------------------------------------------------------------------------
   function automatic bit load_records(string path);
     int fd;
@@ -56,8 +64,16 @@ class wb_test_meas_scan extends wb_test_hold_check;
       end else if (tokens[0] == "V" && tokens.size() == 2 + REC_WORDS) begin
         for (int w = 0; w < REC_WORDS; w++)
         record_words[tokens[1].atoi()].push_back(tokens[2+w].atohex());
+      end else if (tokens[0] == "X" && tokens.size() == 3 && tokens[2].atoi() == REASON_START
+                   && header) begin
+        // words 1 to 5 of a missed record are zero (section 13.2)
+        start_channel[tokens[1].atoi()] = 1'b1;
+        record_words[tokens[1].atoi()]  = {
+          32'h3 | 32'(REASON_START) << 2 | 32'(meas_gen) << 8, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0,
+          meas_block, 32'(meas_sample)
+        };
       end else if (tokens[0] == "X") begin
-        tb_error($sformatf("%s: the case must latch every channel, '%s'", path, line));
+        tb_error($sformatf("%s: the case must latch or START every channel, '%s'", path, line));
         $fclose(fd);
         return 0;
       end
@@ -74,11 +90,16 @@ class wb_test_meas_scan extends wb_test_hold_check;
   // left out. The ARM is written with MEAS_BLK the lead ahead of the head,
   // and clk is held in its data phase for long enough that the FIFO
   // overflows. The backlog then brings the head past MEAS_BLK while the scan
-  // after the ARM runs, so engine records arrive during the scan.
+  // after the ARM runs, so engine records arrive during the scan, and the
+  // positions of latching channels cross (MEAS_BLK - 4, MEAS_BLK] before the
+  // scan reaches their rows. Every armed channel, START channels included,
+  // must have the model's record when DONE is set.
   virtual task run();
     held_t         result;
     bit     [31:0] value;
     longint        limit;
+    bit            need_window = $test$plusargs("meas_window");
+    bit            need_start = $test$plusargs("meas_start_run");
     void'($value$plusargs("meas_lead=%d", lead));
     void'($value$plusargs("meas_hold_adc=%d", hold_adc));
     void'($value$plusargs("meas_hold_from=%d", hold_from));
@@ -160,10 +181,23 @@ class wb_test_meas_scan extends wb_test_hold_check;
     expect_write(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block + 32'd1000, 1'b0);
 
     tb_note($sformatf(
-            "engine records: %0d, %0d of them while the scan ran", all_records, scan_records));
-    if (scan_records == 0) tb_error("no engine record arrived while the scan ran");
+            "in the scan: %0d of %0d engine records, %0d blocks into the window, %0d START blocks of m",
+            scan_records,
+            all_records,
+            window_blocks,
+            start_blocks
+            ));
+    if (need_window && window_blocks == 0)
+      tb_error("no latching channel moved into (MEAS_BLK - 4, MEAS_BLK] while the scan ran");
+    if (need_start && start_blocks == 0)
+      tb_error("no START channel was issued the block of m while the scan ran");
+    if (!need_window && !need_start && scan_records == 0)
+      tb_error("no engine record arrived while the scan ran");
     env.master.wr(32'(REG_BAND_STATUS), 32'hF);
     env.master.wr(32'(REG_IRQ_STATUS), IRQ_MEAS | IRQ_ERROR);
+    // a record of the case that the collector is reading reaches the scoreboard
+    #(16 * CLK_PS);
+    while (env.collector.busy) #(CLK_PS);
   endtask
 
   function automatic bit [31:0] record_addr(int channel, int word);
@@ -213,6 +247,13 @@ class wb_test_meas_scan extends wb_test_hold_check;
       if ($root.tb_top.dut.meas.rec_valid === 1'b1) begin
         all_records++;
         if ($root.tb_top.dut.u_meas.scan_busy === 1'b1) scan_records++;
+      end
+      if ($root.tb_top.dut.visit.blk_valid === 1'b1 && $root.tb_top.dut.u_meas.scan_busy === 1'b1)
+      begin
+        int channel = int'($root.tb_top.dut.visit.blk_ch);
+        int offset = int'($root.tb_top.dut.visit.blk_idx - meas_block);
+        if (start_channel.exists(channel)) start_blocks += int'(offset == 0);
+        else if (record_words.exists(channel)) window_blocks += int'(offset inside {[-4 : -1]});
       end
     end
 `endif

@@ -740,6 +740,30 @@ def meas_race():
     return with_plan(case, Plan([(block, sample)], threshold=1, halt=True, race=race))
 
 
+def meas_start(name, tracking, late=None, sample=4):
+    """THRESHOLD 1, for the held ARM of the test meas_scan. The channels on the
+    rows `tracking` start at block 0, so the head has long passed their start
+    blocks at the ARM. With `late`, channel 63 starts at MEAS_BLK + late, in
+    (MEAS_BLK - 4, MEAS_BLK], and is enabled before the ARM."""
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=1300.0,
+                       code_phase=47.2, cn0_dbhz=55.0, carrier_phase=0.15)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=-1600.0,
+                       code_phase=90.5, cn0_dbhz=55.0, carrier_phase=0.55)
+    blocks, block = 300, 200
+    indices = list(tracking)
+    starts = [0] * len(indices)
+    if late is not None:
+        if not -4 < late <= 0:
+            raise ValueError("the late start block must lie in (MEAS_BLK - 4, MEAS_BLK]")
+        indices.append(63)
+        starts.append(block + late)
+    scenario = Scenario(samples=8 * blocks, satellites=[sat_l1, sat_l5], seed=75 + len(indices))
+    case = cases.Case(name, "START choice of a held ARM while the backlog drains",
+                      tlm.LARGE, (samples.FMT_SIGN_MAG, samples.FMT_OFFSET_BIN), blocks, scenario,
+                      lfsr_setups(sat_l1, sat_l5, indices, tlm.LARGE, starts))
+    return with_plan(case, Plan([(block, sample)], threshold=1, halt=True))
+
+
 def meas_64():
     e1_type = signal.galileo_e1(pilot_seed=401, data_seed=402)
     satellites = [
@@ -1073,6 +1097,10 @@ CASES = {
     "meas_reset": meas_reset,
     "meas_halt": meas_halt,
     "meas_race": meas_race,
+    "meas_start_track": lambda: meas_start("meas_start_track", range(55, 63)),
+    "meas_start_single": lambda: meas_start("meas_start_single", (62,), sample=2),
+    "meas_start_late": lambda: meas_start("meas_start_late", (0,), late=-2, sample=6),
+    "meas_start_both": lambda: meas_start("meas_start_both", (61, 62), late=-3, sample=1),
     "meas_64": meas_64,
     "meas_enable_pending": meas_enable_pending,
     "meas_scan_arm": meas_scan_arm,

@@ -179,6 +179,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_reset` | no | a measurement done, a second one armed, then a core reset before its index; status, records and GEN after the reset |
 | `meas_halt` | no | 64 channels at an ADC rate the engine cannot serve, one disabled and many halted before the index |
 | `meas_race` | no | THRESHOLD 1 and eight channels, each disabled at its own sample line between 12 before and 16 after the block of the index |
+| `meas_start_track`, `meas_start_single`, `meas_start_late`, `meas_start_both` | no | THRESHOLD 1 for the held ARM of the test `meas_scan`: channels tracking from block 0 on rows 55 to 62 and on row 62, channel 0 with channel 63 starting at `MEAS_BLK` - 2, and rows 61 and 62 with channel 63 starting at `MEAS_BLK` - 3 |
 | `meas_64` | no | 64 channels of C/A, L5, E5a and E1 on both bands, two measurements |
 | `meas_enable_pending` | no | eight channels with RUN clear: channel 63 stopped right after an ARM and its ENABLE refused before the scan reaches it, channel 62 stopped after the scan and enabled again, then both unarmed while the others latch |
 | `meas_scan_arm` | no | ARMs with no channel and with 64 channels whose start blocks give START records, each done at once, followed by an ARM during its scan that must be refused, and a `MEAS_BLK` write during the scan that the records must not show |
@@ -255,7 +256,7 @@ A measurement case runs its host script as follows. The first ARM is written bef
 
 The `meas_halt` case is run by the test `meas_halt`, which is the overrun test with the records checked at the end. Its folder holds `meas_expect.txt`, with one `A` line (block, sample and GEN of the ARM), one `V` line per channel with the eight record words of a latched record and one `X` line per disabled channel with its reason. A halted channel whose stop position is at or before the block of the index must have a missed OVERRUN record, and any other channel the `V` record. The test fails unless at least one channel of each kind is seen.
 
-The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur.
+The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur. The test `meas_scan` takes the `A` and `V` lines of `meas_race` and of the `meas_start` cases, and an `X` line with reason START (3) as a missed START record.
 
 The self-tests in `tests/test_meas.py` check hand-worked records (among them the cycle count on a phase that has just wrapped, for negative and positive words), the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
 The loop assist and the measurement unit are not modelled.
