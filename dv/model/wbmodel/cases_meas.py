@@ -1060,6 +1060,53 @@ def margin_script(head, sample, case, directory, model_channels, records, final,
     drain_lines(script, case, model_channels, records, final, arm)
     return script.text()
 
+# -----------------------------------------------------------------------------
+# Records kept across a core reset
+# -----------------------------------------------------------------------------
+
+def meas_reset_gen(l1_only=False):
+    sat_l1 = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=1900.0,
+                       code_phase=47.7, cn0_dbhz=55.0, carrier_phase=0.6)
+    sat_l5 = Satellite(signal.custom_lfsr(M7, BAND_L5, 10.23e6), doppler_hz=-1300.0,
+                       code_phase=92.4, cn0_dbhz=55.0, carrier_phase=0.3)
+    if l1_only:
+        name, indices, position = "meas_reset_gen_l1", (0, 5, 10, 15), (152, 2)
+        satellites = [sat_l1]
+    else:
+        name, indices, position = "meas_reset_gen", (0, 9, 22, 37, 50, 63), (177, 5)
+        satellites = [sat_l1, sat_l5]
+    blocks = position[0] + 80
+    scenario = Scenario(samples=8 * blocks, satellites=satellites, seed=74)
+    case = cases.Case(name, "start-up and one index, for ARMs on both sides of a core reset",
+                      tlm.LARGE, (samples.FMT_OFFSET_BIN, samples.FMT_TWOS_COMP), blocks, scenario,
+                      lfsr_setups(sat_l1, satellites[-1], indices, tlm.LARGE))
+    case.script = functools.partial(reset_gen_script, position)
+    return case
+
+
+def reset_gen_script(position, case, directory, model_channels, records, final, levels, ram):
+    """Channel start-up only, the ARMs and the reset being the test's own."""
+    block, sample = position
+    indices = sorted(channel.index for channel in model_channels)
+    arm, = meas.measure(case.build, model_channels, levels, ram,
+                        [meas.Arm(block, sample, 1, armed=indices)])
+    if any(record.missed for record in arm.records.values()):
+        raise AssertionError("every channel of the reset case must latch")
+    script = program.Script()
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    for channel in model_channels:
+        enable_lines(script, case, channel)
+    script.comment("play the samples")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    script.command("END")
+    write_halt_expect(directory, arm, Plan([position]))
+    return script.text()
+
+
 CASES = {
     "meas_samples": meas_samples,
     "meas_visit": meas_visit,
@@ -1078,4 +1125,6 @@ CASES = {
     "meas_scan_arm": meas_scan_arm,
     "meas_scan_margin": meas_scan_margin,
     "meas_scan_early": lambda: meas_scan_margin(early=True),
+    "meas_reset_gen": meas_reset_gen,
+    "meas_reset_gen_l1": lambda: meas_reset_gen(l1_only=True),
 }

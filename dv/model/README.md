@@ -184,6 +184,7 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_scan_arm` | no | ARMs with no channel and with 64 channels whose start blocks give START records, each done at once, followed by an ARM during its scan that must be refused, and a `MEAS_BLK` write during the scan that the records must not show |
 | `meas_scan_margin` | no | 64 channels, 48 starting four to seven blocks before the index and 16 with START records, `THRESHOLD` 1, ARM as the head reaches `MEAS_BLK` - 8, records read during the scan |
 | `meas_scan_early` | no | as `meas_scan_margin` with four latching channels, two START channels that run and 58 START channels that start at the end of the file, so that the engine keeps up and the records follow the head past `MEAS_BLK` closely |
+| `meas_reset_gen`, `meas_reset_gen_l1` | no | six channels on both bands (four on L1 for the small build), enabled and played by a script that makes no ARM. Its `meas_expect.txt` holds the records of one index at block 177 (152 in the L1 case), which the test `meas_reset_gen` arms before and after a core reset |
 | `loop_clamps` | no | eight hardware-loop channels of short codes whose gains and seeded integrators drive the carrier, acceleration and code filters into their clamps, one control channel and one with a `sat` bit written by the host |
 | `acq_l1ca` | no | search for GPS L1 C/A PRN 4 at 44 dB-Hz, then a finer search of the held snapshot with K = 5 |
 | `acq_e1` | no | search for the Galileo E1 pilot (memory code, BOC(1,1)) at 45 dB-Hz, then for its data code |
