@@ -101,6 +101,7 @@ module tb_top;
       "commit_behind":  test = wb_test_commit_behind::new(env);
       "hold_check":     test = wb_test_hold_check::new(env);
       "meas_scan":      test = wb_test_meas_scan::new(env);
+      "meas_scan_start": test = wb_test_meas_scan_start::new(env);
       "forward":        test = wb_test_forward::new(env);
       "powerup":        test = wb_test_powerup::new(env);
       default: begin

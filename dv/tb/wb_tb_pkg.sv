@@ -222,6 +222,7 @@ package wb_tb_pkg;
   `include "wb_test_commit_behind.svh"
   `include "wb_test_hold_check.svh"
   `include "wb_test_meas_scan.svh"
+  `include "wb_test_meas_scan_start.svh"
   `include "wb_test_forward.svh"
   `include "wb_test_powerup.svh"
 endpackage

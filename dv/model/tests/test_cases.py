@@ -19,7 +19,8 @@ RECORD_LINE = re.compile(r"[TD] \d+ [0-9a-f]{4} [0-9a-f]{8} [0-7] (\d)((?: [0-9a
 CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 # measurement cases whose channels stop before a dump, never run or run too
 # briefly for one, so that no record is cut
-NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm", "meas_carrier_wrap")
+NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm", "meas_carrier_wrap",
+                 "meas_start_late", "meas_start_near", "meas_start_stop")
 # written outside CI by make accept and make pull_in (minutes and hundreds of
 # MB) and by make gls
 OUTSIDE_CI_CASES = ("accept_100ms", "loop_pull_in_300ms", "accept_gate")

@@ -1060,6 +1060,75 @@ def margin_script(head, sample, case, directory, model_channels, records, final,
     drain_lines(script, case, model_channels, records, final, arm)
     return script.text()
 
+
+# -----------------------------------------------------------------------------
+# START choice while a backlog drains
+# -----------------------------------------------------------------------------
+
+# index of the held ARM that the test meas_scan_start writes
+START_BLOCK, START_SAMPLE = 200, 4
+# the test reads this channel's record during the scan, so it is never armed
+START_SPARE = 8
+
+
+def meas_scan_start(name, description, build, tracking, starts):
+    """Tracking channels from block 0 and channels with their own start blocks."""
+    sat = Satellite(signal.custom_lfsr(M7, BAND_L1, 10.23e6), doppler_hz=1100.0,
+                    code_phase=57.2, cn0_dbhz=55.0, carrier_phase=0.4)
+    blocks = 300
+    scenario = Scenario(samples=8 * blocks, satellites=[sat], seed=75)
+    indices = list(tracking) + sorted(starts)
+    start_blocks = [0] * len(tracking) + [starts[index] for index in sorted(starts)]
+    setups = lfsr_setups(sat, sat, indices, build, start_blocks)
+    # No dumps, so that record reads of the collector never delay the held
+    # ARM past its head.
+    for setup in setups:
+        setup.track_len = NO_DUMP
+    case = cases.Case(name, description, build, (samples.FMT_SIGN_MAG, samples.FMT_OFFSET_BIN),
+                      blocks, scenario, setups)
+    case.script = scan_start_script
+    return case
+
+
+def scan_start_script(case, directory, model_channels, records, final, levels, ram):
+    """Enable and playback with THRESHOLD 1, and the records of the test's ARM."""
+    script = program.Script()
+    count = case.build.channels
+    channels = [channel for channel in model_channels if channel.index < count]
+    indices = [channel.index for channel in channels]
+    if START_SPARE in indices:
+        raise AssertionError(f"channel {START_SPARE} is read during the scan and must stay off")
+    arm, = meas.measure(case.build, channels, levels, ram,
+                        [meas.Arm(START_BLOCK, START_SAMPLE, 1, armed=indices)])
+    for channel in channels:
+        want = meas.REASON_START if channel.dyn["blk_pos"] > 0 else meas.REASON_NONE
+        if arm.records[channel.index].reason != want:
+            raise AssertionError(f"channel {channel.index}: record reason "
+                                 f"{arm.records[channel.index].reason}, {want} intended")
+
+    # every armed channel as a V line, START records included
+    lines = ["# A block sample gen / V channel words",
+             f"A {arm.block:08x} {arm.sample:x} {arm.gen:02x}"]
+    for index in arm.armed:
+        lines.append(f"V {index} " + " ".join(f"{word:08x}" for word in arm.records[index].words()))
+    (directory / "meas_expect.txt").write_text("\n".join(lines) + "\n")
+
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    for channel in channels:
+        enable_lines(script, case, channel)
+    script.write(regs.THRESHOLD, 1)
+    script.comment("play; the test takes over at the head poll")
+    script.command("PLAY")
+    script.write(regs.CTRL, cases.ctrl_word(case, True))
+    script.poll(regs.HEAD_L1, case.blocks, 0xFFFFFFFF,
+                case.blocks * 8 * cases.CYCLES_PER_SAMPLE + cases.POLL_MARGIN)
+    script.command("END")
+    return script.text()
+
+
 CASES = {
     "meas_samples": meas_samples,
     "meas_visit": meas_visit,
@@ -1078,4 +1147,13 @@ CASES = {
     "meas_scan_arm": meas_scan_arm,
     "meas_scan_margin": meas_scan_margin,
     "meas_scan_early": lambda: meas_scan_margin(early=True),
+    "meas_start_late": lambda: meas_scan_start(
+        "meas_start_late", "seven channels at the head on the rows the scan reaches last",
+        tlm.SMALL, range(9, 16), {}),
+    "meas_start_near": lambda: meas_scan_start(
+        "meas_start_near", "channels at the head and a start block three before MEAS_BLK",
+        tlm.SMALL, range(12, 15), {15: START_BLOCK - 3}),
+    "meas_start_stop": lambda: meas_scan_start(
+        "meas_start_stop", "START channels on the last row of each build, one disabled",
+        tlm.LARGE, range(0, 6), {15: 300, 63: 300}),
 }

@@ -184,6 +184,9 @@ The cases are listed in the table below. Committed cases use short LFSR codes an
 | `meas_scan_arm` | no | ARMs with no channel and with 64 channels whose start blocks give START records, each done at once, followed by an ARM during its scan that must be refused, and a `MEAS_BLK` write during the scan that the records must not show |
 | `meas_scan_margin` | no | 64 channels, 48 starting four to seven blocks before the index and 16 with START records, `THRESHOLD` 1, ARM as the head reaches `MEAS_BLK` - 8, records read during the scan |
 | `meas_scan_early` | no | as `meas_scan_margin` with four latching channels, two START channels that run and 58 START channels that start at the end of the file, so that the engine keeps up and the records follow the head past `MEAS_BLK` closely |
+| `meas_start_late` | no | small build, `THRESHOLD` 1 and seven channels without dumps at the head on rows 9 to 15, which the scan after an ARM reaches last |
+| `meas_start_near` | no | as `meas_start_late` with channels on rows 12 to 14 and a channel on row 15 whose start block is three blocks before `MEAS_BLK`, so it gets a START record |
+| `meas_start_stop` | no | six channels at the head on rows 0 to 5, and START channels on rows 15 and 63 that start at the end of the file, so the last row of each build has one |
 | `loop_clamps` | no | eight hardware-loop channels of short codes whose gains and seeded integrators drive the carrier, acceleration and code filters into their clamps, one control channel and one with a `sat` bit written by the host |
 | `acq_l1ca` | no | search for GPS L1 C/A PRN 4 at 44 dB-Hz, then a finer search of the held snapshot with K = 5 |
 | `acq_e1` | no | search for the Galileo E1 pilot (memory code, BOC(1,1)) at 45 dB-Hz, then for its data code |
@@ -256,6 +259,8 @@ A measurement case runs its host script as follows. The first ARM is written bef
 The `meas_halt` case is run by the test `meas_halt`, which is the overrun test with the records checked at the end. Its folder holds `meas_expect.txt`, with one `A` line (block, sample and GEN of the ARM), one `V` line per channel with the eight record words of a latched record and one `X` line per disabled channel with its reason. A halted channel whose stop position is at or before the block of the index must have a missed OVERRUN record, and any other channel the `V` record. The test fails unless at least one channel of each kind is seen.
 
 The `meas_race` case is run by the test `meas_race`. Its `meas_expect.txt` adds one `D` line per channel with the sample line after which the test writes DISABLE to it. The stop position then decides the record: a channel stopped after the block that holds m must have the `V` record, and any other a missed DISABLE record. The test fails unless both outcomes occur.
+
+The `meas_start_late`, `meas_start_near` and `meas_start_stop` cases are run by the test `meas_scan_start`, which writes its own ARM of `MEAS_BLK` 200 and `MEAS_SAMPLE` 4 with `clk` held in the ARM's data phase. Their `meas_expect.txt` holds the `A` line and a `V` line for every armed channel, START records included, and no `X` line.
 
 The self-tests in `tests/test_meas.py` check hand-worked records (among them the cycle count on a phase that has just wrapped, for negative and positive words), the plain against the vectorized path on 30 random channels, straight stepping from the start row, and the code phase, secondary index, primary count and carrier of 24 measurements of C/A, L5, E5a and a short code against the signal generator. The code phase must lie within one quantum of the true delay at m, where the quantum is the fraction LSB plus the rounding of the rate word accumulated since the start row, 2^-32 (2 + n |r - r_true|) chips after n samples. This bound stays below 1 % of the chip advance of one sample, so an index off by one sample fails.
 The loop assist and the measurement unit are not modelled.
