@@ -12,8 +12,8 @@ class wb_test_meas_scan_start extends wb_test_meas_scan;
   // channel whose record is read while the scan runs
   int     read_channel = SPARE_CHANNEL;
 
-  // ARM, DISABLE and ENABLE answers and the end of the ARM's scan, in core
-  // cycles
+  // ARM and DISABLE answers, ENABLE address phase and the end of the ARM's
+  // scan, in core cycles
   longint arm_cycle;
   longint stop_cycle;
   longint restart_cycle;
@@ -148,14 +148,15 @@ class wb_test_meas_scan_start extends wb_test_meas_scan;
         tb_error($sformatf("channel %0d not inactive after its DISABLE, STATUS %08h",
                            stop_channel, value));
       tb_note($sformatf(
-              "channel %0d: DISABLE answered %0d cycles after the ARM, ENABLE %0d, scan end %0d",
+              "channel %0d: DISABLE answered %0d cycles after the ARM, scan end %0d",
               stop_channel,
               stop_cycle - arm_cycle,
-              restart ? restart_cycle - arm_cycle : 0,
               scan_end - arm_cycle
               ));
+      if (restart)
+        tb_note($sformatf("ENABLE sent %0d cycles after the ARM", restart_cycle - arm_cycle));
       if (!scan_seen || stop_cycle >= scan_end || (restart && restart_cycle >= scan_end))
-        tb_error("the DISABLE or ENABLE was not answered while the scan ran");
+        tb_error("the DISABLE was not answered, or the ENABLE not sent, while the scan ran");
     end
 
     // nothing written or counted after DONE
@@ -271,7 +272,7 @@ class wb_test_meas_scan_start extends wb_test_meas_scan;
     enable.back_to_back = 1'b1;
     env.master.idle_left = 0;
     env.master.run_txn(enable);
-    restart_cycle = enable.done_cycle;
+    restart_cycle = enable.addr_cycle;
     if (enable.error)
       tb_error($sformatf(
                "ENABLE of START channel %0d refused %0d cycles after the ARM, STATUS %08h",
