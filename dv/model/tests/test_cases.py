@@ -20,7 +20,7 @@ CASE_FILES = ("samples.hex", "host.txt", "expect.txt", "case.json")
 # measurement cases whose channels stop before a dump, never run or run too
 # briefly for one, so that no record is cut
 NO_DUMP_CASES = ("meas_visit_disable", "meas_reset", "meas_scan_arm", "meas_carrier_wrap",
-                 "meas_start_late", "meas_start_near", "meas_start_stop")
+                 "meas_start_tail", "meas_start_near", "meas_start_stop")
 # written outside CI by make accept and make pull_in (minutes and hundreds of
 # MB) and by make gls
 OUTSIDE_CI_CASES = ("accept_100ms", "loop_pull_in_300ms", "accept_gate")
