@@ -8,7 +8,7 @@ module tb_meas;
   parameter int NUM_CHANNELS = 16;
   parameter int NUM_BANDS = 1;
 
-  localparam int MAX_CYCLES = 200000;
+  localparam int MAX_CYCLES = 400000;
   localparam int ARM_WAIT_MAX = 3;
   localparam int STATUS_WAIT_MAX = 4;
   localparam int REC_WAIT_MAX = 8;
@@ -277,6 +277,11 @@ module tb_meas;
     meas_sample = sample;
     reg_write(MEAS_BLK, blk, 1'b0, REG_WRITE_WAIT_MAX);
     reg_write(MEAS_SAMPLE, 32'(sample), 1'b0, REG_WRITE_WAIT_MAX);
+    arm_command(armed, starts);
+  endtask
+
+  // ARM with m as programmed
+  task automatic arm_command(input int armed, input int starts);
     reg_write(MEAS_CMD, MEAS_ARM, 1'b0, ARM_WAIT_MAX);
     gen++;
     armed_cnt   = armed;
@@ -286,6 +291,28 @@ module tb_meas;
 
   task automatic wait_cycles(input int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // engine records of the chosen channels, lowest first, the measurement not
+  // done ahead of each
+  task automatic latch_records(input logic [NUM_CHANNELS-1:0] chosen);
+    rec_t r;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (!chosen[ch]) continue;
+      check_status(1'b0, STATUS_WAIT_MAX);
+      engine_record(ch, r);
+      expected[ch] = r;
+      written_cnt++;
+    end
+  endtask
+
+  // returns in the first cycle out of reset, GEN restarting
+  task automatic core_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    rst_n = 1'b1;
+    gen   = 0;
   endtask
 
   // ===========================================================================
@@ -365,6 +392,7 @@ module tb_meas;
     int stopped_early;
     int stopped_late;
     int overrun_ch;
+    logic [NUM_CHANNELS-1:0] latched;
     begin_case();
     learn_records();
 
@@ -416,12 +444,9 @@ module tb_meas;
 
     // the engine latches the others
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (ch inside {1, 2, 6, stopped_early, stopped_late, overrun_ch}) continue;
-      check_status(1'b0, STATUS_WAIT_MAX);
-      engine_record(ch, r);
-      expected[ch] = r;
-      written_cnt++;
+      latched[ch] = !(ch inside {1, 2, 6, stopped_early, stopped_late, overrun_ch});
     end
+    latch_records(latched);
     wait_cycles(3);
     check_status(1'b1, STATUS_WAIT_MAX);
     expect_eq("one event per measurement", ev_count - events, 1);
@@ -1496,21 +1521,143 @@ module tb_meas;
     end_case("meas_head_advancing");
   endtask
 
+  // ===========================================================================
+  // START choice with moving positions
+  // ===========================================================================
+  // Positions move after the ARM, as while a backlog drains, and the START
+  // choice stays the one made in the cycle after the ARM. Tracking channels on
+  // the rows the scan reaches last start long before MEAS_BLK - 4. They either
+  // move into (MEAS_BLK - 4, MEAS_BLK] ahead of the scan, or stay while a START
+  // channel on the last row passes MEAS_BLK and offers an engine record ahead
+  // of the scan.
+  task automatic case_start_moving(input bit visited);
+    int                      tracking;
+    int                      first;
+    int                      late;
+    int                      arm_cycle;
+    int                      events;
+    logic [NUM_CHANNELS-1:0] tracking_set;
+    rec_t                    r;
+    begin_case();
+    tracking = 1 + $urandom_range(7);
+    late     = NUM_CHANNELS - 1;
+    first    = NUM_CHANNELS - tracking - int'(visited);
+    meas_blk = head + 8 + $urandom_range(1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      tracking_set[ch] = (ch >= first) && (ch < first + tracking);
+      set_channel(ch, tracking_set[ch], 1'b0, POS_W'(head));
+    end
+    if (visited) set_channel(late, 1'b1, 1'b0, POS_W'(meas_blk - 3 + $urandom_range(3)));
+    events = ev_count;
+    arm(meas_blk, 3'($urandom_range(7)), tracking + int'(visited), int'(visited));
+    arm_cycle = access_first;
+    if (visited) expected[late] = missed_record(MISS_START);
+
+    // positions move in the second cycle after the ARM
+    if (visited) begin
+      set_channel(late, 1'b1, 1'b0, POS_W'(meas_blk + 1 + $urandom_range(3)));
+      // The checker flags a record of a channel without a pending flag. The
+      // assertions are off only for the cycles of this record, because
+      // $assertoff under Verilator turns off every one of them.
+      $assertoff(0, dut.u_meas_chk.a_latch_pending, dut.u_meas_chk.a_record_event_pending);
+      engine_record(late, r);
+      $asserton(0, dut.u_meas_chk.a_latch_pending, dut.u_meas_chk.a_record_event_pending);
+      expect_eq("record of the START channel offered ahead of the scan", dut.scan_run_q, 1);
+    end else begin
+      for (int ch = first; ch < first + tracking; ch++) begin
+        set_channel(ch, 1'b1, 1'b0, POS_W'(meas_blk - 3 + $urandom_range(3)));
+      end
+      expect_eq("positions moved ahead of the scan",
+                dut.scan_run_q && (int'(dut.scan_pair_q) <= first / 2), 1);
+      wait_cycles(1);
+    end
+    expect_eq("pending flags in the second cycle after the ARM",
+              pending_log[(arm_cycle+2)%LOG_DEPTH], tracking_set);
+
+    // rows ahead of the scan first
+    for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) check_record(ch);
+    latch_records(tracking_set);
+    wait_cycles(3);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    expect_eq("one event", ev_count - events, 1);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end_case(visited ? "meas_start_visited" : "meas_start_moving");
+  endtask
+
   // a core reset clears the status and keeps the records
   task automatic case_reset();
     logic [31:0] word;
     begin_case();
-    @(negedge clk);
-    rst_n = 1'b0;
-    wait_cycles(3);
-    rst_n = 1'b1;
-    gen   = 0;
+    core_reset(3);
     reg_read(MEAS_STATUS, word, 1'b0, STATUS_WAIT_MAX);
     expect_eq("status after a core reset", word, 0);
     reg_read(MEAS_BLK, word, 1'b0, REG_READ_WAIT_MAX);
     expect_eq("MEAS_BLK after a core reset", word, 0);
     for (int ch = 0; ch < 3; ch++) check_record(ch);
     end_case("meas_reset");
+  endtask
+
+  // ===========================================================================
+  // Records from before a core reset
+  // ===========================================================================
+  // Every row holds a latched record of GEN 1 when the core is reset, and the
+  // next ARM has GEN 1 and the same MEAS_BLK and MEAS_SAMPLE again. In the
+  // first round the rows are read right after the reset, ahead of the scan
+  // that clears VALID. In the second an ARM is made during that scan, and
+  // another in the first cycle after it.
+  task automatic case_reset_records();
+    begin_case();
+    for (int round = 0; round < 2; round++) begin
+      logic [   BLK_IDX_W-1:0] blk;
+      logic [             2:0] sample;
+      logic [NUM_CHANNELS-1:0] chosen;
+      int                      out_of_reset;
+      int                      scan_end;
+      int                      in_scan;
+
+      // GEN 1 in every row
+      core_reset(1 + $urandom_range(4));
+      wait_cycles(SCAN_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b1, 1'b0, POS_W'(head));
+      blk    = head + 8 + $urandom_range(60);
+      sample = 3'($urandom_range(7));
+      arm(blk, sample, NUM_CHANNELS, 0);
+      latch_records('1);
+      wait_cycles(3);
+      check_status(1'b1, STATUS_WAIT_MAX);
+
+      // some of the channels again
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) chosen[ch] = 1'($urandom_range(1));
+      chosen[0]              = 1'b1;
+      chosen[NUM_CHANNELS-1] = 1'b0;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, chosen[ch], 1'b0, POS_W'(head));
+
+      core_reset(1 + $urandom_range(4));
+      out_of_reset = cycle;
+      scan_end     = out_of_reset + NUM_CHANNELS / 2 + 1;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) expected[ch].valid = 1'b0;
+      if (round == 0) begin
+        for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) check_record(ch);
+        arm(blk, sample, $countones(chosen), 0);
+      end else begin
+        reg_write(MEAS_BLK, blk, 1'b0, REG_WRITE_WAIT_MAX);
+        reg_write(MEAS_SAMPLE, 32'(sample), 1'b0, REG_WRITE_WAIT_MAX);
+        reg_write(MEAS_CMD, MEAS_ARM, 1'b1, ARM_WAIT_MAX);
+        in_scan = access_first - out_of_reset;
+        if (access_first >= scan_end) fail("ARM meant for the scan after the reset made after it");
+        while (cycle < scan_end - 1) @(negedge clk);
+        arm_command($countones(chosen), 0);
+        $display("   ARMs %0d and %0d cycles after the reset", in_scan, access_first - out_of_reset);
+      end
+
+      // rows of the ARM before their records, and the others
+      for (int ch = NUM_CHANNELS - 1; ch >= 0; ch--) check_record(ch);
+      latch_records(chosen);
+      wait_cycles(3);
+      check_status(1'b1, STATUS_WAIT_MAX);
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end
+    end_case("meas_reset_records");
   endtask
 
   // ===========================================================================
@@ -1556,7 +1703,10 @@ module tb_meas;
       case_record_in_scan();
       case_count_across_missed();
       case_head_advancing();
+      case_start_moving(1'b0);
+      case_start_moving(1'b1);
       case_reset();
+      case_reset_records();
     end
 
     $display("%0d errors", errors);
