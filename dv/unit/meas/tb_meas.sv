@@ -1686,6 +1686,8 @@ module tb_meas;
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
+    // no ARM until the scan after the reset has ended
+    wait_cycles(SCAN_MAX);
 
     // one case alone for unit_meas_after_scan
     if ($test$plusargs("record_after_scan")) begin
