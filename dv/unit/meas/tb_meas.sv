@@ -757,17 +757,25 @@ module tb_meas;
       bit late[NUM_CHANNELS];
       int starts;
       bit stop_last;
+      bit aim_last;
+      int stops_before;
+      // Whether a read meets the last scan write depends on the phase of the
+      // reads against the scan, so every fourth round aims its first read
+      // there, at a channel of the last pair that is not late.
+      aim_last  = (round % 4 == 3);
       starts    = 0;
-      stop_last = $urandom_range(1);
+      stop_last = $urandom_range(1) || aim_last;
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        late[ch] = ($urandom_range(3) == 0);
+        late[ch] = ($urandom_range(3) == 0) && !(aim_last && ch >= NUM_CHANNELS - 2);
         starts += late[ch];
         set_channel(ch, 1'b1, 1'b0, POS_W'(head + (late[ch] ? 500 : 0)));
       end
       set_head(head + 70);
       arm(head + 20, 3'($urandom_range(7)), NUM_CHANNELS, starts);
       foreach (late[ch]) if (late[ch]) expected[ch] = missed_record(MISS_START);
-      wait_cycles($urandom_range(NUM_CHANNELS / 2));
+      if (aim_last) wait_scan_pair(NUM_CHANNELS / 2 - 2);
+      else wait_cycles($urandom_range(NUM_CHANNELS / 2));
+      stops_before = last_stops;
 
       while (dut.scan_run_q) begin
         int          pair;
@@ -801,6 +809,9 @@ module tb_meas;
           fail($sformatf("read of ch %0d in the scan took %0d wait states", ch, cycles));
         end
         if (cycles > longest) longest = cycles;
+      end
+      if (aim_last && last_stops == stops_before) begin
+        fail($sformatf("round %0d first read did not meet the last scan write", round));
       end
       wait_cycles(SCAN_MAX + 4);
       for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
@@ -1664,6 +1675,56 @@ module tb_meas;
   endtask
 
   // ===========================================================================
+  // Core reset after GEN wraps
+  // ===========================================================================
+  // The last pair holds latched records of GEN 0 when the core is reset, so
+  // their GEN equals the GEN after the reset. The last channel is read before
+  // the scan after the reset reaches it, and every channel once it has ended.
+  task automatic case_gen_wrap_reset();
+    logic [NUM_CHANNELS-1:0] chosen;
+    logic [            31:0] word;
+    begin_case();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+
+    // ARMs without a channel up to GEN 255
+    arm(head + 20, 3'($urandom_range(7)), 0, 0);
+    while (gen % 256 != 255) begin
+      wait_cycles(SCAN_MAX);
+      arm_command(0, 0);
+    end
+    check_status(1'b1, STATUS_WAIT_MAX);
+    wait_cycles(SCAN_MAX);
+
+    // GEN 0 latches the last pair
+    chosen = '0;
+    chosen[NUM_CHANNELS-2+:2] = 2'b11;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, chosen[ch], 1'b0, POS_W'(head));
+    arm_command(2, 0);
+    latch_records(chosen);
+    wait_cycles(3);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    for (int ch = NUM_CHANNELS - 2; ch < NUM_CHANNELS; ch++) check_record(ch);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) set_channel(ch, 1'b0, 1'b0, '0);
+
+    // reset, then read ahead of the scan and after it
+    core_reset(1 + $urandom_range(4));
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) expected[ch].valid = 1'b0;
+    expect_eq("scan after the reset short of the last pair",
+              dut.scan_run_q && (int'(dut.scan_pair_q) < NUM_CHANNELS / 2 - 1), 1);
+    check_record(NUM_CHANNELS - 1);
+    reg_read(MEAS_STATUS, word, 1'b0, STATUS_WAIT_MAX);
+    expect_eq("status after a core reset", word, 0);
+    wait_cycles(SCAN_MAX);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) check_record(ch);
+
+    // the next ARM is GEN 1, MEAS_BLK written again after its reset
+    arm(head + 20, 3'($urandom_range(7)), 0, 0);
+    check_status(1'b1, STATUS_WAIT_MAX);
+    for (int ch = NUM_CHANNELS - 2; ch < NUM_CHANNELS; ch++) check_record(ch);
+    end_case("meas_gen_wrap_reset");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -1712,6 +1773,7 @@ module tb_meas;
       case_start_moving(1'b1);
       case_reset();
       case_reset_records();
+      case_gen_wrap_reset();
     end
 
     $display("%0d errors", errors);
