@@ -1538,6 +1538,12 @@ that check it.
                                                         ``reset_adc_mid``
    both resets overlapping                      3.4     ``run_window``
    core reset while armed                       13.1    ``meas_reset``
+   core reset and the records of earlier ARMs   13.1,   ``meas_reset_gen_1`` to ``_5``,
+                                                13.3    ``meas_reset_gen_small_2`` and
+                                                        ``_4``, ``unit_meas``
+                                                        (``meas_reset``,
+                                                        ``meas_reset_records``,
+                                                        ``meas_gen_wrap_reset``)
    core reset in an acquisition                 14.4    ``reset_acq``
    core reset with loop work queued             3.2     ``reset_loop``
    ADC reset in an acquisition capture          14.4    ``acq_gap``
@@ -1566,6 +1572,15 @@ that check it.
    loop record read and host record read        7, 10   ``record_contend``, ``unit_dump``
                                                         (``loop_meet``, ``three_meet``)
    ARM and the scan of the previous ARM         13.1    ``meas_scan_arm``
+   ARM and the scan after a core reset          13.1    ``meas_reset_gen_early``,
+                                                        ``meas_reset_gen_small_early``,
+                                                        ``unit_meas``
+                                                        (``meas_reset_records``)
+   positions that move during the scan          13.1,   ``meas_start_track`` and the other
+                                                13.3    ``meas_start_`` rows,
+                                                        ``unit_meas``
+                                                        (``meas_start_moving``,
+                                                        ``meas_start_visited``)
    disable and a measurement latch              10      ``meas_race``, ``meas_visit_disable``
    host record read and the scan                13.1    ``meas_scan_margin``, ``meas_scan_early``
    host record read and a measurement record    10      ``unit_meas``
@@ -1656,6 +1671,9 @@ of the interface specification. The cases are listed in the table below.
                                                   rounds a read that meets the last scan write
                                                   stops its channel in that cycle and must
                                                   still return the record the scan wrote. Every
+                                                  fourth round aims its first read at the last
+                                                  pair of the scan, on a channel that is not
+                                                  late, and must meet the last write. Every
                                                   read must complete within the wait-state bound
                                                   of ``MEAS_REC``, and scan meetings and such
                                                   stops must both occur
@@ -1696,6 +1714,39 @@ of the interface specification. The cases are listed in the table below.
                                                   stepping scan, behind and at the last write,
                                                   and while the scan waits, and reads must
                                                   meet records
+   ``meas_start_moving``               unit_meas  1 to 8 channels on the last rows, at the head
+                                                  and 8 or 9 blocks before ``MEAS_BLK`` at the
+                                                  ARM, move into (``MEAS_BLK`` - 4,
+                                                  ``MEAS_BLK``] in the second cycle after it,
+                                                  ahead of the scan. Their flags must still be
+                                                  set, every row must read VALID clear and no
+                                                  START record, their engine records must be
+                                                  counted and DONE and the event must come once
+                                                  at the last
+   ``meas_start_visited``              unit_meas  The same with a channel on the last row that
+                                                  starts in (``MEAS_BLK`` - 4, ``MEAS_BLK``] and
+                                                  offers an engine record ahead of the scan.
+                                                  Its flag must be clear in the second cycle
+                                                  after the ARM, the record must not be taken,
+                                                  and its row must read START ahead of and
+                                                  after the scan, with the armed and written
+                                                  counts equal at DONE. The two engine
+                                                  assertions that flag such a record are off for
+                                                  its three cycles
+   ``meas_reset_records``              unit_meas  Two rounds with a latched record of GEN 1 in
+                                                  every row, a core reset of 1 to 5 cycles and a
+                                                  new ARM of GEN 1 with the same ``MEAS_BLK``
+                                                  and ``MEAS_SAMPLE`` for some of the channels.
+                                                  Every row must read VALID clear with its other
+                                                  words kept, ahead of the scan after the reset
+                                                  and before its new record. In the second round
+                                                  an ARM during that scan must be refused and
+                                                  one in the cycle after it accepted
+   ``meas_gen_wrap_reset``             unit_meas  255 ARMs without a channel, then an ARM of GEN
+                                                  0 that latches the last pair, and a core reset
+                                                  of 1 to 5 cycles. The last row must read VALID
+                                                  clear ahead of the scan after the reset, every
+                                                  row after it, and the next ARM must have GEN 1
    =================================== ========== ==============================================
 
 In the last runs of ``make unit_host``, ``make unit_dump``,
@@ -1882,6 +1933,39 @@ reference model.
                                     eight record reads after it: DONE, ``MEAS_STATUS``, the interrupt,
                                     every record word, the overflow report, a ``MEAS_BLK`` write after
                                     DONE, and an engine record while the scan runs
+   meas_start_track           large the held ARM of ``meas_scan_backlog`` at ``THRESHOLD`` 1 with 8        pass
+                                    channels tracking on rows 55 to 62, whose positions must cross
+                                    (``MEAS_BLK`` - 4, ``MEAS_BLK``] while the scan runs: DONE with
+                                    8 armed and 8 written, every record word, the interrupt.
+                                    ``meas_start_track_72`` and ``meas_start_lead9`` hold 72 and 76
+                                    ``adc_clk`` cycles, the second at ``MEAS_BLK`` - 9
+   meas_start_single          large the same with row 62 alone, held 96 cycles                             pass
+   meas_start_late            large channel 0 and a channel on row 63 starting at ``MEAS_BLK`` - 2,        pass
+                                    whose block of m must be issued while the scan runs: a START
+                                    record for row 63 and 2 armed and 2 written at DONE.
+                                    ``meas_start_late_72`` holds 72 cycles
+   meas_start_both            large rows 61 and 62 tracking and row 63 starting at ``MEAS_BLK`` - 3,       pass
+                                    both conditions in one ARM. ``meas_start_both_80`` holds 80
+                                    cycles
+   meas_start_tail_small      small seven channels at the head on rows 9 to 15 under a held ARM,           pass
+                                    row 15 read during the scan
+   meas_start_near_small      small rows 12 to 14 at the head and row 15 starting at ``MEAS_BLK`` -        pass
+                                    3, a START record read as such from the ARM on
+   meas_start_stop            large six channels at the head and START channels on rows 15 and 63,         pass
+                                    row 63 disabled after the ARM: a START record and no DISABLE
+                                    record, counts equal at DONE. ``meas_start_stop_small``
+                                    disables row 15 of the small build
+   meas_start_restart         large ``meas_start_stop`` with row 63 enabled again once INACTIVE,           pass
+                                    while the scan runs, which must be accepted
+   meas_reset_gen_1           large six channels armed at block 177, then a core reset of 1, 3 or 5        pass
+                                    cycles in mid-traffic (``_3`` cuts a record read), the start-up
+                                    again and the same index armed for a subset at GEN 1. Every
+                                    record must read VALID clear after the reset, 80 cycles after the
+                                    ARM, and in the rows not armed at DONE, and the armed rows must
+                                    hold the model's records
+   meas_reset_gen_early       large an ARM in the first cycles after the reset must be refused             pass
+   meas_reset_gen_small_2     small ``meas_reset_gen_1`` with four channels at block 152, 2 and 4          pass
+                                    cycles, and ``meas_reset_gen_small_early``
    acq_busy_fill              large code fill of a 10,240-chip memory code while the host and the engine   pass
                                     use the code RAM, ``ACQ_CYCLES`` within 10,240 + P (K N + 16)
    ========================== ===== ====================================================================== ======
