@@ -1323,7 +1323,9 @@ reached, gets a missed record with reason START at once. It is counted in
 the cycle after the ARM, and the pending flag of such a channel is cleared at
 the end of that cycle, so a visit of the channel before the scan stores its
 record latches nothing either. No visit of it can start earlier, because
-every head is then still at least 6 blocks behind ``MEAS_BLK``.
+every head is then still at least 6 blocks behind ``MEAS_BLK``. A START
+channel that is disabled can be enabled again once it is INACTIVE, also
+before the scan stores its record, and it is not armed then.
 
 Each other armed channel latches at sample m of its band:
 
