@@ -381,7 +381,10 @@ and budget hashes, and setup and hold at both corners. Each figure comes from
 the sign-off timing of the routed netlist, and the report was run again on
 the candidate's commit, against whose sources and budget file every hash
 matched, except that of the ingest's second start, whose repair setting was
-not kept.
+not kept. The measurement unit was laid out again when its START choice and
+its scan after a core reset changed, and its report was run on the commit
+that holds its figures in the README. No source file of the other blocks
+changed after their reports, as ``git diff`` shows.
 
 .. table:: Blocks laid out on the candidate's sources
 
@@ -403,8 +406,8 @@ not kept.
    ingest       -21.5 ps  +79.5 ps  +68.5 ps  +45.4 ps  0 and 0 4,700   22 min    second start, every endpoint
                                                                         1.9 GB    repaired; setting not kept
                                                                                   (commit 3929484)
-   meas         +33.7 ps  +133.8 ps +77.1 ps  +60.1 ps  0 and 0 13,949  49 min    meets every target; 8 macros;
-                                                                        4.7 GB    two cores (commit 0f30a0f)
+   meas         +27.4 ps  +117.8 ps +72.9 ps  +58.5 ps  0 and 0 13,107  39 min    meets every target; 8 macros;
+                                                                        4.4 GB    two cores (commit 2550013)
    code_ram     -2.1 ps   +89.4 ps  +60.0 ps  +33.1 ps  0 and 0 2,844   28 min    read data through the
                                                                         3.1 GB    wrapper's AND-OR select
                                                                                   (commit c1fdd7a)

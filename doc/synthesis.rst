@@ -18,9 +18,8 @@ flip-flop cost of one added channel, which must stay at or below 32 because
 all other per-channel state is held in SRAM macros.
 
 ``make synth`` runs the builds side by side on at most four cores. The last
-run, on commit c9c0aad, took 29 minutes on a machine that ran seven layouts
-beside it, in which the synthesis of the large build used 8.9 minutes of
-processor time and 1.2 GB. It writes every
+run, on commit 2550013, took 17 minutes on a machine that ran a layout and
+several simulations beside it. It writes every
 result under ``build/syn_<build>`` and prints the summary to
 ``build/syn_report.txt``.
 The target fails when a step cannot run or a report cannot be parsed, and
@@ -75,7 +74,7 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on commit c9c0aad, whose
+The figures below were measured by ``make synth`` on commit 2550013, whose
 RTL is that of the release candidate, with every unit in place. The copy registers
 of the block ports are kept as modules of their own (``wb_port_reg``), so the
 counts are taken from the totals of the design hierarchy.
@@ -85,24 +84,25 @@ counts are taken from the totals of the design hierarchy.
    ================================ ========= ========= ========= ===========
    Figure                           large     large32   small     Target
    ================================ ========= ========= ========= ===========
-   Cells                            216,541   198,282   164,132
-   Flip-flops                       31,643    30,638    25,606
+   Cells                            212,946   196,995   163,422
+   Flip-flops                       31,676    30,655    25,615
    Latches                          0         0         0         0
    Macro instances                  49        49        37
-   Chip area from Yosys (um2)       73,872    71,525    50,419
-   Worst setup slack on ``clk``     +449 ps   +372 ps   +388 ps   250 ps or more
+   Chip area from Yosys (um2)       74,084    71,963    50,827
+   Worst setup slack on ``clk``     +289 ps   +385 ps   +427 ps   250 ps or more
    Endpoints under 250 ps           0         0         0         0
    ``adc_clk`` to ``clk`` crossing  +1,381 ps +1,381 ps +1,381 ps 0 ps or more
    ``clk`` to ``adc_clk`` crossing  +1,511 ps +1,511 ps +1,511 ps 0 ps or more
-   ``adc_clk`` domain               +1,842 ps +1,860 ps +1,861 ps 0 ps or more
+   ``adc_clk`` domain               +1,842 ps +1,859 ps +1,861 ps 0 ps or more
    Worst hold slack, no clock tree  +33 ps    +33 ps    +33 ps
    ================================ ========= ========= ========= ===========
 
-The flip-flops per added channel are (31,643 - 30,638) / 32 = 31.41,
+The flip-flops per added channel are (31,676 - 30,655) / 32 = 31.91,
 against a limit of 32. The per-channel flags and positions that cross to
 other blocks leave the status registers themselves, because a copy of each
 for its port would add about 18 to this figure (layout results, section 3). The status flip-flops of the scheduler, the selection tree, the
-result flags and the measurement unit's pending flag make up that cost.
+result flags and the measurement unit's pending and START flags make up
+that cost.
 
 The worst crossing path into the core is a FIFO word into the ingest's read
 register (``u_ingest.raw_q``). Out of the core it is a Gray pointer bit of a
@@ -119,15 +119,15 @@ the flip-flops that the hierarchy does not place in a unit.
    ============== ======== ===========
    Unit           Cells    Flip-flops
    ============== ======== ===========
-   ``u_sched``    67,077   9,199
-   ``u_acq``      57,029   8,116
-   ``u_engine``   53,571   8,588
-   ``u_loop``     15,977   2,047
-   ``u_meas``     10,620   675
-   ``u_dump``     3,236    754
-   ``u_ingest``   2,908    651
-   ``u_host``     2,619    434
-   ``u_code_ram`` 180      18
+   ``u_sched``    65,498   9,199
+   ``u_acq``      56,182   8,116
+   ``u_engine``   53,261   8,588
+   ``u_loop``     15,766   2,047
+   ``u_meas``     10,046   708
+   ``u_dump``     3,222    754
+   ``u_ingest``   2,913    651
+   ``u_host``     2,626    434
+   ``u_code_ram`` 195      18
    top            2,059    1,161
    ============== ======== ===========
 
@@ -178,12 +178,12 @@ scheduler's selection root (now followed by a candidate and an issue
 register, section 5.3 of the interface specification), the worst-lag compare
 and the channel register checks, the code and carrier NCO measurement adds of
 the engine, and the acquisition unit's NCOs, multiplies, power sums and head
-compares. On commit c9c0aad the worst path on ``clk`` of the large builds
+compares. On commit 2550013 the worst path on ``clk`` of the large build
 runs from the measurement unit's ``MEAS_BLK`` register through the ARM's
 head compare into the enable of its port copy (``u_meas.u_port_blk``), with
-+449 ps and 25 levels in the large build and +372 ps in the large-32 build,
-and that of the small build from ``HADDR`` into the AHB read data register
-(+388 ps). The
++289 ps and 28 levels. That of the large-32 build runs from the scheduler's
+head halt flags into its target check (+385 ps), and that of the small build
+into the address of the rate bank (+427 ps). The
 five worst endpoint groups of the large build on commit 51f2c82, before the
 boundary registers, are listed below, with the worst of the small build
 after them, and were not listed again.
