@@ -363,8 +363,8 @@ module wb_meas
   // ===========================================================================
   // A record is held while the scan is busy, and also when the hold is still
   // full, so records in consecutive cycles would each write a cycle late. A
-  // START or missed record that the scan writes into the same row in the
-  // cycle of arrival takes the row, because its flag was read first.
+  // missed record that the scan writes into the same row in the cycle of
+  // arrival takes the row, because its flag was read first.
   logic             rec_take;
   logic             rec_hold;
   logic [ROW_W-1:0] hold_row_q;
