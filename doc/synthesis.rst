@@ -74,10 +74,11 @@ is an estimate ahead of placement.
 3. Results
 ==========
 
-The figures below were measured by ``make synth`` on commit 2550013, whose
-RTL is that of the release candidate, with every unit in place. The copy registers
-of the block ports are kept as modules of their own (``wb_port_reg``), so the
-counts are taken from the totals of the design hierarchy.
+The figures below were measured by ``make synth`` on commit 2550013, whose RTL
+differs from that of the release candidate in one comment, with every unit in
+place. The copy registers of the block ports are kept as modules of their own
+(``wb_port_reg``), so the counts are taken from the totals of the design
+hierarchy.
 
 .. table:: Synthesis results at WC
 
