@@ -216,6 +216,16 @@ def enable_lines(script, case, channel):
                          | cases.STATUS_COMMIT)
 
 
+def start_lines(script, case, channels=()):
+    """The start-up of a measurement script, every channel enabled with RUN clear."""
+    script.comment(f"{case.name}: {case.description}")
+    script.read(regs.ID, regs.ID_VALUE)
+    script.write(regs.CTRL, cases.ctrl_word(case, False))
+    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    for channel in channels:
+        enable_lines(script, case, channel)
+
+
 def final_lines(script, case, channel, records, state):
     arms = case.build.arms
     page = regs.page
@@ -249,10 +259,7 @@ def meas_script(plan, case, directory, model_channels, records, final, levels, r
     running = [channel for channel in model_channels
                if channel.index not in plan.disable and channel.index not in plan.latched_disable]
 
-    script.comment(f"{case.name}: {case.description}")
-    script.read(regs.ID, regs.ID_VALUE)
-    script.write(regs.CTRL, cases.ctrl_word(case, False))
-    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    start_lines(script, case)
     if plan.refusals:
         refusal_lines(script, case)
     if case.memory:
@@ -869,12 +876,7 @@ def pending_script(position, in_scan, after_scan, case, directory, model_channel
                         [meas.Arm(block, sample, 1, armed=indices, records=dict(missed))])
     block_cycles = 8 * cases.CYCLES_PER_SAMPLE
 
-    script.comment(f"{case.name}: {case.description}")
-    script.read(regs.ID, regs.ID_VALUE)
-    script.write(regs.CTRL, cases.ctrl_word(case, False))
-    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
-    for channel in model_channels:
-        enable_lines(script, case, channel)
+    start_lines(script, case, model_channels)
     script.write(MEAS_BLK, block)
     script.write(MEAS_SAMPLE, sample)
     script.command("POLL_GAP", 0)
@@ -979,10 +981,7 @@ def scan_arm_script(case, directory, model_channels, records, final, levels, ram
             script.read(MEAS_SAMPLE, change[1])
         return arm
 
-    script.comment(f"{case.name}: {case.description}")
-    script.read(regs.ID, regs.ID_VALUE)
-    script.write(regs.CTRL, cases.ctrl_word(case, False))
-    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
+    start_lines(script, case)
     script.comment("an ARM waits for the scan after the reset")
     script.command("WAIT_CLK", SCAN_WAIT)
     script.comment("no channel armed")
@@ -1051,12 +1050,7 @@ def margin_script(head, sample, case, directory, model_channels, records, final,
         raise AssertionError("the case needs channels with and without START records")
     block_cycles = 8 * cases.CYCLES_PER_SAMPLE
 
-    script.comment(f"{case.name}: {case.description}")
-    script.read(regs.ID, regs.ID_VALUE)
-    script.write(regs.CTRL, cases.ctrl_word(case, False))
-    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
-    for channel in model_channels:
-        enable_lines(script, case, channel)
+    start_lines(script, case, model_channels)
     script.write(regs.THRESHOLD, 1)
     script.write(MEAS_BLK, block)
     script.write(MEAS_SAMPLE, sample)
@@ -1119,12 +1113,7 @@ def reset_gen_script(position, case, directory, model_channels, records, final, 
     if any(record.missed for record in arm.records.values()):
         raise AssertionError("every channel of the reset case must latch")
     script = program.Script()
-    script.comment(f"{case.name}: {case.description}")
-    script.read(regs.ID, regs.ID_VALUE)
-    script.write(regs.CTRL, cases.ctrl_word(case, False))
-    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
-    for channel in model_channels:
-        enable_lines(script, case, channel)
+    start_lines(script, case, model_channels)
     script.comment("play the samples")
     script.command("PLAY")
     script.write(regs.CTRL, cases.ctrl_word(case, True))
@@ -1185,12 +1174,7 @@ def scan_start_script(case, directory, model_channels, records, final, levels, r
         lines.append(f"V {index} " + " ".join(f"{word:08x}" for word in arm.records[index].words()))
     (directory / "meas_expect.txt").write_text("\n".join(lines) + "\n")
 
-    script.comment(f"{case.name}: {case.description}")
-    script.read(regs.ID, regs.ID_VALUE)
-    script.write(regs.CTRL, cases.ctrl_word(case, False))
-    script.write(regs.IRQ_MASK, regs.IRQ_RESULT | regs.IRQ_ERROR | IRQ_MEAS)
-    for channel in channels:
-        enable_lines(script, case, channel)
+    start_lines(script, case, channels)
     script.write(regs.THRESHOLD, 1)
     script.comment("play; the test takes over at the head poll")
     script.command("PLAY")
