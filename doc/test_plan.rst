@@ -2882,14 +2882,22 @@ grant in the bank access, the engine's stop mask copy loaded from the
 present stop flag instead of its next value, and the enable of a state bank
 macro. ``unit_sched`` kills all three.
 
+Rows M96 to M101 were written by hand for the measurement unit's START
+choice and its scan after a core reset: the choice register loaded a cycle
+late, the pending flags of START channels left set, the first scan pair
+reading the registered choice, the START count taken from the live choice,
+no scan after a reset, and the keep test without its reset term.
+``unit_meas`` kills all six. The last survived until ``meas_gen_wrap_reset``
+was added, because it needs a record whose GEN equals the GEN after the
+reset.
+
 .. table:: Mutant results
 
    ============================ ==== ========================= ==================================
    Result                       Rows Rows                      Command
    ============================ ==== ========================= ==================================
-   killed                       67   every other row           ``make mutants-ci``
-   equivalent (eqy, sequential) 2    M09, M84                  ``make mutant_eqy_M09``,
-                                                               ``make mutant_eqy_M84``
+   killed                       77   every other row           ``make mutants-ci``
+   equivalent (eqy, sequential) 1    M09                       ``make mutant_eqy_M09``
    waived                       1    M69                       ``dv/mutants/waivers.txt``
    ============================ ==== ========================= ==================================
 
@@ -2910,8 +2918,6 @@ The rows that survive their test are listed in the table below.
                                                                                       that runs on for up to 31 cycles
                                                                                       reaches no cell. The argument
                                                                                       needs that environment.
-   M84  ``wb_meas``,       ``arm_load`` made             equivalent (eqy, sequential) ``make mutant_eqy_M84``, section 7.3
-        line 149           ``IDLE || (req && arm)``
    ==== ================== ============================= ============================ =====================================
 
 7.1 Equivalence proofs
@@ -2948,7 +2954,6 @@ machine (load average about 15).
    Target                Large build  Small build  Wall, both
    ===================== ============ ============ =============
    ``mutant_eqy_M09``    57 s         59 s         118 s
-   ``mutant_eqy_M84``    86 s         57 s         155 s
    ===================== ============ ============ =============
 
 Each configuration was also run against a change that does alter the outputs,
@@ -2967,17 +2972,3 @@ A build whose step register could exceed ``EN_STEPS`` would need the request
 state and the step count left out of the match. The control change set
 ``step_needed`` to one for the configuration words, and 5 of 41 partitions
 were not proved.
-
-7.3 M84
--------
-
-M84 loads the ARM difference registers in every idle bus cycle, and not only
-in the idle cycle that accepts an ARM. The registers are read only in the
-``BUS_ARM`` cycle, which always follows such an idle cycle, so no output
-changes. Ports, registers, the record RAM and its ports are matched. The ARM
-difference registers, the logic from them to the next register and the bus
-state are not matched, so 26 of the 44 partitions of each build hold the bus
-state machine with both copies of the difference registers. Two control
-changes were run. Loading the difference registers in the ``BUS_ARM`` cycle
-instead left 13 of 44 partitions not proved, and row M72 left 19 of 44 not
-proved.

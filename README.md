@@ -185,7 +185,7 @@ model rather than the RTL says so.
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
-| Mutants, 73 rows of deliberate test bugs | 71 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 392095a |
+| Mutants, 79 rows of deliberate test bugs | 77 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 2686b2d |
 | CI | passed in 8.8 minutes on a clean clone of 392095a with an empty HOME, on the eight cores of a machine that ran a layout beside it (lint 0.1, elab 0.2, test 5.6 and mutants 2.9 minutes); `make test` used 36.9 minutes and the mutants 12.4 minutes of user processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
 
 ## Known issues
@@ -290,7 +290,7 @@ These are the open items of the release 1.0 candidate, a line and a reason each.
     `unit_meas` kills it, and its eqy proof was retired. Rows whose lines were
     rewritten this round (among them M15, M19, M25 to M30, M38, M48, M66 to
     M68, M70, M73, M79 to M84, M92 and M94) were pointed at their new lines
-    with the same kind of fault. Rows M91 to M95 were added by hand on new
+    with the same kind of fault. Rows M91 to M101 were added by hand on new
     lines, not drawn by the script, and M94 now keeps the stop flag set at a
     retire, because the stop mask copy it first named was removed.
 13. `overrun_400` runs `adc_clk` at 400 MHz, beyond the specified ratio of
