@@ -113,15 +113,14 @@ A reset of one domain alone is specified in sections 3.2 and 3.3. Note that a
 transfer addressed to the block while ``rst_n`` is low completes with OKAY and
 is ignored, so a chip that resets the block alone must keep software off the
 block meanwhile. Neither reset clears the SRAMs, except that a core reset
-clears the VALID bit of every measurement record in a scan of its first
-NUM_CHANNELS / 2 + 1 cycles, in which an ARM is refused (interface
-specification, section 13.1). After a core reset the host must write every row
-of a channel before enabling it, and a record read before the first dump of
-its stream returns undefined values. An ADC reset that the core sees while
-capture is enabled, once a block has been captured since the last core reset,
-is a sample gap (section 3.3). It sets ``BAND_STATUS`` and
-``IRQ_STATUS.ERROR`` and ends a running capture of the acquisition unit in
-ERROR. An ADC reset while ``RUN`` is clear is not a gap.
+clears the VALID bit of every measurement record, and an ARM is refused until
+it has done so (interface specification, section 13.1). After a core reset the
+host must write every row of a channel before enabling it, and a record read
+before the first dump of its stream returns undefined values. An ADC reset
+that the core sees while capture is enabled, once a block has been captured
+since the last core reset, is a sample gap (section 3.3). It sets
+``BAND_STATUS`` and ``IRQ_STATUS.ERROR`` and ends a running capture of the
+acquisition unit in ERROR. An ADC reset while ``RUN`` is clear is not a gap.
 
 3. Memory macros
 ================

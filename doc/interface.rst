@@ -1503,8 +1503,7 @@ INACTIVE, so an ARM arms it, and it gets a missed record with reason DISABLE
 when it becomes INACTIVE.
 
 The VALID clear, the START records and the new ``MEAS_STATUS`` are seen by
-every access after the ARM write completes (section 13.1). After a core reset
-and until the first ARM every record has VALID clear. A channel whose
+every access after the ARM write completes (section 13.1). A channel whose
 record has been written keeps it when it is later disabled or halted.
 
 The status fields behave as follows.
