@@ -406,8 +406,8 @@ changed after their reports, as ``git diff`` shows.
    ingest       -21.5 ps  +79.5 ps  +68.5 ps  +45.4 ps  0 and 0 4,700   22 min    second start, every endpoint
                                                                         1.9 GB    repaired; setting not kept
                                                                                   (commit 3929484)
-   meas         +27.4 ps  +117.8 ps +72.9 ps  +58.5 ps  0 and 0 13,107  39 min    meets every target; 8 macros;
-                                                                        4.4 GB    two cores (commit 2550013)
+   meas         +27.4 ps  +117.8 ps +72.9 ps  +58.5 ps  0 and 0 13,107  34 min    meets every target; 8 macros;
+                                                                        4.5 GB    two cores (commit 2686b2d)
    code_ram     -2.1 ps   +89.4 ps  +60.0 ps  +33.1 ps  0 and 0 2,844   28 min    read data through the
                                                                         3.1 GB    wrapper's AND-OR select
                                                                                   (commit c1fdd7a)

@@ -179,7 +179,7 @@ model rather than the RTL says so.
 | Clock crossings and the ADC domain at half the core clock, before placement | +1,380.7 to +1,380.9 ps into the core and +1,510.7 to +1,510.9 ps out of it; +1,841.7 to +1,860.6 ps inside the ADC domain | 0 ps or more | `make synth`, commit 2550013 |
 | Flip-flops per added channel | 31.91 (31,676 at 64 channels, 30,655 at 32) | at most 32 | `make synth`, commit 2550013 |
 | Cells and macros | 212,946 cells and 49 macros large, 196,995 and 49 large-32, 163,422 and 37 small; every per-channel bank a macro in both large builds | | `make synth`, commit 2550013 |
-| Layout of the hardened blocks on this candidate's sources, each alone, routed, with the port checks and source hashes of `make pnr`, setup and hold at WC and BC | engine +34.2, +123.4, +76.5 and +54.2 ps (setup at WC and BC, hold at WC and BC; 67,144 cells, 71 minutes on five cores, 18.7 GB); host +56.6, +131.8, +70.7 and +60.1 ps; measurement unit +27.4, +117.8, +72.9 and +58.5 ps (13,107 cells, 39 minutes on two cores, 4.4 GB); loop assist +28.9, +91.4, +68.1 and +56.7 ps; acquisition correlators +52.3, +124.1, +83.4 and +57.0 ps; sequencer, code phase, peak search and mixer at +58.1 ps or more for setup and +57.0 ps or more for hold; power sums +60.5, +131.8, +89.3 and +55.2 ps; replica stream +61.9, +133.0, +65.1 and +55.8 ps; acquisition registers, code fill and capture -35.0 ps setup at WC on the snapshot read data (12,039 cells, 4 macros, 10.0 GB); ingest -16.6 ps setup at WC on its ring read data (-21.5 ps at a second start with full repair); code RAM -2.1 ps at WC on its read data; dump unit -204.8 ps at WC and -6.7 ps at BC on its record word read data; 0 DRC and 0 antenna violations and the port checks met in every one (layout results, section 4) | setup and hold at or above 0 at both corners, no DRC or antenna violation, port checks | `make pnr BLOCK=engine` and the others (outside CI), commits f26b1b7 to 3929484 and, for the measurement unit, 2550013, every hash matching the candidate's sources, except the ingest's second start, whose setting was not kept |
+| Layout of the hardened blocks on this candidate's sources, each alone, routed, with the port checks and source hashes of `make pnr`, setup and hold at WC and BC | engine +34.2, +123.4, +76.5 and +54.2 ps (setup at WC and BC, hold at WC and BC; 67,144 cells, 71 minutes on five cores, 18.7 GB); host +56.6, +131.8, +70.7 and +60.1 ps; measurement unit +27.4, +117.8, +72.9 and +58.5 ps (13,107 cells, 34 minutes on two cores, 4.5 GB); loop assist +28.9, +91.4, +68.1 and +56.7 ps; acquisition correlators +52.3, +124.1, +83.4 and +57.0 ps; sequencer, code phase, peak search and mixer at +58.1 ps or more for setup and +57.0 ps or more for hold; power sums +60.5, +131.8, +89.3 and +55.2 ps; replica stream +61.9, +133.0, +65.1 and +55.8 ps; acquisition registers, code fill and capture -35.0 ps setup at WC on the snapshot read data (12,039 cells, 4 macros, 10.0 GB); ingest -16.6 ps setup at WC on its ring read data (-21.5 ps at a second start with full repair); code RAM -2.1 ps at WC on its read data; dump unit -204.8 ps at WC and -6.7 ps at BC on its record word read data; 0 DRC and 0 antenna violations and the port checks met in every one (layout results, section 4) | setup and hold at or above 0 at both corners, no DRC or antenna violation, port checks | `make pnr BLOCK=engine` and the others (outside CI), commits f26b1b7 to 3929484 and, for the measurement unit, 2686b2d, every hash matching the candidate's sources, except the ingest's second start, whose setting was not kept |
 | Layout of the scheduler | not routed: the state banks (`sched_banks`) stopped in the clock tree step, whose hold repair the flow caps at 100 % added buffers where the configuration asks for 300 %, and the rest at the small build's size (`sched_core_small`) stopped at pin placement with 6,006 pins for 5,220 positions; its core was enlarged and not run again | setup and hold at or above 0 | `make pnr BLOCK=sched_banks`, `make pnr BLOCK=sched_core_small` (outside CI), commit c1fdd7a |
 | Gate-level runs of the synthesized large netlist | reset from X in Icarus leaves HREADYOUT, HRESP, HRDATA and the four interrupts known; `l1_ca` and `accept_gate` bit for bit against the model (`accept_gate` WORST_LAG 65 blocks) | pass | `make gls`, netlist of commit 51f2c82 (outside CI, testbench build 10 minutes and 4.6 GB, runs 3 minutes each) |
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
