@@ -374,17 +374,17 @@ ADC domain and of each crossing and the hold slack of the ADC domain, and
 4. Results
 ==========
 
-The blocks listed below were laid out on the sources of the release
-candidate, each alone and started beside the others on one or two cores (the
-engine on five), with the report of ``make pnr``: its port checks, its source
-and budget hashes, and setup and hold at both corners. Each figure comes from
-the sign-off timing of the routed netlist, and the report was run again on
-the candidate's commit, against whose sources and budget file every hash
-matched, except that of the ingest's second start, whose repair setting was
-not kept. The measurement unit was laid out again when its START choice and
-its scan after a core reset changed, and its report was run on the commit
-that holds its figures in the README. No source file of the other blocks
-changed after their reports, as ``git diff`` shows.
+The blocks listed below were laid out on the sources of the release candidate,
+each alone and started beside the others on one or two cores (the engine on
+five), with the report of ``make pnr``: its port checks, its source and budget
+hashes, and setup and hold at both corners. Each figure comes from the
+sign-off timing of the routed netlist, and the report was run again on the
+candidate's commit, against whose sources and budget file every hash matched,
+except that of the ingest's second start, whose repair setting was not kept.
+The measurement unit was laid out again on commit 2686b2d, after its START
+choice and its scan after a core reset changed, and its report was run again
+on commit d82708d, where its source hash matched. No source file of the other
+blocks changed after their reports, as ``git diff`` shows.
 
 .. table:: Blocks laid out on the candidate's sources
 
