@@ -1797,10 +1797,10 @@ The following meetings are not tested at the exact cycle.
 ``dv/known_issues.txt`` lists no test. ``commit_behind`` and the four cases
 of ``unit_meas_after_scan`` pass since the COMMIT and ENABLE checks count the
 head's steps and the measurement unit makes a moved read in the next cycle.
-The last ``.ci/run``, on commit 392095a, passed all 865 results of
-``make test``. A top-level case is limited to 240 s of processor time, with a wall-clock backstop of six times that, so a loaded
-machine does not fail a long case. The following limits of the suite are
-known.
+The last ``.ci/run``, on commit 6cb809e, passed all 901 results of
+``make test``. A top-level case is limited to 240 s of processor time, with a
+wall-clock backstop of six times that, so a loaded machine does not fail a
+long case. The following limits of the suite are known.
 
 1. An ENABLE or COMMIT to a stopping channel is tested only in APPLY, where
    the loop work of other channels keeps the channel stopping
