@@ -100,45 +100,10 @@ class wb_test_meas_scan extends wb_test_hold_check;
     longint        limit;
     bit            need_window = $test$plusargs("meas_window");
     bit            need_start = $test$plusargs("meas_start_run");
-    void'($value$plusargs("meas_lead=%d", lead));
-    void'($value$plusargs("meas_hold_adc=%d", hold_adc));
-    void'($value$plusargs("meas_hold_from=%d", hold_from));
-`ifdef WB_GATE_LEVEL
-    tb_error("the test watches the measurement unit, absent in a netlist");
-    return;
-`endif
-    if (!env.load_case()) return;
-    if (!load_records({env.case_dir, "/meas_expect.txt"})) return;
-    hold_cycles = (hold_adc * env.adc.period_half + 1) / 2;
-
-    foreach (MEAS_SCRIPT_REGS[i]) begin
-      env.script.drop_address[18'(MEAS_BASE)+18'(MEAS_SCRIPT_REGS[i])] = 1'b1;
-    end
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      for (int w = 0; w < REC_WORDS; w++) begin
-        env.script.drop_address[18'(record_addr(channel, w))] = 1'b1;
-      end
-    end
-    env.script.stop_at_poll = 1'b1;
-    fork
-      env.script.run();
-      watch_records();
-    join_none
-    #(CLK_PS);
-    while (env.script.running) #(CLK_PS);
-    if (!env.script.played) begin
-      tb_error("the script did not start playback");
-      return;
-    end
-
-    // dumps from the hold on may follow a dropped word
-    foreach (record_words[channel]) begin
-      env.scoreboard.cut[channel]      = meas_block - 32'(lead);
-      env.scoreboard.soft_cut[channel] = 1'b1;
-    end
-    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block);
-    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_SAMPLE), 32'(meas_sample));
-    wait_lines((int'(meas_block) - lead - LEAD_STEPS - 4) * BLOCK_SAMPLES);
+    bit            ok;
+    load_expect(ok);
+    if (ok) play_to_index(ok);
+    if (!ok) return;
 
     held_arm(int'(meas_block) - lead, result);
     tb_note($sformatf(
@@ -172,11 +137,7 @@ class wb_test_meas_scan extends wb_test_hold_check;
     expect_read(32'(REG_IRQ_STATUS), IRQ_MEAS | IRQ_ERROR, IRQ_MEAS | IRQ_ERROR,
                 "measurement and overflow interrupts:");
     if (env.vif.irq_meas !== 1'b1) tb_error("irq_meas is not raised");
-    foreach (record_words[channel]) begin
-      for (int w = 0; w < REC_WORDS; w++)
-      expect_read(record_addr(channel, w), record_words[channel][w], '1, $sformatf(
-                  "channel %0d record word %0d:", channel, w));
-    end
+    check_records();
     expect_read(32'(REG_BAND_STATUS), 32'h1, 32'h1, "overflow of the hold:");
     expect_write(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block + 32'd1000, 1'b0);
 
@@ -198,6 +159,69 @@ class wb_test_meas_scan extends wb_test_hold_check;
     // a record of the case that the collector is reading reaches the scoreboard
     #(16 * CLK_PS);
     while (env.collector.busy) #(CLK_PS);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Case, script and index
+  // ---------------------------------------------------------------------------
+  // the case and the model's records, with the index, lead and hold
+  task automatic load_expect(output bit ok);
+    ok = 1'b0;
+    void'($value$plusargs("meas_lead=%d", lead));
+    void'($value$plusargs("meas_hold_adc=%d", hold_adc));
+    void'($value$plusargs("meas_hold_from=%d", hold_from));
+`ifdef WB_GATE_LEVEL
+    tb_error("the test watches the measurement unit, absent in a netlist");
+    return;
+`endif
+    if (!env.load_case()) return;
+    if (!load_records({env.case_dir, "/meas_expect.txt"})) return;
+    hold_cycles = (hold_adc * env.adc.period_half + 1) / 2;
+
+    ok = 1'b1;
+  endtask
+
+  // The script runs to its head poll without its measurement accesses, then
+  // MEAS_BLK and MEAS_SAMPLE are written, and the head is awaited near the ARM.
+  task automatic play_to_index(output bit ok);
+    ok = 1'b0;
+    foreach (MEAS_SCRIPT_REGS[i]) begin
+      env.script.drop_address[18'(MEAS_BASE)+18'(MEAS_SCRIPT_REGS[i])] = 1'b1;
+    end
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int w = 0; w < REC_WORDS; w++) begin
+        env.script.drop_address[18'(record_addr(channel, w))] = 1'b1;
+      end
+    end
+    env.script.stop_at_poll = 1'b1;
+    fork
+      env.script.run();
+      watch_records();
+    join_none
+    #(CLK_PS);
+    while (env.script.running) #(CLK_PS);
+    if (!env.script.played) begin
+      tb_error("the script did not start playback");
+      return;
+    end
+
+    // dumps from the hold on may follow a dropped word
+    foreach (record_words[channel]) begin
+      env.scoreboard.cut[channel]      = meas_block - 32'(lead);
+      env.scoreboard.soft_cut[channel] = 1'b1;
+    end
+    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block);
+    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_SAMPLE), 32'(meas_sample));
+    wait_lines((int'(meas_block) - lead - LEAD_STEPS - 4) * BLOCK_SAMPLES);
+    ok = 1'b1;
+  endtask
+
+  task automatic check_records();
+    foreach (record_words[channel]) begin
+      for (int w = 0; w < REC_WORDS; w++)
+      expect_read(record_addr(channel, w), record_words[channel][w], '1, $sformatf(
+                  "channel %0d record word %0d:", channel, w));
+    end
   endtask
 
   function automatic bit [31:0] record_addr(int channel, int word);

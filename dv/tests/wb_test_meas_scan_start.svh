@@ -38,18 +38,12 @@ class wb_test_meas_scan_start extends wb_test_meas_scan;
     bit     [31:0] done_status;
     longint        limit;
     int            armed;
-    void'($value$plusargs("meas_lead=%d", lead));
-    void'($value$plusargs("meas_hold_adc=%d", hold_adc));
-    void'($value$plusargs("meas_hold_from=%d", hold_from));
+    bit            ok;
     void'($value$plusargs("start_disable=%d", stop_channel));
     restart = $test$plusargs("start_reenable");
     void'($value$plusargs("scan_read=%d", read_channel));
-`ifdef WB_GATE_LEVEL
-    tb_error("the test watches the measurement unit, absent in a netlist");
-    return;
-`endif
-    if (!env.load_case()) return;
-    if (!load_records({env.case_dir, "/meas_expect.txt"})) return;
+    load_expect(ok);
+    if (!ok) return;
     armed = record_words.size();
     if (stop_channel >= 0 && !(record_words.exists(stop_channel) && start_record(stop_channel)))
     begin
@@ -64,38 +58,13 @@ class wb_test_meas_scan_start extends wb_test_meas_scan;
       tb_error($sformatf("+scan_read=%0d: no such channel", read_channel));
       return;
     end
-    hold_cycles = (hold_adc * env.adc.period_half + 1) / 2;
 
-    // script up to playback
-    foreach (MEAS_SCRIPT_REGS[i]) begin
-      env.script.drop_address[18'(MEAS_BASE)+18'(MEAS_SCRIPT_REGS[i])] = 1'b1;
-    end
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      for (int w = 0; w < REC_WORDS; w++) begin
-        env.script.drop_address[18'(record_addr(channel, w))] = 1'b1;
-      end
-    end
-    env.script.stop_at_poll = 1'b1;
+    // script, index and held ARM
     fork
-      env.script.run();
-      watch_records();
       watch_scan();
     join_none
-    #(CLK_PS);
-    while (env.script.running) #(CLK_PS);
-    if (!env.script.played) begin
-      tb_error("the script did not start playback");
-      return;
-    end
-
-    // held ARM
-    foreach (record_words[channel]) begin
-      env.scoreboard.cut[channel]      = meas_block - 32'(lead);
-      env.scoreboard.soft_cut[channel] = 1'b1;
-    end
-    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_BLK), meas_block);
-    env.master.wr(32'(MEAS_BASE) + 32'(MEAS_SAMPLE), 32'(meas_sample));
-    wait_lines((int'(meas_block) - lead - LEAD_STEPS - 4) * BLOCK_SAMPLES);
+    play_to_index(ok);
+    if (!ok) return;
     held_arm_stop(int'(meas_block) - lead, result);
     tb_note($sformatf(
             "ARM of MEAS_BLK %0d at head %0d, clk held %0d adc_clk cycles from %0d: %s",
@@ -175,14 +144,6 @@ class wb_test_meas_scan_start extends wb_test_meas_scan;
   function automatic bit start_record(int channel);
     return record_words[channel][0][3:0] == 4'hF;
   endfunction
-
-  task automatic check_records();
-    foreach (record_words[channel]) begin
-      for (int w = 0; w < REC_WORDS; w++)
-      expect_read(record_addr(channel, w), record_words[channel][w], '1, $sformatf(
-                  "channel %0d record word %0d:", channel, w));
-    end
-  endtask
 
   // ---------------------------------------------------------------------------
   // Held ARM, then the DISABLE and the record reads
