@@ -150,7 +150,7 @@ The RTL of this candidate is that of commit 2686b2d, and only documents,
 tests, model cases and generated case times changed after it. Each row names
 the commit it was measured on, and a row measured on an earlier commit was
 not taken again. The rows measured by `make test` come from the last
-`.ci/run`, on commit 6cb809e, where every test passed. The worst-lag and
+`.ci/run`, on commit 951a8ec, where every test passed. The worst-lag and
 engine-load figures were read from the logs of the run before it, on commit
 5cbc3ad, and a figure that a row gives
 with an older commit was printed by an earlier run. A figure taken from the
@@ -158,7 +158,7 @@ model rather than the RTL says so.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Top-level and unit tests, proofs | 901 passed, 0 failed, no known failure | all pass | `make test` in `.ci/run`, commit 6cb809e |
+| Top-level and unit tests, proofs | 901 passed, 0 failed, no known failure | all pass | `make test` in `.ci/run`, commit 951a8ec |
 | Worst lag, 64 channels on both bands at 44.5 MHz | 56 blocks (448 samples) over 2 ms | under 2,048 samples | `make test` (`multi64`) |
 | Worst lag, 64 hardware-loop channels with their tracking dumps on one block | 65 blocks | under 256 blocks | `make test` (`loop_sync64`) |
 | Worst lag, acceptance mix over 4 ms (64 hardware-loop channels, a search, three measurements) | 65 blocks by `WORST_LAG`, 66 by the testbench; engine busy 0.592; 64 channels within the lock bounds of the test plan | under 256 blocks (2,048 samples) | `make test` (`accept_short`) |
@@ -185,8 +185,8 @@ model rather than the RTL says so.
 | Proofs | epoch split sums (two engines), block contiguity, visit bound, retire, exactly-once shadow apply and the ENABLE and COMMIT margins proven unbounded; four cover tasks reached; covers of a forward from the write-back buffer reached with the selection trees of both builds; every harness assumption, two held visit end reports and the COMMIT hold included, asserted in the top-level tests (known issue 7); `bound_prove` 39 s and `shadow_prove` 37 s of solver time on one core | proof | `make formal`, in `make test`, commit 9336113 (every proof passed); the solver times are from commit a3fd0a5 |
 | Line and branch coverage per unit, after four written exclusions | 96.4 % or more of lines (host) and 97.6 % or more of branches (host and common) in every unit; covergroups 322 of 326 bins, every bin not hit listed with its reason in the test plan; every test passed except `commit_behind` (known issue), whose coverage is counted | 90 % lines and branches | `make coverage`, commit 51f2c82 (outside CI, 19 minutes on 2 jobs) |
 | Channel programming probe, random against the model, with DISABLEs next to dumps and inside the visit of a dump, a refused early `RUN`, loop-assist lives, searches to DONE and record reads during the run | 400 of 400 runs passed (seeds 1000 to 1199 on each build), 217 DISABLEs inside the visit of a dump among them (176 delivered the dump, 41 did not) | all pass | `make probe`, commit 51f2c82 (outside CI, 21 minutes on two runners) |
-| Mutants, 79 rows of deliberate test bugs | 77 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 6cb809e |
-| CI | passed in 9.2 minutes on a clean clone of 6cb809e with an empty HOME, on eight cores (lint 0.2, elab 0.1, test 5.7 and mutants 3.2 minutes); `make test` used 43.1 minutes and the mutants 16.5 minutes of user processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
+| Mutants, 79 rows of deliberate test bugs | 77 killed, 1 proved equivalent by eqy on both builds (M09), 1 waived as equivalent by reading (M69) | every row, at most two waivers | `make mutants-ci` (in `.ci/run`) and `make mutant_eqy_M09` (in `make test`), commit 951a8ec |
+| CI | passed in 10.7 minutes on a clean clone of 951a8ec with an empty HOME, on eight cores (lint 0.2, elab 0.2, test 6.8 and mutants 3.5 minutes); `make test` used 51.1 minutes and the mutants 18.8 minutes of user processor time. It was not run pinned to two cores this round; the last such run, on cc84992, took about 24 minutes with 38.0 minutes of processor time | within 60 minutes on 2 cores | `bash .ci/run` |
 
 ## Known issues
 
